@@ -1,0 +1,941 @@
+Sailor-MTP interface specification
+==================================
+
+Sailor-MTP receives the frames of up to 104 muon sector links, each on its own
+recovered clock, and presents the frames of one bunch crossing together in one
+cycle of the system clock. From those frames it removes overlapping
+candidates, selects the 16 highest, counts multiplicities at 15 thresholds and
+sends two output frames per crossing. This document defines what is seen at
+the ports and registers. It is the reference for the RTL, the reference model
+and the tests. Where they disagree, this document decides which is fixed.
+
+Builds and parameters
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+     - Meaning
+   * - ``NUM_BARREL``
+     - 32
+     - 8
+     - barrel links, two candidates each
+   * - ``NUM_ENDCAP``
+     - 72
+     - 16
+     - endcap links, four candidates each
+   * - ``NL``
+     - 104
+     - 24
+     - links, ``NUM_BARREL + NUM_ENDCAP``
+   * - ``NCAND``
+     - 352
+     - 80
+     - candidates
+   * - ``KPS``
+     - 88
+     - 20
+     - candidates per slice
+   * - ``OVL_PAIRS``
+     - 2
+     - 2
+     - region-pair entries per overlap boundary
+   * - ``NBOUND``
+     - 176
+     - 40
+     - overlap boundaries
+   * - ``TX_START``
+     - 21
+     - 16
+     - cycle of the first output word after the strobe
+
+Barrel links come first, so link ``l`` is a barrel link for
+``l < NUM_BARREL`` and an endcap link otherwise.
+
+Ports
+-----
+
+Multi-link ports are flattened vectors with link ``l`` at bits
+``[l*W +: W]`` for a field of ``W`` bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Description
+   * - ``clk_sys``
+     - in
+     - 1
+     -
+     - system clock, 440 MHz, locked to the 40 MHz bunch clock
+   * - ``rst_sys_n``
+     - in
+     - 1
+     - async
+     - system reset, active low
+   * - ``lnk_clk``
+     - in
+     - NL
+     -
+     - recovered word clock of each link, 320 MHz
+   * - ``lnk_rst_n``
+     - in
+     - NL
+     - async
+     - reset of each link's receive side, active low
+   * - ``lnk_data``
+     - in
+     - 16*NL
+     - lnk_clk
+     - decoded word, byte 0 (bits 7:0) first on the line
+   * - ``lnk_charisk``
+     - in
+     - 2*NL
+     - lnk_clk
+     - K flag per byte
+   * - ``lnk_code_err``
+     - in
+     - 2*NL
+     - lnk_clk
+     - 8b10b code error per byte
+   * - ``lnk_disp_err``
+     - in
+     - 2*NL
+     - lnk_clk
+     - disparity error per byte
+   * - ``ttc_bcr``
+     - in
+     - 1
+     - clk_sys
+     - bunch counter reset, one-cycle pulse
+   * - ``ttc_ecr``
+     - in
+     - 1
+     - clk_sys
+     - event counter reset, one-cycle pulse
+   * - ``ttc_l1a``
+     - in
+     - 1
+     - clk_sys
+     - level-1 accept, one-cycle pulse
+   * - ``apb_paddr``
+     - in
+     - 16
+     - clk_sys
+     - APB4 address (byte address)
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - clk_sys
+     - APB4 control
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - clk_sys
+     - APB4 write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - clk_sys
+     - APB4 byte strobes
+   * - ``apb_pprot``
+     - in
+     - 3
+     - clk_sys
+     - APB4 protection, ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - clk_sys
+     - APB4 read data
+   * - ``apb_pready``
+     - out
+     - 1
+     - clk_sys
+     - APB4 ready
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - clk_sys
+     - APB4 error, refused write
+   * - ``irq``
+     - out
+     - 1
+     - clk_sys
+     - OR of the masked sticky flags, registered
+   * - ``tx0_data``, ``tx1_data``
+     - out
+     - 64
+     - clk_sys
+     - output frame words, one per cycle
+   * - ``tx0_sof``, ``tx1_sof``
+     - out
+     - 1
+     - clk_sys
+     - first word of a frame
+   * - ``ro_tdata``
+     - out
+     - 64
+     - clk_sys
+     - readout AXI4-Stream data
+   * - ``ro_tvalid``, ``ro_tlast``
+     - out
+     - 1
+     - clk_sys
+     - readout AXI4-Stream valid and last
+   * - ``ro_tready``
+     - in
+     - 1
+     - clk_sys
+     - readout AXI4-Stream ready
+   * - ``busy``
+     - out
+     - 1
+     - clk_sys
+     - derandomizer busy
+
+The level-1 pipeline and readout are not built in this release. ``ro_tvalid``,
+``ro_tlast``, ``ro_tdata`` and ``busy`` are held at zero, and ``ttc_l1a``,
+``ttc_ecr`` and ``ro_tready`` have no effect.
+
+Clocks and resets
+-----------------
+
+``clk_sys`` has 11 cycles per bunch crossing. Each ``lnk_clk[l]`` has the same
+frequency reference, so it has exactly eight cycles per crossing, at a phase
+that is unknown and that may move by one word period (3.125 ns) after each
+PHY reset. We number the system cycles of a crossing 0 to 10. Cycle 0 is the
+strobe cycle, and the clk_sys edge that starts it is the strobe edge. A
+crossing's cycle ``n`` above 10 is cycle ``n - 11`` of the next crossing.
+
+Resets are asserted asynchronously and released synchronously in their own
+domain after two clock edges.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Effect while asserted and after release
+   * - ``rst_sys_n``
+     - Resets the whole system domain: timing unit (stopped until the next
+       BCR), register file (every register to its reset value), read
+       pointers, link status in the system domain (every link leaves the
+       trigger), trigger path and output frames. The link domains keep
+       running, including frame lock and event counters. A link rejoins the
+       trigger only after a new alignment pulse.
+   * - ``lnk_rst_n[l]``
+     - Resets link ``l``'s receive side: input register, frame lock, write
+       side, event counters and their hold register. Link ``l`` leaves the
+       trigger from the cycle in which its synchronized reset is seen in the
+       system domain until a new alignment pulse has restarted both pointers.
+       Every other link keeps running.
+
+No port accepts a transfer while the logic behind it is in reset:
+
+- ``lnk_data`` and the flags of a link are ignored while its reset or its
+  reset synchronizer is asserted.
+- ``apb_pready`` is low while ``rst_sys_n`` is asserted, so an APB transfer
+  waits. An access whose setup phase is the first cycle after the release is
+  served normally.
+- ``ttc_*`` pulses are ignored in reset. The TX outputs are zero with
+  ``tx*_sof`` low, and ``irq`` is low.
+
+Link frame
+----------
+
+A link sends one frame of eight 16-bit words per crossing. Byte 0 (bits 7:0)
+of a word is sent first. K characters are used only as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Barrel
+     - Endcap
+   * - 0
+     - candidate 0
+     - candidate 0
+   * - 1
+     - candidate 1
+     - candidate 1
+   * - 2
+     - flags and BCID
+     - candidate 2
+   * - 3
+     - end of frame
+     - candidate 3
+   * - 4
+     - padding
+     - flags and BCID
+   * - 5
+     - padding
+     - end of frame
+   * - 6
+     - padding
+     - padding
+   * - 7
+     - padding
+     - padding
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word type
+     - Bits 15:8
+     - Bits 7:0
+     - ``charisk``
+   * - candidate
+     - ``{flags[3:0], pt[3:0]}``
+     - ``roi[7:0]``
+     - ``2'b00``
+   * - flags and BCID
+     - ``{gflags[3:0], bcid[11:8]}``
+     - ``bcid[7:0]``
+     - ``2'b00``
+   * - end of frame
+     - ``crc[7:0]``
+     - K29.7 (``8'hFD``)
+     - ``2'b01``
+   * - padding
+     - D5.6 (``8'hC5``)
+     - K28.5 (``8'hBC``)
+     - ``2'b01``
+
+So a candidate word is ``{flags, pt, roi}`` and a flags word is
+``{gflags, bcid}``. A candidate with ``pt = 0`` is no candidate. An idle line
+sends padding words only.
+
+The CRC-8 covers the candidate words and the flags word, taken byte by byte in
+the order word 0 bits 7:0, word 0 bits 15:8, word 1 bits 7:0 and so on (6
+bytes for a barrel frame, 10 for an endcap frame). The generator polynomial is
+x^8+x^2+x+1 (``8'h07``, parameter ``SMP_CRC_POLY``), the initial value is
+``8'h00``, each byte is shifted in most significant bit first, and nothing is
+reflected or inverted. For each byte ``b``, ``crc = crc ^ b`` and then eight
+times ``crc = crc[7] ? ((crc << 1) ^ poly) : (crc << 1)`` within 8 bits. The
+ASCII string "123456789" gives ``8'hF4``.
+
+Candidate index and slices
+--------------------------
+
+Candidate slot ``s`` of barrel link ``l`` has index ``2*l + s``. Slot ``s`` of
+endcap link ``l`` has index ``2*NUM_BARREL + 4*(l - NUM_BARREL) + s``. Barrel
+candidates therefore have the lower indices.
+
+Slice ``k`` (0 to 3) holds barrel links ``k*NUM_BARREL/4`` to
+``(k+1)*NUM_BARREL/4 - 1`` and endcap links ``NUM_BARREL + k*NUM_ENDCAP/4`` to
+``NUM_BARREL + (k+1)*NUM_ENDCAP/4 - 1``. Slices are an internal schedule and
+have no effect on results.
+
+Link receiver
+-------------
+
+The receiver registers the PHY outputs once in the link clock. A free-running
+counter gives each word a position 0 to 7.
+
+Frame lock
+   Lock is declared when K29.7 (``8'hFD`` with ``charisk[0]`` set, in bits
+   7:0) has been seen at the same position in four consecutive frame periods.
+   Once locked, the end-of-frame word is expected every eight words at the
+   locked position. A frame period whose end-of-frame word is missing or
+   misplaced is marked bad (its slot error bit is set and the frame error
+   counter counts it). Lock is lost only after ``LOCK_LOSS`` consecutive frame
+   periods with a missing or misplaced end-of-frame word (register
+   ``LINK_CFG``, default 4). A single bit error that turns a data byte into
+   K29.7 therefore costs one frame.
+
+Frame period and error bit
+   The frame period of a locked link is the eight words that end with the
+   end-of-frame position. Its data positions are the ``2+1`` (barrel) or
+   ``4+1`` (endcap) words before the end-of-frame position, and the rest are
+   padding positions. The frame's slot error bit is set when any of these
+   holds in the period: a code or disparity error flag on any byte of any
+   word, the end-of-frame word missing at its position, K29.7 anywhere else, a
+   K character at a data position, or a word other than padding at a padding
+   position (wrong length).
+
+Event counters
+   Two 8-bit counters in the link domain saturate at 255: ``CODE_ERR`` counts
+   words with any code or disparity error flag, whether or not the link is
+   locked, and ``FRAME_ERR`` counts bad frame periods of a locked link. They
+   are read through a snapshot and cleared by a write (see ``LNK_COUNT``).
+
+Alignment
+---------
+
+Both pointers of a link are started by one alignment pulse. A pulse is
+requested by ``LNK_CMD.ALIGN``, ``CMD.ALIGN_ALL`` or auto-realign. Requests
+that meet are merged into one pending request per link.
+
+Pulse
+   At the first strobe edge after a link's request has been registered, the
+   pulse register of that link is asserted for cycles 0 to 3 (four system
+   cycles, so that at least two link edges see it), its read pointer is
+   loaded with ``RD_OFFSET``, and the request is no longer pending. While the
+   timing unit is stopped (no BCR since reset), requests stay pending.
+
+Write side
+   Let ``E`` be the first ``lnk_clk`` edge at which the first register of the
+   pulse synchronizer samples the pulse high, and ``d`` the link's
+   ``WR_DELAY`` (0 to 7), sampled in the link domain when the pulse is
+   detected. The arm window contains the end-of-frame words that the input
+   register samples at the eight edges ``E + 2 + d + j``, ``j = 0..7``. The
+   first end-of-frame word of a locked link at its locked position inside
+   the window starts the write side. The next frame is written to slot 0, the
+   one after to slot 1, and so on. An end-of-frame word sampled at edge
+   ``E + 2 + d`` (the pulse landing exactly on the end-of-frame word) is
+   inside the window.
+
+Start missed
+   If the window passes without such a word (idle line, no lock, error
+   burst), the write side stays stopped and ``START_MISSED`` is set until the
+   next pulse.
+
+Running write side
+   Every field is written into the current slot as its word arrives. At each
+   locked end-of-frame position the write pointer advances, whether or not a
+   good frame arrived, and the slot's error bit records any fault of the frame
+   period. The write side stops when lock is lost or the link is reset.
+
+Read side
+   The read pointer advances at every strobe edge, so crossing ``P + n`` after
+   the pulse's crossing ``P`` reads slot ``(RD_OFFSET + n) mod 8``. The slot is
+   read for the whole crossing with no register between the slot and its
+   users. It is in use until the end of cycle 4, when the last slice of the
+   sorter takes its keys.
+
+A link is *up* (``LNK_STATUS.UP``) when all of the following hold, and only an
+up link can contribute candidates:
+
+- a pulse has been issued since the link's last reset was seen and since it
+  was last down,
+- the write side runs (``RUN``), its clock is alive (``ALIVE``), the link is not
+  in reset, and
+- no alignment is busy (``ALIGN_BUSY``): a request is pending, or the pulse was
+  issued in the current crossing or one of the three before.
+
+Auto-realign
+   With ``LNK_CFG.AUTO`` set, a link that is not up, not in reset, not busy
+   and locked requests a pulse by itself. This restarts a link after its
+   reset, after a start missed and after lock was lost and regained.
+
+Stopped clock
+   The top bit of the write pointer crosses to the system domain. On a shared
+   tick every 16 crossings, a link whose bit has not changed since the
+   previous tick is no longer alive. It leaves the trigger within 32 crossings
+   of its clock stopping and needs a new pulse. This keeps frames that were
+   left in the slots from being replayed when the read pointer and the
+   bunch counter come round to them again (after two orbits of 3564).
+
+Minimum-latency offsets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The pulse is launched at strobe edge ``t0``. The first synchronizer register
+takes it at ``E``, with ``t0 < E <= t0 + T_w`` (``T_w`` = 3.125 ns). The pulse
+path is constrained to 0.30 ns, and that delay is charged to the slot path
+below, so the bins are taken from ``t0``. A metastable first sample moves
+``E`` by one edge and the arming word by one window position, but not the
+frame itself.
+
+Write-side calibration (see Calibration) leaves the arming end-of-frame word
+at window position ``j = 3`` for every link phase. The frame written to slot 0
+then has its end-of-frame word written at ``E + (14 + d) * T_w``, that is in
+the closed bin ``(t0 + (14 + d) * T_w, t0 + (15 + d) * T_w]``. A PHY reset
+moves it by one word either way, to ``j = 2`` or ``j = 4``, which stays inside
+the window. The minimum-latency offset reads slot 0 at the earliest strobe
+edge not before the late edge of the bin plus one word period,
+``t0 + (16 + d) * T_w``, with no further term for the synchronizer because the
+bin already contains it. With ``n`` crossings from ``t0`` to that strobe,
+``RD_OFFSET = (8 - n) mod 8``.
+
+The synchronization latency is measured from the ``lnk_clk`` edge that writes
+the end-of-frame word into its slot (one edge after the input register
+samples it from the port) to the ``clk_sys`` edge that ends cycle 0 of the
+crossing that reads the slot (``T_sys`` = 2.273 ns after the strobe edge).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``WR_DELAY`` d
+     - ``n``
+     - ``RD_OFFSET``
+     - Latency at calibration (ns)
+     - Latency after ±1 word (ns)
+   * - 0
+     - 2
+     - 6
+     - 5.40 to 8.52
+     - 2.27 to 11.65
+   * - 1
+     - 3
+     - 5
+     - 27.27 to 30.40
+     - 24.15 to 33.52
+   * - 2
+     - 3
+     - 5
+     - 24.15 to 27.27
+     - 21.02 to 30.40
+   * - 3
+     - 3
+     - 5
+     - 21.02 to 24.15
+     - 17.90 to 27.27
+   * - 4
+     - 3
+     - 5
+     - 17.90 to 21.02
+     - 14.77 to 24.15
+   * - 5
+     - 3
+     - 5
+     - 14.77 to 17.90
+     - 11.65 to 21.02
+   * - 6
+     - 3
+     - 5
+     - 11.65 to 14.77
+     - 8.52 to 17.90
+   * - 7
+     - 3
+     - 5
+     - 8.52 to 11.65
+     - 5.40 to 14.77
+
+The worst case is 33.52 ns, inside the 35 ns limit of the requirements. With a
+PHY one word late and ``d = 0``, the end-of-frame word can be written right at
+the strobe edge, so it must be captured correctly at the next ``clk_sys``
+edge. The slot-to-system constraint below guarantees that.
+
+The slot being read is rewritten eight crossings after it was written, from
+its first data word on. Offsets are usable only while that rewrite, with the
+PHY one word early, comes after the end of cycle 4. This is one crossing less
+at the old edge of the window than a check in cycle 0 alone would accept.
+
+Clock-domain crossings
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Constraint
+     - Reason
+   * - slot registers (``lnk_clk``) to ``clk_sys`` registers
+     - max delay 1.77 ns, data path only
+     - The pointer distance keeps the slot stable while it is read, except
+       that a word written at the strobe edge must be captured at the next
+       edge. 2.273 ns less 0.30 ns pulse path, 0.10 ns clock uncertainty and
+       0.10 ns margin. Setup of the capture register is checked in addition.
+   * - alignment pulse register to first synchronizer register
+     - max delay 0.30 ns, data path only
+     - The minimum-latency table assumes the pulse reaches every link within
+       this delay of the strobe edge.
+   * - every other synchronizer input (status, toggles, reset)
+     - false path into a two-register synchronizer
+     - Single bits or toggles, resolved by the synchronizer.
+   * - ``WR_DELAY``, ``LOCK_LOSS`` to the link domain
+     - false path
+     - Quasi-static. ``WR_DELAY`` cannot change while the link's alignment
+       is busy, and it is sampled once, when the pulse is detected.
+
+Timing unit
+-----------
+
+The timing unit is stopped after ``rst_sys_n`` until the first BCR: there is
+no strobe, no pulse and no output frame. A BCR sampled in cycle ``t`` makes
+cycle ``t + 1 + PHASE_ADJ`` the first strobe cycle (``TIM_CFG.PHASE_ADJ``, 0 to
+10). The crossing that starts there has bunch counter ``BC_LOAD``. From then
+on, the strobe comes every 11 cycles and cannot move until the next
+``rst_sys_n``. Output timing depends only on the number of strobes since the
+first BCR.
+
+The 12-bit bunch counter advances at each strobe edge and wraps from
+``ORBIT_LEN - 1`` to 0. A BCR loads ``BC_LOAD`` at the next strobe edge. The
+first BCR fixes the expected BCR cycle, ``10 - PHASE_ADJ``. A later BCR in
+another cycle sets ``STICKY.BCR_PHASE``. A later BCR in a crossing whose
+bunch counter plus one, modulo ``ORBIT_LEN``, is not ``BC_LOAD`` sets
+``STICKY.BCR_ORBIT``. Neither moves the strobe. ``ttc_ecr`` and ``ttc_l1a``
+are for the readout, which is not built.
+
+Frame monitor
+-------------
+
+In cycle 0 of every crossing the monitor of each link checks the slot being
+read:
+
+- ``crc_ok``: the CRC recomputed over the candidate and flags fields equals
+  the stored CRC,
+- ``bcid_ok``: the 13-bit sum ``bcid + BCID_OFS`` equals the bunch counter
+  ``bc`` or ``bc + ORBIT_LEN`` (the sum modulo the orbit for BCIDs inside the
+  orbit),
+- ``frame_good = crc_ok & ~error_bit & bcid_ok``, registered at the end of
+  cycle 0.
+
+A CRC error means that reading and writing overlapped. A BCID error with a
+good CRC means a whole frame from the wrong crossing.
+
+While a link is up, a failed check sets its sticky flags ``CRC_ERR``
+(``~crc_ok``), ``BCID_ERR`` (``crc_ok & ~error_bit & ~bcid_ok``) and ``RX_ERR``
+(error bit set). ``LINK_DOWN`` is set when the link's reset is seen, its
+clock stops being alive, ``START_MISSED`` is set, or ``RUN`` falls while no
+alignment is busy.
+
+In the crossing that starts at the first strobe after a BCR, the monitor
+latches the BCID of the slot being read into ``LNK_BCID`` together with
+``FRAME_OK = crc_ok & ~error_bit``. The BCID check is not part of
+``FRAME_OK``, because calibration uses the latch to find BCIDs that are not
+yet expected.
+
+Trigger path
+------------
+
+Valid candidates
+   A candidate is valid when its ``pt`` is not zero, its link is admitted
+   (``MASK`` clear and ``BCID_OFS`` equal to ``TRIG_AGE``), its link is up,
+   and its frame is good. A link whose ``BCID_OFS`` differs from ``TRIG_AGE``
+   shows ``ADMITTED`` clear, so frames of different crossings never meet in
+   one selection. Invalid candidates contribute nothing anywhere.
+
+Overlap removal
+   Each boundary ``b`` names a link pair ``(A, B)`` and has ``OVL_PAIRS``
+   entries ``(ROI_A, ROI_B, EN)``. For every enabled entry and every pair of
+   valid candidates, one in link A with ``roi == ROI_A`` and one in link B with
+   ``roi == ROI_B``, the candidate with the lower ``pt`` is vetoed. On equal
+   ``pt`` the one with the higher index is vetoed. Pairs are evaluated
+   independently, so a vetoed candidate still vetoes. Vetoed candidates are
+   neither sorted nor counted. A table write takes effect from the next
+   cycle 0 after it completes.
+
+Boundary list
+   With ``HB = NUM_BARREL/2`` and ``HE = NUM_ENDCAP/2`` sectors per side,
+   barrel link ``l`` is sector ``l mod HB`` of side ``l / HB``, and endcap link
+   ``NUM_BARREL + e`` is sector ``e mod HE`` of side ``e / HE``. The boundaries
+   are numbered in this order:
+
+   - ``b = l`` for ``l = 0..NUM_BARREL-1``: A = barrel link ``l``, B = the next
+     barrel sector of the same side (sector ``(l + 1) mod HB``).
+   - ``b = NUM_BARREL + e`` for ``e = 0..NUM_ENDCAP-1``: A = endcap link
+     ``NUM_BARREL + e``, B = the next endcap sector of the same side.
+   - ``b = NUM_BARREL + NUM_ENDCAP + e``: A = the barrel link of sector
+     ``(e mod HE) * HB / HE`` (integer division) on side ``e / HE``, B = endcap
+     link ``NUM_BARREL + e``.
+
+Selection
+   The key of a valid, not vetoed candidate is ``{pt, ~index}``. The 16
+   highest keys are sent in descending order, so equal ``pt`` goes to the
+   lower index. Positions beyond the number of such candidates are empty.
+
+Multiplicity
+   For each threshold ``k = 1..15`` the count of valid, not vetoed candidates
+   with ``pt >= k``, saturated at 7.
+
+Cycles
+   Cycle 0: slots read, CRC and BCID checks, overlap matching. Cycle 1:
+   ``frame_good`` and pair hits registered, slice 0 keys formed. Cycles 2 to
+   5: slices 0 to 3 enter the selection network. The first output word leaves
+   in cycle ``TX_START``. A new crossing is accepted every 11 cycles.
+
+Output frames
+-------------
+
+Both TX ports send one frame of 11 words per crossing, word 0 in cycle
+``TX_START`` after the strobe of the crossing whose frames were read, with
+``tx*_sof`` high in that cycle only. The trigger-path latency, from the strobe
+edge that presents a crossing's slots to the edge at which word 0 of its TX0
+frame appears, is ``TX_START`` cycles (21 in the large build, at most 22 by
+the requirements). After the first BCR the first frame starts ``TX_START``
+cycles after the first strobe, and a frame follows every crossing, whether
+or not it has candidates. Before that, and in reset, the TX outputs are zero.
+
+The frame BCID is ``(bc - TRIG_AGE) mod ORBIT_LEN``, with ``bc`` the bunch
+counter of the crossing whose frames were read. It equals the BCID of every
+frame used.
+
+A sorted-candidate field has 32 bits: ``roi`` in 7:0, ``pt`` in 11:8,
+``flags`` in 15:12, the candidate index in 24:16 and zero in 31:25. An empty
+position is all zero.
+
+.. list-table:: TX0
+   :header-rows: 1
+
+   * - Word
+     - Bits 63:32
+     - Bits 31:0
+   * - 0 to 7
+     - sorted candidate ``2w + 1``
+     - sorted candidate ``2w``
+   * - 8
+     - zero
+     - frame BCID in 11:0, number of non-empty positions (0 to 16) in 16:12
+   * - 9
+     - zero
+     - zero
+   * - 10
+     - zero
+     - CRC-8 in 7:0
+
+.. list-table:: TX1
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - frame BCID in 63:52, multiplicity of threshold ``k`` in bits
+       ``3k-1 : 3k-3`` (44:0), zero elsewhere
+   * - 1
+     - used-link map of links 0 to 63, bit ``l`` set when link ``l`` was up,
+       admitted and its frame good
+   * - 2
+     - used-link map of links 64 to 127, zero above ``NL``
+   * - 3 to 9
+     - zero
+   * - 10
+     - CRC-8 in 7:0
+
+The CRC of an output frame uses the link CRC algorithm over the 80 bytes of
+words 0 to 9, bits 7:0 of word 0 first.
+
+Register file
+-------------
+
+APB4 slave on ``clk_sys`` with 32-bit registers at byte addresses;
+``PADDR[1:0]`` is ignored.
+
+- A write completes without wait states. A read has exactly one wait state
+  (``PREADY`` low in the first access cycle), and ``PRDATA`` is registered.
+- ``PSTRB`` selects the bytes written. A byte with its strobe low keeps its
+  value, and is not cleared in a W1C register or taken as a command.
+- ``PSLVERR`` is asserted with ``PREADY`` for a refused write only. A refused
+  write changes nothing. Reads never fail.
+- Addresses not listed, and link or table entries beyond the build's size,
+  read zero and ignore writes without error. Writes to read-only fields are
+  ignored.
+- ``PPROT`` is ignored.
+- ``irq`` is the registered OR of ``IRQ_STATUS & IRQ_MASK``.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x0000``
+     - ``ID``
+     - RO
+     - ``0x534D5001``
+     - identification
+   * - ``0x0004``
+     - ``BUILD``
+     - RO
+     - build
+     - ``NUM_BARREL`` 7:0, ``NUM_ENDCAP`` 15:8, ``OVL_PAIRS`` 23:16
+   * - ``0x0008``
+     - ``BUILD2``
+     - RO
+     - build
+     - ``NBOUND`` 9:0, ``TX_START`` 20:16
+   * - ``0x0010``
+     - ``TIM_CFG``
+     - RW
+     - 0
+     - ``PHASE_ADJ`` 3:0, values above 10 refused
+   * - ``0x0014``
+     - ``ORBIT_LEN``
+     - RW
+     - 3564
+     - 11:0, refused below 16 or not above ``BC_LOAD`` and ``TRIG_AGE``
+   * - ``0x0018``
+     - ``BC_LOAD``
+     - RW
+     - 0
+     - 11:0, refused unless below ``ORBIT_LEN``
+   * - ``0x001C``
+     - ``TRIG_AGE``
+     - RW
+     - 0
+     - 11:0, frame age of the trigger in crossings, refused unless below
+       ``ORBIT_LEN``
+   * - ``0x0020``
+     - ``LINK_CFG``
+     - RW
+     - 4
+     - ``LOCK_LOSS`` 3:0, zero refused
+   * - ``0x0024``
+     - ``TIM_STATUS``
+     - RO
+     - 0
+     - ``RUN`` 0 (a BCR has started the timing unit), bunch counter 27:16
+   * - ``0x0028``
+     - ``CMD``
+     - WO
+     - 0
+     - ``ALIGN_ALL`` 0 (request a pulse on every link), ``SNAP_ALL`` 1
+       (snapshot request on every link), reads zero
+   * - ``0x0030``
+     - ``STICKY``
+     - W1C
+     - 0
+     - ``BCR_PHASE`` 0, ``BCR_ORBIT`` 1
+   * - ``0x0034``
+     - ``IRQ_MASK``
+     - RW
+     - 0
+     - 5:0, as ``IRQ_STATUS``
+   * - ``0x0038``
+     - ``IRQ_STATUS``
+     - RO
+     - 0
+     - ``BCR_PHASE`` 0, ``BCR_ORBIT`` 1, and the OR over links of
+       ``CRC_ERR`` 2, ``BCID_ERR`` 3, ``RX_ERR`` 4, ``LINK_DOWN`` 5
+   * - ``0x0040`` to ``0x004C``
+     - ``LINK_UP[0..3]``
+     - RO
+     - 0
+     - bit ``l mod 32`` of word ``l / 32`` is ``LNK_STATUS.UP`` of link ``l``
+   * - ``0x0050`` to ``0x005C``
+     - ``LINK_FLAGGED[0..3]``
+     - RO
+     - 0
+     - the same bit is set when any sticky flag of link ``l`` is set
+
+Per-link registers
+~~~~~~~~~~~~~~~~~~
+
+Link ``l`` has its registers at ``0x1000 + 0x20 * l``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x00``
+     - ``LNK_CFG``
+     - RW
+     - ``0x00000542``
+     - ``MASK`` 0, ``AUTO`` 1 (auto-realign), ``WR_DELAY`` 6:4,
+       ``RD_OFFSET`` 10:8, ``BCID_OFS`` 27:16. Refused if it changes
+       ``WR_DELAY`` while ``ALIGN_BUSY``, or if ``BCID_OFS`` is not below
+       ``ORBIT_LEN``. ``RD_OFFSET`` takes effect at the next pulse.
+   * - ``0x04``
+     - ``LNK_CMD``
+     - WO
+     - 0
+     - ``ALIGN`` 0 (request a pulse), ``SNAP`` 1 (snapshot request), reads
+       zero
+   * - ``0x08``
+     - ``LNK_STATUS``
+     - RO
+     - 0
+     - ``RESET`` 0, ``LOCK`` 1, ``RUN`` 2, ``START_MISSED`` 3, ``ALIGN_BUSY``
+       4, ``ALIVE`` 5, ``ADMITTED`` 6, ``UP`` 7, ``SNAP_PEND`` 8
+   * - ``0x0C``
+     - ``LNK_STICKY``
+     - W1C
+     - 0
+     - ``CRC_ERR`` 0, ``BCID_ERR`` 1, ``RX_ERR`` 2, ``LINK_DOWN`` 3
+   * - ``0x10``
+     - ``LNK_COUNT``
+     - RO, write clears
+     - 0
+     - ``CODE_ERR`` 7:0, ``FRAME_ERR`` 15:8 of the last snapshot. Any write
+       clears both counters in the link domain.
+   * - ``0x14``
+     - ``LNK_BCID``
+     - RO
+     - 0
+     - BCID latched at BCR 11:0, ``FRAME_OK`` 12, ``VALID`` 16 (latched at
+       least once since reset)
+
+Status bits that come from the link domain (``RESET``, ``LOCK``, ``RUN``,
+``START_MISSED``) pass a two-register synchronizer and lag the link by up to
+three system cycles. ``RESET`` reads 1 while the link's reset is asserted.
+
+A snapshot request toggles into the link domain, the counters are copied into
+a hold register, and an acknowledge toggles back. ``SNAP_PEND`` is set from
+the request until the acknowledge arrives, and ``LNK_COUNT`` is valid while it
+is clear. A link whose clock has stopped leaves ``SNAP_PEND`` set, and no
+register access ever waits for a link clock. A snapshot pending across a link
+reset completes after the reset with the counter values after the reset.
+
+Overlap table
+~~~~~~~~~~~~~
+
+Entry ``e`` of boundary ``b`` is at ``0x4000 + 4 * (b * OVL_PAIRS + e)``,
+RW, reset 0: ``ROI_A`` 7:0, ``ROI_B`` 15:8, ``EN`` 16.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in the same cycle or while one is in progress
+     - Outcome
+   * - APB write of 1 to a W1C flag and a hardware set of that flag
+     - The flag stays set.
+   * - Write to ``LNK_COUNT`` and counting in the link domain
+     - The clear is applied in the link domain a few link cycles after the
+       write. Events after it are counted, and events before it are lost.
+   * - Snapshot request and clear arrive in the same link cycle
+     - The hold register takes the values before the clear.
+   * - Snapshot request while ``SNAP_PEND`` is set
+     - Ignored without error. The pending snapshot completes.
+   * - Alignment requests from software, ``ALIGN_ALL`` and auto-realign
+     - Merged into one pending request, one pulse.
+   * - Alignment request while the link's previous pulse is busy
+     - A new pulse is issued at the next strobe and the busy time restarts.
+   * - ``LNK_CFG`` write changing ``WR_DELAY`` while ``ALIGN_BUSY``
+     - Refused with ``PSLVERR``.
+   * - Register writes that check another register (``ORBIT_LEN``,
+       ``BC_LOAD``, ``TRIG_AGE``, ``BCID_OFS``)
+     - Checked against the values before the write.
+   * - Overlap table write and its use in cycle 0
+     - The write takes effect from the next cycle 0 after it completes.
+   * - APB write and a calibration engine write of one link result
+     - The APB write wins. (The engine is not built.)
+
+Calibration
+-----------
+
+The calibration engine is not built in this release. Links are aligned by
+software through the registers above, using the same procedure. These rules
+hold for the engine and for software.
+
+- A sample is valid only when ``LNK_BCID.FRAME_OK`` is set (CRC and error
+  bit, not the BCID check), the link saw no receive error, reset or start
+  missed during the step, and no BCR phase error was flagged. Invalid steps
+  are repeated a fixed number of times.
+- Write side: with ``RD_OFFSET`` 4, sweep ``WR_DELAY`` over 0 to 7, pulse,
+  wait for a BCR and read the latched BCID. The first step ``c`` whose BCID
+  differs from that of step 0, compared modulo ``ORBIT_LEN``, marks the frame
+  border (``c = 0`` if none does). Store ``WR_DELAY = (c + 4) mod 8``.
+- Read side: with that delay, scan the offsets. At each offset, measure the
+  frame age ``(BC_LOAD - BCID) mod ORBIT_LEN`` from the latch first, load it
+  as ``BCID_OFS``, then count CRC, BCID and receive errors over an
+  observation window. The error-free offsets form the raw window.
+- Minimum-latency mode takes the offset of the table above and sets
+  ``BCID_OFS`` to its age. Links whose ages differ are not admitted until
+  ``TRIG_AGE`` is set to a common age and every link is moved to it by target
+  mode.
+- Target mode takes the offset whose age equals ``TRIG_AGE``, provided it
+  lies between the minimum-latency offset and one crossing short of the
+  oldest error-free offset.
+
+Level-1 pipeline and readout
+----------------------------
+
+Not built in this release. The outputs are held as stated under Ports.

@@ -1,0 +1,30 @@
+// Build-derived sizes, included after the NUM_BARREL and NUM_ENDCAP parameters.
+
+// LINKS AND CANDIDATES
+localparam integer SMP_NB = NUM_BARREL;
+localparam integer SMP_NE = NUM_ENDCAP;
+localparam integer SMP_NL = NUM_BARREL + NUM_ENDCAP;
+localparam integer SMP_NCAND = 2 * NUM_BARREL + 4 * NUM_ENDCAP;
+localparam integer SMP_IDX_W = (SMP_NCAND > 256) ? 9 : (SMP_NCAND > 128) ? 8 :
+                               (SMP_NCAND > 64) ? 7 : (SMP_NCAND > 32) ? 6 : 5;
+
+// SLICES
+localparam integer SMP_NUM_SLICES = 4;
+localparam integer SMP_NB_SLICE = NUM_BARREL / 4;  // barrel links per slice
+localparam integer SMP_NE_SLICE = NUM_ENDCAP / 4;  // endcap links per slice
+localparam integer SMP_KPS = 2 * SMP_NB_SLICE + 4 * SMP_NE_SLICE;  // keys per slice
+
+// CANDIDATE RECORD {pt, ~index, flags, roi}, all zero when not valid
+localparam integer SMP_REC_ROI_LSB = 0;
+localparam integer SMP_REC_FLAGS_LSB = 8;
+localparam integer SMP_REC_IDXN_LSB = 12;
+localparam integer SMP_REC_PT_LSB = 12 + SMP_IDX_W;
+localparam integer SMP_REC_W = 16 + SMP_IDX_W;
+localparam integer SMP_KEY_W = 4 + SMP_IDX_W;  // compared bits, the top of the record
+
+// TRIGGER PATH CYCLES, counted from the strobe
+localparam integer SMP_SLICE_LEVELS = (SMP_KPS > 44) ? 22 : (SMP_KPS > 22) ? 17 : 12;
+localparam integer SMP_TX_START = 2 + 3 + (SMP_SLICE_LEVELS + 1) / 2 + 5;
+
+// OVERLAP BOUNDARIES: barrel ring, endcap ring, barrel to endcap
+localparam integer SMP_NBOUND = NUM_BARREL + 2 * NUM_ENDCAP;

@@ -1,0 +1,69 @@
+// Build-independent constants of the block.
+
+// CLOCKING
+localparam integer SMP_CYC_PER_XING = 11;  // system cycles per crossing
+localparam integer SMP_PHASE_W = 4;
+localparam integer SMP_PHASE_LAST = 10;
+localparam integer SMP_WORDS_PER_FRAME = 8;  // link words per crossing
+localparam integer SMP_PULSE_CYCLES = 4;  // alignment pulse stretch
+localparam integer SMP_SLOTS = 8;  // synchronization buffer depth
+localparam integer SMP_PTR_W = 3;
+localparam integer SMP_DELAY_W = 3;
+
+// BUNCH COUNTER
+localparam integer SMP_BCID_W = 12;
+localparam [11:0] SMP_ORBIT_DEFAULT = 12'd3564;
+localparam [11:0] SMP_ORBIT_MIN = 12'd16;
+
+// LINK TYPES
+localparam integer SMP_TYPE_BARREL = 0;
+localparam integer SMP_TYPE_ENDCAP = 1;
+localparam integer SMP_CAND_BARREL = 2;
+localparam integer SMP_CAND_ENDCAP = 4;
+
+// LINK WORDS
+localparam [7:0] SMP_K28_5 = 8'hBC;
+localparam [7:0] SMP_K29_7 = 8'hFD;
+localparam [7:0] SMP_D5_6 = 8'hC5;
+localparam [15:0] SMP_PAD_WORD = {SMP_D5_6, SMP_K28_5};
+localparam [1:0] SMP_PAD_CHARISK = 2'b01;
+localparam [1:0] SMP_EOF_CHARISK = 2'b01;
+
+// CANDIDATE WORD
+localparam integer SMP_ROI_LSB = 0;
+localparam integer SMP_ROI_W = 8;
+localparam integer SMP_PT_LSB = 8;
+localparam integer SMP_PT_W = 4;
+localparam integer SMP_CFLAGS_LSB = 12;
+localparam integer SMP_CFLAGS_W = 4;
+
+// FLAGS AND BCID WORD
+localparam integer SMP_FBCID_LSB = 0;
+localparam integer SMP_GFLAGS_LSB = 12;
+localparam integer SMP_GFLAGS_W = 4;
+
+// CRC-8, MSB first, no reflection, no final inversion
+localparam [7:0] SMP_CRC_POLY = 8'h07;
+localparam [7:0] SMP_CRC_INIT = 8'h00;
+
+// MULTIPLICITY
+localparam integer SMP_NUM_THR = 15;
+localparam integer SMP_MULT_W = 3;
+localparam integer SMP_MULT_VEC_W = SMP_NUM_THR * SMP_MULT_W;
+
+// OUTPUT FRAMES
+localparam integer SMP_TX_W = 64;
+localparam integer SMP_TX_WORDS = 11;
+localparam integer SMP_NUM_OUT = 16;  // sorted candidates sent
+localparam integer SMP_TX_CAND_W = 32;  // field of one sorted candidate in TX0
+localparam integer SMP_TX_IDX_LSB = 16;
+localparam integer SMP_TX_IDX_W = 9;
+
+// APB
+localparam integer SMP_APB_AW = 16;
+localparam integer SMP_APB_DW = 32;
+
+// OVERLAP TABLE
+localparam integer SMP_OVL_PAIRS = 2;  // entries per boundary
+localparam integer SMP_OVL_ENTRY_W = 17;
+localparam integer SMP_RBUS_AW = 10;

@@ -1,0 +1,90 @@
+// Register addresses and fields, byte addresses of 32-bit registers.
+
+// GLOBAL
+localparam [15:0] SMP_REG_ID = 16'h0000;
+localparam [15:0] SMP_REG_BUILD = 16'h0004;
+localparam [15:0] SMP_REG_BUILD2 = 16'h0008;
+localparam [15:0] SMP_REG_TIM_CFG = 16'h0010;
+localparam [15:0] SMP_REG_ORBIT_LEN = 16'h0014;
+localparam [15:0] SMP_REG_BC_LOAD = 16'h0018;
+localparam [15:0] SMP_REG_TRIG_AGE = 16'h001C;
+localparam [15:0] SMP_REG_LINK_CFG = 16'h0020;
+localparam [15:0] SMP_REG_TIM_STATUS = 16'h0024;
+localparam [15:0] SMP_REG_CMD = 16'h0028;
+localparam [15:0] SMP_REG_STICKY = 16'h0030;
+localparam [15:0] SMP_REG_IRQ_MASK = 16'h0034;
+localparam [15:0] SMP_REG_IRQ_STATUS = 16'h0038;
+localparam [15:0] SMP_REG_LINK_UP = 16'h0040;  // four words
+localparam [15:0] SMP_REG_LINK_FLAGGED = 16'h0050;  // four words
+
+localparam [31:0] SMP_ID_VALUE = 32'h534D_5001;
+
+// PER LINK, at SMP_LINK_BASE + l * SMP_LINK_STRIDE
+localparam [15:0] SMP_LINK_BASE = 16'h1000;
+localparam [15:0] SMP_LINK_STRIDE = 16'h0020;
+localparam [15:0] SMP_LNK_CFG = 16'h0000;
+localparam [15:0] SMP_LNK_CMD = 16'h0004;
+localparam [15:0] SMP_LNK_STATUS = 16'h0008;
+localparam [15:0] SMP_LNK_STICKY = 16'h000C;
+localparam [15:0] SMP_LNK_COUNT = 16'h0010;
+localparam [15:0] SMP_LNK_BCID = 16'h0014;
+
+// OVERLAP TABLE, at SMP_OVL_BASE + 4 * (boundary * OVL_PAIRS + entry)
+localparam [15:0] SMP_OVL_BASE = 16'h4000;
+
+// TIM_CFG
+localparam integer SMP_TIM_CFG_PHASE_LSB = 0;
+// LINK_CFG
+localparam integer SMP_LINK_CFG_LOCK_LOSS_LSB = 0;
+localparam [3:0] SMP_LOCK_LOSS_DEFAULT = 4'd4;
+// TIM_STATUS
+localparam integer SMP_TIM_STATUS_RUN = 0;
+localparam integer SMP_TIM_STATUS_BC_LSB = 16;
+// CMD
+localparam integer SMP_CMD_ALIGN_ALL = 0;
+localparam integer SMP_CMD_SNAP_ALL = 1;
+// STICKY, IRQ_MASK and IRQ_STATUS
+localparam integer SMP_IRQ_BCR_PHASE = 0;
+localparam integer SMP_IRQ_BCR_ORBIT = 1;
+localparam integer SMP_IRQ_CRC_ERR = 2;
+localparam integer SMP_IRQ_BCID_ERR = 3;
+localparam integer SMP_IRQ_RX_ERR = 4;
+localparam integer SMP_IRQ_LINK_DOWN = 5;
+localparam integer SMP_IRQ_W = 6;
+
+// LNK_CFG
+localparam integer SMP_LNK_CFG_MASK = 0;
+localparam integer SMP_LNK_CFG_AUTO = 1;
+localparam integer SMP_LNK_CFG_DELAY_LSB = 4;
+localparam integer SMP_LNK_CFG_OFFSET_LSB = 8;
+localparam integer SMP_LNK_CFG_BCID_OFS_LSB = 16;
+localparam [31:0] SMP_LNK_CFG_RESET = 32'h0000_0542;
+// LNK_CMD
+localparam integer SMP_LNK_CMD_ALIGN = 0;
+localparam integer SMP_LNK_CMD_SNAP = 1;
+// LNK_STATUS
+localparam integer SMP_LNK_ST_RESET = 0;
+localparam integer SMP_LNK_ST_LOCK = 1;
+localparam integer SMP_LNK_ST_RUN = 2;
+localparam integer SMP_LNK_ST_START_MISSED = 3;
+localparam integer SMP_LNK_ST_ALIGN_BUSY = 4;
+localparam integer SMP_LNK_ST_ALIVE = 5;
+localparam integer SMP_LNK_ST_ADMITTED = 6;
+localparam integer SMP_LNK_ST_UP = 7;
+localparam integer SMP_LNK_ST_SNAP_PEND = 8;
+// LNK_STICKY
+localparam integer SMP_LNK_STK_CRC = 0;
+localparam integer SMP_LNK_STK_BCID = 1;
+localparam integer SMP_LNK_STK_RX = 2;
+localparam integer SMP_LNK_STK_DOWN = 3;
+localparam integer SMP_LNK_STK_W = 4;
+// LNK_COUNT
+localparam integer SMP_LNK_COUNT_CODE_LSB = 0;
+localparam integer SMP_LNK_COUNT_FRAME_LSB = 8;
+// LNK_BCID
+localparam integer SMP_LNK_BCID_OK = 12;
+localparam integer SMP_LNK_BCID_VALID = 16;
+// OVERLAP ENTRY
+localparam integer SMP_OVL_ROI_A_LSB = 0;
+localparam integer SMP_OVL_ROI_B_LSB = 8;
+localparam integer SMP_OVL_EN = 16;
