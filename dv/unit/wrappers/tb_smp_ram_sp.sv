@@ -1,0 +1,166 @@
+`timescale 1ns / 1ps
+module tb_smp_ram_sp;
+
+  localparam int OPS = 6000;
+
+  logic clk;
+  int   cycle;
+  int   errors = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.13635 clk = ~clk;
+  end
+
+  task automatic fail(input string reason);
+    $display("FAIL: smp_ram_sp %s", reason);
+    $fatal(1);
+  endtask
+
+  // WATCHDOG
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > 4 * OPS) fail("watchdog");
+    end
+  end
+
+  // PORTS
+  // Instance a is two full macro columns, b is two columns with pad bits,
+  // c stays in flops.
+  logic ce = 1'b0;
+  logic we = 1'b0;
+  logic [7:0] addr = '0;
+  logic [511:0] wdata = '0;
+  logic [511:0] rdata_a;
+  logic [299:0] rdata_b;
+  logic [31:0] rdata_c;
+
+  smp_ram_sp #(
+      .DEPTH(128),
+      .WIDTH(512),
+      .AW   (7)
+  ) u_ram_a (
+      .clk  (clk),
+      .ce   (ce),
+      .we   (we),
+      .addr (addr[6:0]),
+      .wdata(wdata),
+      .rdata(rdata_a)
+  );
+
+  smp_ram_sp #(
+      .DEPTH(256),
+      .WIDTH(300),
+      .AW   (8)
+  ) u_ram_b (
+      .clk  (clk),
+      .ce   (ce),
+      .we   (we),
+      .addr (addr),
+      .wdata(wdata[299:0]),
+      .rdata(rdata_b)
+  );
+
+  smp_ram_sp #(
+      .DEPTH(16),
+      .WIDTH(32),
+      .AW   (4)
+  ) u_ram_c (
+      .clk  (clk),
+      .ce   (ce),
+      .we   (we),
+      .addr (addr[3:0]),
+      .wdata(wdata[31:0]),
+      .rdata(rdata_c)
+  );
+
+  // Hierarchical references fail the build if the expected structure is missing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire macro_a_last = u_ram_a.g_macro.g_col[1].u_macro.clk;
+  wire macro_b_last = u_ram_b.g_macro.g_col[1].u_macro.clk;
+  wire flops_c = u_ram_c.g_flop.ram_rdata_r[0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SHADOW MEMORIES
+  logic [511:0] shadow_a[128];
+  logic [299:0] shadow_b[256];
+  logic [31:0] shadow_c[16];
+  logic [255:0] known_b = '0;
+
+  function automatic logic [511:0] random_word();
+    logic [511:0] word;
+    for (int i = 0; i < 16; i++) word[i*32+:32] = $urandom;
+    return word;
+  endfunction
+
+  task automatic check_read(input logic [7:0] read_addr);
+    if (rdata_a !== shadow_a[read_addr[6:0]]) begin
+      errors++;
+      if (errors < 5) $display("a[%0d]: read %h", read_addr[6:0], rdata_a);
+    end
+    if (known_b[read_addr] && rdata_b !== shadow_b[read_addr]) begin
+      errors++;
+      if (errors < 5) $display("b[%0d]: read %h", read_addr, rdata_b);
+    end
+    if (rdata_c !== shadow_c[read_addr[3:0]]) begin
+      errors++;
+      if (errors < 5) $display("c[%0d]: read %h", read_addr[3:0], rdata_c);
+    end
+  endtask
+
+  initial begin
+    logic read_pending;
+    logic [7:0] read_addr;
+    int reads;
+    read_pending = 1'b0;
+    read_addr = '0;
+    reads = 0;
+
+    // FILL
+    for (int i = 0; i < 128; i++) begin
+      @(negedge clk);
+      ce = 1'b1;
+      we = 1'b1;
+      addr = 8'(i);
+      wdata = random_word();
+      shadow_a[i] = wdata;
+      shadow_b[i] = wdata[299:0];
+      known_b[i] = 1'b1;
+      shadow_c[i%16] = wdata[31:0];
+    end
+
+    // RANDOM TRAFFIC
+    // Data is checked exactly one cycle after each read.
+    for (int i = 0; i < OPS; i++) begin
+      @(negedge clk);
+      if (read_pending) begin
+        check_read(read_addr);
+        reads++;
+      end
+      ce = ($urandom_range(0, 3) != 0);
+      we = ($urandom_range(0, 2) == 0);
+      addr = (i % 2 == 0) ? 8'($urandom_range(0, 127)) : 8'($urandom);
+      wdata = random_word();
+      read_pending = ce && !we;
+      read_addr = addr;
+      if (ce && we) begin
+        shadow_a[addr[6:0]] = wdata;
+        shadow_b[addr] = wdata[299:0];
+        known_b[addr] = 1'b1;
+        shadow_c[addr[3:0]] = wdata[31:0];
+      end
+    end
+    @(negedge clk);
+    if (read_pending) check_read(read_addr);
+    ce = 1'b0;
+
+    if (errors != 0) fail($sformatf("%0d read mismatches", errors));
+    if (reads < OPS / 3) fail($sformatf("only %0d reads", reads));
+    $display("PASS: smp_ram_sp");
+    $finish;
+  end
+
+endmodule

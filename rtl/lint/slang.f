@@ -1,0 +1,2 @@
+-Wextra
+-Werror

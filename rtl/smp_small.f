@@ -1,0 +1,20 @@
++incdir+rtl/include
++incdir+rtl
+rtl/smp_cand_dec.v
+rtl/smp_crc8.v
+rtl/smp_frame_mon.v
+rtl/smp_link.v
+rtl/smp_link_rx.v
+rtl/smp_mult.v
+rtl/smp_out_fmt.v
+rtl/smp_overlap.v
+rtl/smp_ram_2c.v
+rtl/smp_ram_sp.v
+rtl/smp_regs.v
+rtl/smp_rst_sync.v
+rtl/smp_sort.v
+rtl/smp_sort_net.v
+rtl/smp_sync.v
+rtl/smp_sync_buf.v
+rtl/smp_timing.v
+rtl/smp_top.v

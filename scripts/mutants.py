@@ -1,0 +1,443 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+TABLE = "dv/mutants/table.tsv"
+WAIVERS = "dv/mutants/waivers.tsv"
+RESULTS = "build/mutants/results.tsv"
+WORK = "build/mutants"
+MAX_WAIVERS = 2
+HEADER = (
+    "# Deliberate test bugs. Each row is applied to a copy of the tree under "
+    "build/mutants/, never to the design itself.\n"
+    "id\tunit\tfile\tline\toperator\told\tnew\ttest\n"
+)
+COLUMNS = ["id", "unit", "file", "line", "operator", "old", "new", "test"]
+
+# LINE CLASSES
+DECLARATION = re.compile(
+    r"^\s*(module|endmodule|input|output|inout|wire|reg|integer|genvar|parameter|"
+    r"localparam|function|endfunction|task|endtask|generate|endgenerate|"
+    r"`|always|initial|default\s*:?\s*$|end\b|begin\b|else\s*(begin)?\s*$|\)|\(|case|endcase)"
+)
+CONTROL_NAME = re.compile(
+    r"(state|cnt|count|ptr|pointer|addr|en\b|_en_|enable|valid|vld|req|ack|busy|"
+    r"lock|arm|run|pend|start|stop|done|sel|phase|strobe|pulse|ready|full|empty|"
+    r"toggle|tgl|flag|sticky|err|error|last|first|timer|timeout|step|retry|miss)",
+    re.IGNORECASE,
+)
+ASSIGN = re.compile(r"^(\s*)(assign\s+)?([A-Za-z_][\w.\[\]:+\- ]*?)\s*(<=|=)(?!=)\s*(.*)$")
+CONDITION = re.compile(r"^\s*(end\s+)?(else\s+)?if\s*\(")
+
+
+def strip_comment(text):
+    return text.split("//", 1)[0].rstrip()
+
+
+def expression_span(line):
+    """Return (start, end) of the part of a line that holds an expression."""
+    code = strip_comment(line)
+    match = CONDITION.match(code)
+    if match:
+        start = match.end() - 1
+        depth = 0
+        for index in range(start, len(code)):
+            if code[index] == "(":
+                depth += 1
+            elif code[index] == ")":
+                depth -= 1
+                if depth == 0:
+                    return start + 1, index
+        return None
+    match = ASSIGN.match(code)
+    if match and code.rstrip().endswith(";"):
+        return match.start(5), len(code.rstrip()) - 1
+    return None
+
+
+def outside_brackets(text, start, end):
+    """Positions in text[start:end] that are not inside [] or quotes."""
+    depth = 0
+    positions = []
+    for index in range(start, end):
+        char = text[index]
+        if char == "[":
+            depth += 1
+        elif char == "]":
+            depth -= 1
+        elif depth == 0:
+            positions.append(index)
+    return set(positions)
+
+
+def operand_end(text, index, end):
+    """End of the simple operand that starts at index, or None."""
+    while index < end and text[index] == " ":
+        index += 1
+    if index < end and text[index] in "~!":
+        index += 1
+    if index < end and text[index] == "(":
+        depth = 0
+        for pos in range(index, end):
+            if text[pos] == "(":
+                depth += 1
+            elif text[pos] == ")":
+                depth -= 1
+                if depth == 0:
+                    return pos + 1
+        return None
+    match = re.compile(r"[A-Za-z_][\w]*(\s*\[[^\]]*\])*").match(text, index, end)
+    if match and match.end() > index:
+        return match.end()
+    return None
+
+
+def faults(line):
+    """Every (operator, new line) that the fixed operator list allows."""
+    span = expression_span(line)
+    if span is None:
+        return []
+    start, end = span
+    free = outside_brackets(line, start, end)
+    found = []
+
+    def replace(pos, length, text):
+        return line[:pos] + text + line[pos + length:]
+
+    # Conditions on parameters only are elaboration-time choices, not logic.
+    names = re.findall(r"[A-Za-z_]\w*", line[start:end])
+    if names and all(name.isupper() or name[0].isdigit() for name in names):
+        return []
+
+    if CONDITION.match(line):
+        found.append(("invert-condition",
+                      line[:start] + "!(" + line[start:end] + ")" + line[end:]))
+
+    for match in re.finditer(r"==|!=", line[start:end]):
+        pos = start + match.start()
+        if pos in free and line[pos + 2:pos + 3] != "=":
+            found.append(("eq-ne", replace(pos, 2, "!=" if match.group() == "==" else "==")))
+
+    for match in re.finditer(r"(?<![<>=!])(<=|<|>=|>)(?![<>=])", line[start:end]):
+        pos = start + match.start()
+        if pos in free:
+            swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[match.group()]
+            found.append(("lt-le", replace(pos, len(match.group()), swap)))
+
+    for match in re.finditer(r"(?<=[\w)\]] )([+-])(?= [\w(])", line[start:end]):
+        pos = start + match.start()
+        left = re.findall(r"\w+", line[start:pos])[-1:]
+        right = re.findall(r"\w+", line[pos:end])[:1]
+        if left and right and left[0].isupper() and right[0].isupper():
+            continue
+        if pos in free:
+            found.append(("add-sub", replace(pos, 1, "-" if match.group() == "+" else "+")))
+
+    for match in re.finditer(r"&&|\|\||(?<![&|~^])[&|](?![&|])", line[start:end]):
+        pos = start + match.start()
+        if pos not in free:
+            continue
+        swap = {"&&": "||", "||": "&&", "&": "|", "|": "&"}[match.group()]
+        found.append(("and-or", replace(pos, len(match.group()), swap)))
+        # Drop the right-hand term of a binary AND or OR.
+        before = line[start:pos].rstrip()
+        if before and (before[-1].isalnum() or before[-1] in "_)]"):
+            term_end = operand_end(line, pos + len(match.group()), end)
+            if term_end is not None:
+                cut_start = len(line[:pos].rstrip())
+                found.append(("drop-term", line[:cut_start] + line[term_end:]))
+
+    for match in re.finditer(r"(\d+)'([dh])([0-9a-fA-F_]+)", line[start:end]):
+        pos = start + match.start()
+        if pos not in free:
+            continue
+        width = int(match.group(1))
+        value = int(match.group(3).replace("_", ""), 10 if match.group(2) == "d" else 16)
+        new_value = value + 1 if value + 1 < (1 << width) else value - 1
+        if new_value < 0:
+            continue
+        digits = str(new_value) if match.group(2) == "d" else format(new_value, "x")
+        text = "%d'%s%s" % (width, match.group(2), digits)
+        found.append(("const-off-by-one", replace(pos, len(match.group()), text)))
+
+    for match in re.finditer(r"1'b([01])", line[start:end]):
+        pos = start + match.start()
+        if pos in free:
+            found.append(("stuck-bit", replace(pos, 4, "1'b" + ("1" if match.group(1) == "0" else "0"))))
+
+    for match in re.finditer(r"(?<![\w.])([A-Za-z_]\w*)\[([^\]:+]+)\]", line[start:end]):
+        pos = start + match.start()
+        if pos in free:
+            stuck = random.Random(line + str(pos)).choice(["1'b0", "1'b1"])
+            found.append(("stuck-bit", replace(pos, len(match.group()), stuck)))
+
+    return [(op, new) for op, new in found if new != line]
+
+
+def classify(line):
+    """control or datapath, from what the line assigns or tests."""
+    code = strip_comment(line)
+    if CONDITION.match(code):
+        return "control"
+    match = ASSIGN.match(code)
+    if match and CONTROL_NAME.search(match.group(3)):
+        return "control"
+    if match and re.search(r"==|!=|&&|\|\||(?<![<])[<>](?!=)", match.group(5)):
+        return "control"
+    return "datapath"
+
+
+def eligible_lines(path):
+    lines = []
+    in_block_comment = False
+    with open(path) as handle:
+        for number, text in enumerate(handle, start=1):
+            text = text.rstrip("\n")
+            stripped = text.strip()
+            if in_block_comment:
+                if "*/" in stripped:
+                    in_block_comment = False
+                continue
+            if stripped.startswith("/*"):
+                in_block_comment = "*/" not in stripped
+                continue
+            if not stripped or stripped.startswith("//") or "\t" in text:
+                continue
+            if DECLARATION.match(stripped) and not CONDITION.match(stripped):
+                continue
+            if faults(text):
+                lines.append((number, text))
+    return lines
+
+
+def seeded_stream(seed, path):
+    """A fixed byte stream for shuf --random-source, derived from the seed."""
+    with open(path, "wb") as handle:
+        for block in range(4096):
+            handle.write(hashlib.sha256(("%s:%d" % (seed, block)).encode()).digest())
+
+
+def shuf(items, count, source):
+    if count <= 0 or not items:
+        return []
+    text = "".join(item + "\n" for item in items)
+    run = subprocess.run(["shuf", "-n", str(count), "--random-source=" + source],
+                         input=text, capture_output=True, text=True, check=True)
+    return run.stdout.splitlines()
+
+
+def read_table(path):
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path) as handle:
+        for text in handle:
+            if text.startswith("#") or text.startswith("id\t") or not text.strip():
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if len(fields) != len(COLUMNS):
+                raise SystemExit("mutants: unparsed table row: " + text.rstrip())
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def draw(args):
+    table = args.table
+    os.makedirs(os.path.dirname(table), exist_ok=True)
+    if not os.path.exists(table):
+        with open(table, "w") as handle:
+            handle.write(HEADER)
+    rows = read_table(table)
+    taken = {(row["file"], row["line"]) for row in rows}
+
+    pools = {"control": [], "datapath": []}
+    for path in sorted(args.files):
+        for number, text in eligible_lines(path):
+            if (path, str(number)) not in taken:
+                pools[classify(text)].append("%s:%d" % (path, number))
+
+    os.makedirs(WORK, exist_ok=True)
+    source = os.path.join(WORK, "random-%s.bin" % args.seed)
+    seeded_stream(args.seed, source)
+    control_count = (args.count + 1) // 2
+    picks = shuf(pools["control"], control_count, source)
+    picks += shuf(pools["datapath"], args.count - len(picks), source)
+    if len(picks) < args.count:
+        print("mutants: only %d eligible lines for %d mutants" % (len(picks), args.count))
+        return 1
+
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    rng = random.Random(args.seed)
+    new_rows = []
+    for pick in picks:
+        path, number = pick.rsplit(":", 1)
+        with open(path) as handle:
+            text = handle.read().splitlines()[int(number) - 1]
+        operator, new = rng.choice(faults(text))
+        new_rows.append([
+            "M%03d" % next_id, args.unit, path, number, operator,
+            text.strip(), new.strip(), args.test,
+        ])
+        next_id += 1
+    with open(table, "a") as handle:
+        for row in new_rows:
+            handle.write("\t".join(row) + "\n")
+            print("\t".join(row))
+    return 0
+
+
+def tree_files():
+    run = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"],
+                         capture_output=True, text=True, check=True)
+    return [path for path in run.stdout.splitlines() if os.path.isfile(path)]
+
+
+def make_has_target(copy, target):
+    run = subprocess.run(["make", "-n", target], cwd=copy,
+                         stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    return run.returncode == 0
+
+
+def run_one(row, files, timeout, jobs):
+    copy = os.path.join(WORK, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    for path in files:
+        target = os.path.join(copy, path)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(path, target)
+
+    # APPLY
+    path = os.path.join(copy, row["file"])
+    if not os.path.exists(path):
+        return "line-gone", 0.0, "file missing"
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line-gone", 0.0, "old text not on line %s" % row["line"]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+    # BUILD, THEN TEST
+    log_path = os.path.join(copy, "mutant.log")
+    started = time.time()
+    # Lint warnings are not fatal in a mutant copy, so that a fault that also
+    # draws a width warning is still tested rather than lost as no-build.
+    make = ["make", "-j%d" % jobs, "VLT_JOBS=%d" % jobs, "VLT_MUTANT_FLAGS=-Wno-fatal"]
+    with open(log_path, "w") as log:
+        try:
+            if make_has_target(copy, row["test"] + "-build"):
+                build = subprocess.run(make + [row["test"] + "-build"], cwd=copy, stdout=log,
+                                       stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                       timeout=timeout)
+                if build.returncode != 0:
+                    return "no-build", time.time() - started, "build failed"
+            test = subprocess.run(make + [row["test"]], cwd=copy, stdout=log,
+                                  stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                  timeout=max(1, timeout - (time.time() - started)))
+        except subprocess.TimeoutExpired:
+            return "timeout", time.time() - started, "wall-clock limit %d s" % timeout
+    elapsed = time.time() - started
+    if test.returncode == 0:
+        return "survived", elapsed, ""
+    with open(log_path, errors="replace") as handle:
+        text = handle.read()
+    fail_lines = [l for l in text.splitlines() if l.startswith("FAIL:")]
+    if fail_lines:
+        return "killed", elapsed, fail_lines[-1]
+    if re.search(r"%Error.*(Assertion failed|\$stop)|%Fatal|Assertion failed", text):
+        return "killed", elapsed, "assertion"
+    return "no-build", elapsed, "exit %d without a FAIL line" % test.returncode
+
+
+def read_waivers():
+    waivers = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            for text in handle:
+                if text.startswith("#") or not text.strip():
+                    continue
+                mutant, _, reason = text.rstrip("\n").partition("\t")
+                if not reason.strip():
+                    raise SystemExit("mutants: waiver of %s has no reason" % mutant)
+                waivers[mutant] = reason.strip()
+    if len(waivers) > MAX_WAIVERS:
+        raise SystemExit("mutants: %d waivers, at most %d allowed" % (len(waivers), MAX_WAIVERS))
+    return waivers
+
+
+def run(args):
+    if not os.path.exists(args.table):
+        print("mutants: FAIL %s does not exist" % args.table)
+        return 1
+    rows = read_table(args.table)
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        print("mutants: no mutants drawn yet in %s" % args.table)
+        return 0
+    waivers = read_waivers()
+    files = tree_files()
+    workers = max(1, (os.cpu_count() or 2) // args.jobs)
+    os.makedirs(WORK, exist_ok=True)
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = {pool.submit(run_one, row, files, args.timeout, args.jobs): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            try:
+                results[row["id"]] = future.result()
+            except Exception as error:  # a crash of the runner is no kill
+                results[row["id"]] = ("error", 0.0, str(error))
+
+    bad = 0
+    counts = {}
+    with open(RESULTS, "w") as handle:
+        handle.write("id\tunit\ttest\tstatus\tseconds\tnote\n")
+        for row in rows:
+            status, seconds, note = results[row["id"]]
+            if status == "survived" and row["id"] in waivers:
+                status, note = "waived", waivers[row["id"]]
+            counts[status] = counts.get(status, 0) + 1
+            if status not in ("killed", "waived"):
+                bad += 1
+            handle.write("%s\t%s\t%s\t%s\t%.0f\t%s\n" % (
+                row["id"], row["unit"], row["test"], status, seconds, note))
+            print("%-10s %s %s %s:%s %s %s" % (status.upper(), row["id"], row["unit"],
+                                               row["file"], row["line"], row["operator"], note))
+    summary = ", ".join("%d %s" % (counts[key], key) for key in sorted(counts))
+    print("mutants: %s%s" % (summary, "" if bad == 0 else " (FAIL)"))
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="one-line RTL mutants, drawn and run")
+    parser.add_argument("--table", default=TABLE)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--seed", required=True)
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("files", nargs="+")
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--ids", nargs="*")
+    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=2, help="cores per mutant")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
