@@ -1,0 +1,266 @@
+`timescale 1ps / 1fs
+module tb_smp_cand_dec #(
+    parameter int NUM_BARREL = 32,
+    parameter int NUM_ENDCAP = 72,
+    parameter int SEED = 1
+);
+
+  localparam int NL = NUM_BARREL + NUM_ENDCAP;
+  localparam int NCAND = 2 * NUM_BARREL + 4 * NUM_ENDCAP;
+  localparam int KPS = NCAND / 4;
+  localparam int IDX_W = (NCAND > 256) ? 9 : (NCAND > 128) ? 8 : (NCAND > 64) ? 7 : 6;
+  localparam int REC_W = 16 + IDX_W;
+  localparam int RANDOM_XINGS = 300;
+  localparam int MAX_CYCLES = 8000;
+  localparam string NAME = (NUM_BARREL == 32) ? "cand_dec large" : "cand_dec small";
+
+  logic clk;
+  logic rst_n = 1'b0;
+  logic [3:0] tim_phase = '0;
+  logic tim_run = 1'b0;
+  logic [32*NUM_BARREL-1:0] lnk_rd_cand_b = '0;
+  logic [64*NUM_ENDCAP-1:0] lnk_rd_cand_e = '0;
+  logic [NL-1:0] lnk_ok = '0;
+  logic [NL-1:0] lnk_frame_good = '0;
+  logic [NCAND-1:0] ovl_veto = '0;
+  wire [KPS*REC_W-1:0] dec_slice_rec_q;
+  wire [NL-1:0] dec_used_q;
+
+  initial begin
+    clk = 1'b0;
+    forever #1136 clk = ~clk;
+  end
+
+  smp_cand_dec #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP)
+  ) u_dut (
+      .clk_sys        (clk),
+      .rst_sys_n      (rst_n),
+      .tim_phase      (tim_phase),
+      .tim_run        (tim_run),
+      .lnk_rd_cand_b  (lnk_rd_cand_b),
+      .lnk_rd_cand_e  (lnk_rd_cand_e),
+      .lnk_ok         (lnk_ok),
+      .lnk_frame_good (lnk_frame_good),
+      .ovl_veto       (ovl_veto),
+      .dec_slice_rec_q(dec_slice_rec_q),
+      .dec_used_q     (dec_used_q)
+  );
+
+  // CROSSING STIMULUS
+  logic [15:0] cand_word[NCAND];
+  logic [NL-1:0] xing_ok;
+  logic [NL-1:0] xing_good;
+  logic [NCAND-1:0] xing_veto;
+  logic [NL-1:0] prev_used;
+  bit prev_used_valid = 1'b0;
+  int cycle = 0;
+  int records_checked = 0;
+  int valid_seen = 0;
+  string step_name = "reset";
+
+  task automatic fail(input string reason);
+    $display("FAIL: %s %s (%s)", NAME, reason, step_name);
+    $fatal(1);
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > MAX_CYCLES) fail("watchdog");
+    end
+  end
+
+  // REFERENCE
+  // Slice k takes its barrel links, then its endcap links, in link order,
+  // each link with its slots in order.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic void slice_cands(input int k, output int cands[$]);
+    int index;
+    cands = {};
+    for (int link = 0; link < NL; link++) begin
+      if (link < NUM_BARREL) begin
+        if (link * 4 / NUM_BARREL != k) continue;
+        for (int s = 0; s < 2; s++) cands.push_back(2 * link + s);
+      end else begin
+        if ((link - NUM_BARREL) * 4 / NUM_ENDCAP != k) continue;
+        index = 2 * NUM_BARREL + 4 * (link - NUM_BARREL);
+        for (int s = 0; s < 4; s++) cands.push_back(index + s);
+      end
+    end
+  endfunction
+
+  function automatic int link_of(int cand);
+    int link;
+    link = -1;
+    for (int l = 0; l < NL; l++) begin
+      if (l < NUM_BARREL && cand >= 2 * l && cand < 2 * l + 2) link = l;
+      if (l >= NUM_BARREL && cand >= 2 * NUM_BARREL + 4 * (l - NUM_BARREL) &&
+          cand < 2 * NUM_BARREL + 4 * (l - NUM_BARREL) + 4)
+        link = l;
+    end
+    return link;
+  endfunction
+
+  function automatic logic [REC_W-1:0] record(int cand);
+    logic [15:0] word;
+    logic [8:0] index;
+    int link;
+    word = cand_word[cand];
+    link = link_of(cand);
+    index = 9'(cand);
+    if (word[11:8] == 0 || !xing_ok[link] || !xing_good[link] || xing_veto[cand]) return '0;
+    return {word[11:8], ~index[IDX_W-1:0], word[15:12], word[7:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [NCAND-1:0] random_cands();
+    logic [NCAND-1:0] bits;
+    foreach (bits[c]) bits[c] = 1'($urandom);
+    return bits;
+  endfunction
+
+  // Three in four links are set.
+  function automatic logic [NL-1:0] mostly_set();
+    logic [NL-1:0] bits;
+    foreach (bits[l]) bits[l] = $urandom_range(3) != 0;
+    return bits;
+  endfunction
+
+  // CYCLE STEP
+  task automatic step();
+    @(posedge clk);
+    #200;
+  endtask
+
+  task automatic check_slice(input int k);
+    int cands[$];
+    logic [REC_W-1:0] want;
+    slice_cands(k, cands);
+    if (cands.size() != KPS) fail($sformatf("slice %0d has %0d candidates", k, cands.size()));
+    for (int p = 0; p < KPS; p++) begin
+      want = record(cands[p]);
+      records_checked++;
+      if (want != 0) valid_seen++;
+      if (dec_slice_rec_q[REC_W*p+:REC_W] !== want) begin
+        fail($sformatf("slice %0d position %0d (candidate %0d): record %h, expected %h", k, p,
+                       cands[p], dec_slice_rec_q[REC_W*p+:REC_W], want));
+      end
+    end
+  endtask
+
+  task automatic check_used(input logic [NL-1:0] want, input int phase);
+    if (dec_used_q !== want) begin
+      fail($sformatf("cycle %0d: used links %h, expected %h", phase, dec_used_q, want));
+    end
+  endtask
+
+  // One crossing. Slots and link status change at the strobe edge,
+  // frame_good at the end of cycle 0. The veto is only defined in cycles 1
+  // to 4, so other cycles get noise.
+  task automatic crossing();
+    step();
+    tim_phase = 4'd0;
+    for (int c = 0; c < NCAND; c++) begin
+      if (c < 2 * NUM_BARREL) lnk_rd_cand_b[16*c+:16] = cand_word[c];
+      else lnk_rd_cand_e[16*(c-2*NUM_BARREL)+:16] = cand_word[c];
+    end
+    lnk_ok = xing_ok;
+    ovl_veto = random_cands();
+    #10;
+    if (prev_used_valid) check_used(prev_used, 0);
+    for (int phase = 1; phase < 11; phase++) begin
+      step();
+      tim_phase = phase[3:0];
+      if (phase == 1) lnk_frame_good = xing_good;
+      ovl_veto = (phase <= 4) ? xing_veto : random_cands();
+      #10;
+      if (phase >= 2 && phase <= 5) check_slice(phase - 2);
+      if (phase == 1 && prev_used_valid) check_used(prev_used, 1);
+      if (phase >= 2) check_used(xing_ok & xing_good, phase);
+    end
+    prev_used = xing_ok & xing_good;
+    prev_used_valid = 1'b1;
+  endtask
+
+  task automatic random_crossing(input int zero_pt_in_16);
+    foreach (cand_word[c]) begin
+      cand_word[c] = 16'($urandom);
+      if ($urandom_range(15) < zero_pt_in_16) cand_word[c][11:8] = 4'd0;
+    end
+    xing_ok = mostly_set();
+    xing_good = mostly_set();
+    xing_veto = random_cands() & random_cands();
+    crossing();
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    repeat (3) @(posedge clk);
+    #200;
+    rst_n = 1'b1;
+    step();
+    tim_run = 1'b1;
+
+    // INDEX AND SLICE MAPPING
+    // Every candidate is valid and carries its own index in roi and flags.
+    step_name = "index map";
+    foreach (cand_word[c]) cand_word[c] = {c[11:8] ^ 4'h5, 4'(c % 15 + 1), c[7:0]};
+    xing_ok = '1;
+    xing_good = '1;
+    xing_veto = '0;
+    crossing();
+    crossing();
+
+    // MASK, BAD FRAME AND VETO
+    // Each drops exactly the candidates it names.
+    step_name = "masked links";
+    xing_ok = '1;
+    for (int l = 0; l < NL; l += 3) xing_ok[l] = 1'b0;
+    crossing();
+    step_name = "bad frames";
+    xing_ok = '1;
+    xing_good = '1;
+    for (int l = 1; l < NL; l += 4) xing_good[l] = 1'b0;
+    crossing();
+    step_name = "vetoed candidates";
+    xing_good = '1;
+    for (int c = 0; c < NCAND; c += 5) xing_veto[c] = 1'b1;
+    crossing();
+    step_name = "pt zero";
+    xing_veto = '0;
+    foreach (cand_word[c]) if (c % 2 == 1) cand_word[c][11:8] = 4'd0;
+    crossing();
+
+    // RANDOM CROSSINGS
+    step_name = "random";
+    for (int x = 0; x < RANDOM_XINGS; x++) random_crossing(x % 8);
+
+    // RESET IN MID-TRAFFIC
+    // The used-link register is only loaded in cycle 1, so it is checked from
+    // the first crossing after the reset on.
+    step_name = "reset";
+    step();
+    tim_phase = 4'd3;
+    #300;
+    rst_n = 1'b0;
+    #3000;
+    tim_run = 1'b0;
+    tim_phase = 4'd0;
+    @(posedge clk);
+    #200;
+    rst_n = 1'b1;
+    step();
+    tim_run = 1'b1;
+    prev_used_valid = 1'b0;
+    for (int x = 0; x < 5; x++) random_crossing(4);
+
+    if (valid_seen < RANDOM_XINGS * KPS) fail($sformatf("only %0d valid records", valid_seen));
+    $display("%s: %0d records checked, %0d valid", NAME, records_checked, valid_seen);
+    $display("PASS: %s", NAME);
+    $finish(0);
+  end
+
+endmodule

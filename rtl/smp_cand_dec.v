@@ -1,0 +1,91 @@
+// Candidate decoder and sector mask, presenting one slice of records per cycle.
+module smp_cand_dec #(
+    parameter integer NUM_BARREL = 32,
+    parameter integer NUM_ENDCAP = 72
+) (
+    clk_sys,
+    rst_sys_n,
+    tim_phase,
+    tim_run,
+    lnk_rd_cand_b,
+    lnk_rd_cand_e,
+    lnk_ok,
+    lnk_frame_good,
+    ovl_veto,
+    dec_slice_rec_q,
+    dec_used_q
+);
+
+  `include "smp_defs.vh"
+  `include "smp_build.vh"
+
+  localparam integer KPS = SMP_KPS;
+  localparam integer REC_W = SMP_REC_W;
+  localparam integer BARREL_KEYS = SMP_CAND_BARREL * SMP_NB_SLICE;  // per slice, ahead of endcap
+
+  input clk_sys;
+  input rst_sys_n;
+  input [3:0] tim_phase;
+  input tim_run;
+  input [32*NUM_BARREL-1:0] lnk_rd_cand_b;
+  input [64*NUM_ENDCAP-1:0] lnk_rd_cand_e;
+  input [SMP_NL-1:0] lnk_ok;  // up and admitted
+  input [SMP_NL-1:0] lnk_frame_good;
+  input [SMP_NCAND-1:0] ovl_veto;
+  output [KPS*REC_W-1:0] dec_slice_rec_q;
+  output reg [SMP_NL-1:0] dec_used_q;
+
+  // Barrel words already sit at their candidate index, and endcap words follow.
+  wire [16*SMP_NCAND-1:0] dec_cand = {lnk_rd_cand_e, lnk_rd_cand_b};
+  wire [SMP_NL-1:0] dec_link_used = lnk_ok & lnk_frame_good;
+  reg [1:0] dec_slice_q;  // slice formed in this cycle
+
+  // SLICE SELECT
+  // Slice k is formed in cycle 1 + k. The select is registered because it
+  // fans out to every record bit.
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      dec_slice_q <= 2'd0;
+    end else begin
+      dec_slice_q <= tim_phase[1:0];
+    end
+  end
+
+  // USED LINKS, CYCLE 1
+  always @(posedge clk_sys) begin
+    if (tim_run && (tim_phase == 4'd1)) dec_used_q <= dec_link_used;
+  end
+
+  // RECORDS
+  genvar pos;
+  genvar slice;
+  generate
+    for (pos = 0; pos < KPS; pos = pos + 1) begin : g_pos
+      wire [4*REC_W-1:0] rec;
+      reg  [  REC_W-1:0] rec_q;
+
+      for (slice = 0; slice < SMP_NUM_SLICES; slice = slice + 1) begin : g_slice
+        localparam integer LINK = (pos < BARREL_KEYS) ?
+            slice * SMP_NB_SLICE + pos / SMP_CAND_BARREL :
+            NUM_BARREL + slice * SMP_NE_SLICE + (pos - BARREL_KEYS) / SMP_CAND_ENDCAP;
+        localparam integer INDEX = (pos < BARREL_KEYS) ?
+            SMP_CAND_BARREL * LINK + pos % SMP_CAND_BARREL :
+            SMP_CAND_BARREL * NUM_BARREL + SMP_CAND_ENDCAP * (LINK - NUM_BARREL) +
+            (pos - BARREL_KEYS) % SMP_CAND_ENDCAP;
+
+        wire [15:0] word = dec_cand[16*INDEX+:16];
+        wire [SMP_PT_W-1:0] pt = word[SMP_PT_LSB+:SMP_PT_W];
+        wire valid = (|pt) & dec_link_used[LINK] & ~ovl_veto[INDEX];
+
+        assign rec[REC_W*slice+:REC_W] = valid ?
+            {pt, ~INDEX[SMP_IDX_W-1:0], word[SMP_CFLAGS_LSB+:SMP_CFLAGS_W], word[SMP_ROI_LSB+:SMP_ROI_W]} :
+            {REC_W{1'b0}};
+      end
+
+      always @(posedge clk_sys) rec_q <= rec[REC_W*dec_slice_q+:REC_W];
+
+      assign dec_slice_rec_q[REC_W*pos+:REC_W] = rec_q;
+    end
+  endgenerate
+
+endmodule
