@@ -173,7 +173,7 @@ def faults(line):
         if pos in free:
             found.append(("stuck-bit", replace(pos, 4, "1'b" + ("1" if match.group(1) == "0" else "0"))))
 
-    for match in re.finditer(r"(?<![\w.])([A-Za-z_]\w*)\[([^\]:+]+)\]", line[start:end]):
+    for match in re.finditer(r"(?<![\w.])([A-Za-z_]\w*)\[([^\]:+]+)\](?![\w.\[])", line[start:end]):
         pos = start + match.start()
         if pos in free:
             stuck = random.Random(line + str(pos)).choice(["1'b0", "1'b1"])
