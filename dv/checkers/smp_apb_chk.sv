@@ -1,0 +1,94 @@
+// Assertions on the APB4 port of the register file: phases, stable transfer and wait states.
+module smp_apb_chk #(
+    parameter int ADDR_W = 16
+) (
+    input logic clk_sys,
+    input logic rst_sys_n,
+    input logic [ADDR_W-1:0] apb_paddr,
+    input logic apb_psel,
+    input logic apb_penable,
+    input logic apb_pwrite,
+    input logic [31:0] apb_pwdata,
+    input logic [3:0] apb_pstrb,
+    input logic apb_pready,
+    input logic apb_pslverr
+);
+
+  // TRANSFER TRACKING
+  // setup_seen marks a transfer whose setup phase was sampled out of reset.
+  // Only such a transfer has the fixed wait states. One that began in reset
+  // may take one more access cycle after the release.
+  logic setup_seen;
+  int   waits;
+
+  always_ff @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      setup_seen <= 1'b0;
+      waits <= 0;
+    end else if (apb_psel && !apb_penable) begin
+      setup_seen <= 1'b1;
+      waits <= 0;
+    end else if (apb_psel && apb_penable) begin
+      if (apb_pready) begin
+        setup_seen <= 1'b0;
+        waits <= 0;
+      end else begin
+        waits <= waits + 1;
+      end
+    end
+  end
+
+  // SLAVE OUTPUTS
+  a_ready_in_access :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+    apb_pready |-> apb_psel && apb_penable);
+
+  a_error_with_ready :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+    apb_pslverr |-> apb_pready && apb_psel && apb_penable);
+
+  a_error_on_write :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) apb_pslverr |-> apb_pwrite);
+
+  a_ready_low_in_reset :
+  assert property (@(posedge clk_sys) !rst_sys_n |-> !apb_pready && !apb_pslverr);
+
+  always @(negedge rst_sys_n) begin
+    #1;
+    a_ready_drops_with_reset : assert (!rst_sys_n -> !apb_pready && !apb_pslverr);
+  end
+
+  a_write_no_wait :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+    apb_psel && apb_penable && apb_pwrite && setup_seen |-> apb_pready);
+
+  a_read_one_wait :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+    apb_psel && apb_penable && !apb_pwrite && setup_seen |-> apb_pready == (waits == 1));
+
+  a_no_hang :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+    apb_psel && apb_penable |-> waits <= 2);
+
+  // MASTER SIDE
+  a_enable_with_select :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) apb_penable |-> apb_psel);
+
+  a_setup_then_access :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+    apb_psel && !apb_penable |=> apb_psel && apb_penable);
+
+  a_stable_transfer :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+    apb_psel && !(apb_penable && apb_pready) |=> apb_psel && apb_penable
+        && $stable(
+      apb_paddr
+  ) && $stable(
+      apb_pwrite
+  ) && $stable(
+      apb_pwdata
+  ) && $stable(
+      apb_pstrb
+  ));
+
+endmodule

@@ -1,0 +1,1034 @@
+// Unit testbench of smp_regs: APB driver, bus monitor and a register model written from the map.
+`timescale 1ps / 1fs
+module tb_smp_regs #(
+    parameter int NUM_BARREL = 8,
+    parameter int NUM_ENDCAP = 16
+);
+
+  localparam int NL = NUM_BARREL + NUM_ENDCAP;
+  localparam int OVL_PAIRS = 2;
+  localparam int NBOUND = NUM_BARREL + 2 * NUM_ENDCAP;
+  localparam int OVL_ENTRIES = NBOUND * OVL_PAIRS;
+  localparam int TX_START = (NUM_BARREL == 32) ? 21 : 16;
+  localparam realtime HALF_PERIOD = 1136.5;  // 440 MHz
+  localparam realtime RELEASE_AT = 50;
+  localparam realtime DRIVE_AT = 300;
+  localparam realtime CHECK_AT = 2000;
+  localparam longint MAX_CYCLES = 2000000;
+
+  // MAP, as listed in the register tables
+  localparam logic [31:0] ID_VALUE = 32'h534D_5001;
+  localparam logic [15:0] R_ID = 16'h0000;
+  localparam logic [15:0] R_BUILD = 16'h0004;
+  localparam logic [15:0] R_BUILD2 = 16'h0008;
+  localparam logic [15:0] R_TIM_CFG = 16'h0010;
+  localparam logic [15:0] R_ORBIT_LEN = 16'h0014;
+  localparam logic [15:0] R_BC_LOAD = 16'h0018;
+  localparam logic [15:0] R_TRIG_AGE = 16'h001C;
+  localparam logic [15:0] R_LINK_CFG = 16'h0020;
+  localparam logic [15:0] R_TIM_STATUS = 16'h0024;
+  localparam logic [15:0] R_CMD = 16'h0028;
+  localparam logic [15:0] R_STICKY = 16'h0030;
+  localparam logic [15:0] R_IRQ_MASK = 16'h0034;
+  localparam logic [15:0] R_IRQ_STATUS = 16'h0038;
+  localparam logic [15:0] R_LINK_UP = 16'h0040;
+  localparam logic [15:0] R_LINK_FLAGGED = 16'h0050;
+  localparam logic [15:0] LINK_BASE = 16'h1000;
+  localparam logic [15:0] O_CFG = 16'h00;
+  localparam logic [15:0] O_CMD = 16'h04;
+  localparam logic [15:0] O_STATUS = 16'h08;
+  localparam logic [15:0] O_STICKY = 16'h0C;
+  localparam logic [15:0] O_COUNT = 16'h10;
+  localparam logic [15:0] O_BCID = 16'h14;
+  localparam logic [15:0] OVL_BASE = 16'h4000;
+  localparam logic [31:0] LNK_CFG_RESET = 32'h0000_0542;
+  localparam logic [31:0] LNK_CFG_FIELDS = 32'h0FFF_0773;
+
+  function automatic logic [15:0] link_addr(int link, logic [15:0] offset);
+    return LINK_BASE + 16'(32 * link) + offset;
+  endfunction
+
+  function automatic logic [15:0] ovl_addr(int entry);
+    return OVL_BASE + 16'(4 * entry);
+  endfunction
+
+  // DUT
+  logic clk_sys;
+  logic rst_sys_n = 1'b0;
+  logic [15:0] apb_paddr = '0;
+  logic apb_psel = 1'b0;
+  logic apb_penable = 1'b0;
+  logic apb_pwrite = 1'b0;
+  logic [31:0] apb_pwdata = '0;
+  logic [3:0] apb_pstrb = '0;
+  logic [2:0] apb_pprot = '0;
+  logic [31:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic irq;
+  logic [3:0] cfg_phase_adj;
+  logic [11:0] cfg_orbit_len;
+  logic [11:0] cfg_bc_load;
+  logic [11:0] cfg_trig_age;
+  logic [3:0] cfg_lock_loss;
+  logic [NL-1:0] cfg_mask;
+  logic [NL-1:0] cfg_auto;
+  logic [NL-1:0] cfg_admit;
+  logic [3*NL-1:0] cfg_wr_delay;
+  logic [3*NL-1:0] cfg_rd_offset;
+  logic [12*NL-1:0] cfg_bcid_ofs;
+  logic [NL-1:0] reg_align_req;
+  logic [NL-1:0] reg_snap_req;
+  logic [NL-1:0] reg_cnt_clr;
+  logic [4*NL-1:0] reg_sticky_clr;
+  logic tim_run = 1'b0;
+  logic [11:0] tim_bc = '0;
+  logic tim_bcr_phase_err = 1'b0;
+  logic tim_bcr_orbit_err = 1'b0;
+  logic [9*NL-1:0] lnk_status = '0;
+  logic [4*NL-1:0] lnk_sticky = '0;
+  logic [16*NL-1:0] lnk_count = '0;
+  logic [14*NL-1:0] lnk_bcid = '0;
+  logic rbus_ovl_wr;
+  logic [9:0] rbus_ovl_addr;
+  logic [16:0] rbus_ovl_wdata;
+  logic [16:0] rbus_ovl_rdata;
+
+  initial begin
+    clk_sys = 1'b0;
+    forever #(HALF_PERIOD) clk_sys = ~clk_sys;
+  end
+
+  smp_regs #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP),
+      .OVL_PAIRS (OVL_PAIRS),
+      .NBOUND    (NBOUND)
+  ) u_dut (
+      .clk_sys          (clk_sys),
+      .rst_sys_n        (rst_sys_n),
+      .apb_paddr        (apb_paddr),
+      .apb_psel         (apb_psel),
+      .apb_penable      (apb_penable),
+      .apb_pwrite       (apb_pwrite),
+      .apb_pwdata       (apb_pwdata),
+      .apb_pstrb        (apb_pstrb),
+      .apb_pprot        (apb_pprot),
+      .apb_prdata       (apb_prdata),
+      .apb_pready       (apb_pready),
+      .apb_pslverr      (apb_pslverr),
+      .irq              (irq),
+      .cfg_phase_adj    (cfg_phase_adj),
+      .cfg_orbit_len    (cfg_orbit_len),
+      .cfg_bc_load      (cfg_bc_load),
+      .cfg_trig_age     (cfg_trig_age),
+      .cfg_lock_loss    (cfg_lock_loss),
+      .cfg_mask         (cfg_mask),
+      .cfg_auto         (cfg_auto),
+      .cfg_admit        (cfg_admit),
+      .cfg_wr_delay     (cfg_wr_delay),
+      .cfg_rd_offset    (cfg_rd_offset),
+      .cfg_bcid_ofs     (cfg_bcid_ofs),
+      .reg_align_req    (reg_align_req),
+      .reg_snap_req     (reg_snap_req),
+      .reg_cnt_clr      (reg_cnt_clr),
+      .reg_sticky_clr   (reg_sticky_clr),
+      .tim_run          (tim_run),
+      .tim_bc           (tim_bc),
+      .tim_bcr_phase_err(tim_bcr_phase_err),
+      .tim_bcr_orbit_err(tim_bcr_orbit_err),
+      .lnk_status       (lnk_status),
+      .lnk_sticky       (lnk_sticky),
+      .lnk_count        (lnk_count),
+      .lnk_bcid         (lnk_bcid),
+      .rbus_ovl_wr      (rbus_ovl_wr),
+      .rbus_ovl_addr    (rbus_ovl_addr),
+      .rbus_ovl_wdata   (rbus_ovl_wdata),
+      .rbus_ovl_rdata   (rbus_ovl_rdata)
+  );
+
+  bind smp_regs smp_apb_chk u_apb_chk (
+      .clk_sys    (clk_sys),
+      .rst_sys_n  (rst_sys_n),
+      .apb_paddr  (apb_paddr),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr)
+  );
+
+  // OVERLAP TABLE STAND-IN
+  // Combinational read of the addressed entry and a write at the edge, as the
+  // table in the overlap unit behaves on the internal bus.
+  logic [16:0] table_mem[OVL_ENTRIES];
+
+  assign rbus_ovl_rdata = (int'(rbus_ovl_addr) < OVL_ENTRIES) ? table_mem[int'(rbus_ovl_addr)] : 17'h1FFFF;
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      for (int e = 0; e < OVL_ENTRIES; e++) table_mem[e] <= '0;
+    end else if (rbus_ovl_wr) begin
+      if (int'(rbus_ovl_addr) < OVL_ENTRIES) table_mem[int'(rbus_ovl_addr)] <= rbus_ovl_wdata;
+    end
+  end
+
+  // FAILURE AND WATCHDOG
+  longint cyc = 0;
+  int errors = 0;
+
+  task automatic fail(input string reason);
+    $display("FAIL: smp_regs %s", reason);
+    $fatal(1);
+  endtask
+
+  task automatic mismatch(input string what, input string got, input string exp);
+    errors++;
+    if (errors <= 10) $display("cycle %0d: %s is %s, expected %s", cyc, what, got, exp);
+    if (errors >= 50) fail("too many mismatches");
+  endtask
+
+  `define CHECK(name, got, exp) \
+    if ((got) !== (exp)) mismatch(name, $sformatf("0x%0h", got), $sformatf("0x%0h", exp));
+
+
+  // REGISTER MODEL
+  logic [3:0] m_phase_adj;
+  logic [11:0] m_orbit_len;
+  logic [11:0] m_bc_load;
+  logic [11:0] m_trig_age;
+  logic [3:0] m_lock_loss;
+  logic [5:0] m_irq_mask;
+  logic [1:0] m_sticky;
+  logic [31:0] m_lnk_cfg[NL];
+  // LNK_CFG as the configuration ports show it, two monitor steps behind the
+  // register, because an accepted write is stored one cycle after its access.
+  logic [31:0] m_lnk_cfg_port[NL];
+  logic [31:0] m_lnk_cfg_next[NL];
+  logic [16:0] m_table[OVL_ENTRIES];
+  logic [NL-1:0] m_admit;  // registered admit as the port shows it
+  logic m_irq;
+
+  task automatic model_reset();
+    m_phase_adj = 4'd0;
+    m_orbit_len = 12'd3564;
+    m_bc_load = 12'd0;
+    m_trig_age = 12'd0;
+    m_lock_loss = 4'd4;
+    m_irq_mask = 6'd0;
+    m_sticky = 2'd0;
+    m_irq = 1'b0;
+    for (int l = 0; l < NL; l++) begin
+      m_lnk_cfg[l] = LNK_CFG_RESET;
+      m_lnk_cfg_port[l] = LNK_CFG_RESET;
+      m_lnk_cfg_next[l] = LNK_CFG_RESET;
+    end
+    for (int e = 0; e < OVL_ENTRIES; e++) m_table[e] = '0;
+    m_admit = admit_now();
+  endtask
+
+  function automatic logic [NL-1:0] admit_now();
+    logic [NL-1:0] admit;
+    for (int l = 0; l < NL; l++) begin
+      admit[l] = !m_lnk_cfg_port[l][0] && m_lnk_cfg_port[l][27:16] == m_trig_age;
+    end
+    return admit;
+  endfunction
+
+  function automatic logic [8:0] status_of(int link);
+    logic [8:0] status = lnk_status[9*link+:9];
+    status[6] = m_admit[link];
+    return status;
+  endfunction
+
+  function automatic logic [5:0] irq_status();
+    logic [3:0] any = '0;
+    for (int l = 0; l < NL; l++) any |= lnk_sticky[4*l+:4];
+    return {any, m_sticky};
+  endfunction
+
+  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    return (old & ~mask) | (data & mask);
+  endfunction
+
+  function automatic logic [31:0] model_read(logic [15:0] addr);
+    logic [15:0] word = addr & 16'hFFFC;
+    int link;
+    int entry;
+    if (word < 16'h0080) begin
+      case (word)
+        R_ID: return ID_VALUE;
+        R_BUILD: return {8'd0, 8'(OVL_PAIRS), 8'(NUM_ENDCAP), 8'(NUM_BARREL)};
+        R_BUILD2: return {11'd0, 5'(TX_START), 6'd0, 10'(NBOUND)};
+        R_TIM_CFG: return {28'd0, m_phase_adj};
+        R_ORBIT_LEN: return {20'd0, m_orbit_len};
+        R_BC_LOAD: return {20'd0, m_bc_load};
+        R_TRIG_AGE: return {20'd0, m_trig_age};
+        R_LINK_CFG: return {28'd0, m_lock_loss};
+        R_TIM_STATUS: return {4'd0, tim_bc, 15'd0, tim_run};
+        R_STICKY: return {30'd0, m_sticky};
+        R_IRQ_MASK: return {26'd0, m_irq_mask};
+        R_IRQ_STATUS: return {26'd0, irq_status()};
+        default: ;
+      endcase
+      if (word >= R_LINK_UP && word < R_LINK_UP + 16'h10) begin
+        logic [31:0] up = '0;
+        for (int b = 0; b < 32; b++) begin
+          link = 32 * int'(word[3:2]) + b;
+          if (link < NL) up[b] = lnk_status[9*link+7];
+        end
+        return up;
+      end
+      if (word >= R_LINK_FLAGGED && word < R_LINK_FLAGGED + 16'h10) begin
+        logic [31:0] flagged = '0;
+        for (int b = 0; b < 32; b++) begin
+          link = 32 * int'(word[3:2]) + b;
+          if (link < NL) flagged[b] = |lnk_sticky[4*link+:4];
+        end
+        return flagged;
+      end
+      return '0;
+    end
+    if (word >= LINK_BASE && word < 16'h2000) begin
+      link = (int'(word) - int'(LINK_BASE)) / 32;
+      if (link >= NL) return '0;
+      case (word - link_addr(
+          link, 16'h0
+      ))
+        O_CFG: return m_lnk_cfg[link];
+        O_STATUS: return {23'd0, status_of(link)};
+        O_STICKY: return {28'd0, lnk_sticky[4*link+:4]};
+        O_COUNT: return {16'd0, lnk_count[16*link+:16]};
+        O_BCID: return {15'd0, lnk_bcid[14*link+13], 3'd0, lnk_bcid[14*link+:13]};
+        default: return '0;
+      endcase
+    end
+    if (word >= OVL_BASE && word < 16'h5000) begin
+      entry = (int'(word) - int'(OVL_BASE)) / 4;
+      if (entry < OVL_ENTRIES) return {15'd0, m_table[entry]};
+    end
+    return '0;
+  endfunction
+
+  // Expected effects of a write that completes in this cycle
+  bit x_err;
+  logic [NL-1:0] x_align;
+  logic [NL-1:0] x_snap;
+  logic [NL-1:0] x_cnt_clr;
+  logic [4*NL-1:0] x_sticky_clr;
+  bit x_table_wr;
+  logic [9:0] x_table_entry;
+  logic [16:0] x_table_data;
+  logic [1:0] x_sticky_clear;
+
+  task automatic model_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb);
+    logic [15:0] word = addr & 16'hFFFC;
+    logic [31:0] merged;
+    int link;
+    int entry;
+    if (word < 16'h0080) begin
+      merged = merge(model_read(word), data, strb);
+      case (word)
+        R_TIM_CFG:
+        if (merged[3:0] > 4'd10) x_err = 1'b1;
+        else m_phase_adj = merged[3:0];
+        R_ORBIT_LEN:
+        if (merged[11:0] < 12'd16 || merged[11:0] <= m_bc_load || merged[11:0] <= m_trig_age)
+          x_err = 1'b1;
+        else m_orbit_len = merged[11:0];
+        R_BC_LOAD:
+        if (merged[11:0] >= m_orbit_len) x_err = 1'b1;
+        else m_bc_load = merged[11:0];
+        R_TRIG_AGE:
+        if (merged[11:0] >= m_orbit_len) x_err = 1'b1;
+        else m_trig_age = merged[11:0];
+        R_LINK_CFG:
+        if (merged[3:0] == 4'd0) x_err = 1'b1;
+        else m_lock_loss = merged[3:0];
+        R_CMD:
+        if (strb[0]) begin
+          if (data[0]) x_align = '1;
+          if (data[1]) x_snap = '1;
+        end
+        R_STICKY: if (strb[0]) x_sticky_clear = data[1:0];
+        R_IRQ_MASK: m_irq_mask = merged[5:0];
+        default: ;
+      endcase
+    end else if (word >= LINK_BASE && word < 16'h2000) begin
+      link = (int'(word) - int'(LINK_BASE)) / 32;
+      if (link < NL) begin
+        case (word - link_addr(
+            link, 16'h0
+        ))
+          O_CFG: begin
+            merged = merge(m_lnk_cfg[link], data, strb) & LNK_CFG_FIELDS;
+            if ((merged[6:4] != m_lnk_cfg[link][6:4] && lnk_status[9*link+4]) ||
+                merged[27:16] >= m_orbit_len)
+              x_err = 1'b1;
+            else m_lnk_cfg[link] = merged;
+          end
+          O_CMD:
+          if (strb[0]) begin
+            x_align[link] = data[0];
+            x_snap[link]  = data[1];
+          end
+          O_STICKY: if (strb[0]) x_sticky_clr[4*link+:4] = data[3:0];
+          O_COUNT:  if (strb != 4'd0) x_cnt_clr[link] = 1'b1;
+          default:  ;
+        endcase
+      end
+    end else if (word >= OVL_BASE && word < 16'h5000) begin
+      entry = (int'(word) - int'(OVL_BASE)) / 4;
+      if (entry < OVL_ENTRIES) begin
+        merged = merge({15'd0, m_table[entry]}, data, strb);
+        m_table[entry] = merged[16:0];
+        x_table_wr = 1'b1;
+        x_table_entry = 10'(entry);
+        x_table_data = merged[16:0];
+      end
+    end
+  endtask
+
+  // BUS MONITOR
+  // Sampled late in every cycle. The outputs of the cycle are compared with
+  // the model, then the model takes the effects of the coming edge.
+  logic [31:0] read_expect;  // read data the register file registers at this edge
+  logic [31:0] read_expect_prev;
+  int n_reads;
+  int n_writes;
+  int n_refused;
+  int n_table_writes;
+  int n_align_pulses;
+  int n_sticky_collisions;
+
+  initial begin
+    model_reset();
+    read_expect = '0;
+    read_expect_prev = '0;
+    forever begin
+      @(posedge clk_sys);
+      cyc++;
+      if (cyc > MAX_CYCLES) fail("watchdog");
+      #(CHECK_AT);
+      monitor_cycle();
+    end
+  end
+
+  task automatic monitor_cycle();
+    bit done;
+    logic [1:0] set;
+    logic irq_next;
+    logic [NL-1:0] admit_next;
+    if (!rst_sys_n) begin
+      `CHECK("PREADY and PSLVERR in reset", {apb_pready, apb_pslverr}, 2'b00)
+      `CHECK("irq in reset", irq, 1'b0)
+      model_reset();
+      check_config();
+      read_expect_prev = '0;
+      return;
+    end
+
+    x_err = 1'b0;
+    x_align = '0;
+    x_snap = '0;
+    x_cnt_clr = '0;
+    x_sticky_clr = '0;
+    x_table_wr = 1'b0;
+    x_sticky_clear = 2'd0;
+    done = apb_psel && apb_penable && apb_pready;
+
+    `CHECK("irq", irq, m_irq)
+    `CHECK("cfg_admit", cfg_admit, m_admit)
+    check_config();
+
+    // Values registered at this edge, from the state before it
+    read_expect = model_read(apb_paddr);
+    irq_next = |(irq_status() & m_irq_mask);
+    admit_next = admit_now();
+
+    if (done && !apb_pwrite) begin
+      n_reads++;
+      `CHECK($sformatf("read data of 0x%04h", apb_paddr), apb_prdata, read_expect_prev)
+      `CHECK("PSLVERR of a read", apb_pslverr, 1'b0)
+    end
+    if (done && apb_pwrite) begin
+      n_writes++;
+      model_write(apb_paddr, apb_pwdata, apb_pstrb);
+      `CHECK($sformatf("PSLVERR of a write to 0x%04h", apb_paddr), apb_pslverr, x_err)
+      if (x_err) n_refused++;
+      if (x_table_wr) n_table_writes++;
+    end
+    `CHECK("reg_align_req", reg_align_req, x_align)
+    `CHECK("reg_snap_req", reg_snap_req, x_snap)
+    `CHECK("reg_cnt_clr", reg_cnt_clr, x_cnt_clr)
+    `CHECK("reg_sticky_clr", reg_sticky_clr, x_sticky_clr)
+    `CHECK("rbus_ovl_wr", rbus_ovl_wr, x_table_wr)
+    if (x_table_wr)
+      `CHECK("table write", {rbus_ovl_addr, rbus_ovl_wdata}, {x_table_entry, x_table_data})
+    n_align_pulses += $countones(reg_align_req);
+
+    // Flag set and clear at the same edge: the set wins
+    set = {tim_bcr_orbit_err, tim_bcr_phase_err};
+    if ((set & x_sticky_clear) != 2'd0) n_sticky_collisions++;
+    m_sticky = (m_sticky & ~x_sticky_clear) | set;
+
+    read_expect_prev = read_expect;
+    m_irq = irq_next;
+    m_admit = admit_next;
+    m_lnk_cfg_port = m_lnk_cfg_next;
+    m_lnk_cfg_next = m_lnk_cfg;
+  endtask
+
+  task automatic check_config();
+    `CHECK("cfg_phase_adj", cfg_phase_adj, m_phase_adj)
+    `CHECK("cfg_orbit_len", cfg_orbit_len, m_orbit_len)
+    `CHECK("cfg_bc_load", cfg_bc_load, m_bc_load)
+    `CHECK("cfg_trig_age", cfg_trig_age, m_trig_age)
+    `CHECK("cfg_lock_loss", cfg_lock_loss, m_lock_loss)
+    for (int l = 0; l < NL; l++) begin
+      `CHECK($sformatf("configuration of link %0d", l), {
+             cfg_bcid_ofs[12*l+:12],
+             cfg_rd_offset[3*l+:3],
+             cfg_wr_delay[3*l+:3],
+             cfg_auto[l],
+             cfg_mask[l]
+             }, {
+             m_lnk_cfg_port[l][27:16],
+             m_lnk_cfg_port[l][10:8],
+             m_lnk_cfg_port[l][6:4],
+             m_lnk_cfg_port[l][1:0]
+             })
+    end
+  endtask
+
+  // DRIVER
+  task automatic next_cycle();
+    @(posedge clk_sys);
+    #(DRIVE_AT);
+  endtask
+
+  task automatic idle(int n);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    for (int k = 0; k < n; k++) next_cycle();
+  endtask
+
+  // One transfer starting in this cycle. The driver counts the access cycles
+  // and flags the wait states of the transfer itself. Hardware sticky sets
+  // can be placed in its completing cycle.
+  bit hw_phase_in_access;
+  bit hw_orbit_in_access;
+
+  task automatic apb_xfer(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                          input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    int waits = 0;
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = addr;
+    apb_pwdata = data;
+    apb_pstrb = strb;
+    apb_pprot = 3'($urandom);
+    next_cycle();
+    apb_penable = 1'b1;
+    tim_bcr_phase_err = hw_phase_in_access;
+    tim_bcr_orbit_err = hw_orbit_in_access;
+    forever begin
+      #(CHECK_AT - DRIVE_AT);
+      if (apb_pready) break;
+      waits++;
+      if (waits > 4) fail("transfer never completes");
+      next_cycle();
+    end
+    rdata = apb_prdata;
+    err   = apb_pslverr;
+    if (write && waits != 0) fail($sformatf("write to 0x%04h took %0d wait states", addr, waits));
+    if (!write && waits != 1) fail($sformatf("read of 0x%04h took %0d wait states", addr, waits));
+    next_cycle();
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    tim_bcr_phase_err = 1'b0;
+    tim_bcr_orbit_err = 1'b0;
+    hw_phase_in_access = 1'b0;
+    hw_orbit_in_access = 1'b0;
+  endtask
+
+  task automatic wr(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
+                    bit expect_err = 1'b0);
+    logic [31:0] unused_rdata;
+    bit err;
+    apb_xfer(1'b1, addr, data, strb, unused_rdata, err);
+    if (err !== expect_err)
+      fail($sformatf("write of 0x%08h to 0x%04h strobe %b: PSLVERR %0b", data, addr, strb, err));
+  endtask
+
+  task automatic rd(logic [15:0] addr, output logic [31:0] data);
+    bit err;
+    apb_xfer(1'b0, addr, '0, '0, data, err);
+    if (err) fail($sformatf("read of 0x%04h failed", addr));
+  endtask
+
+  task automatic rd_expect(logic [15:0] addr, logic [31:0] expect_data);
+    logic [31:0] data;
+    rd(addr, data);
+    if (data !== expect_data)
+      fail($sformatf("read of 0x%04h gave 0x%08h, expected 0x%08h", addr, data, expect_data));
+  endtask
+
+  // Asynchronous reset in mid-cycle, released just after an edge
+  task automatic reset_block(int hold);
+    #(realtime'($urandom_range(100, 1500)));
+    rst_sys_n = 1'b0;
+    for (int k = 0; k < hold; k++) @(posedge clk_sys);
+    @(posedge clk_sys);
+    #(RELEASE_AT);
+    rst_sys_n = 1'b1;
+    #(DRIVE_AT - RELEASE_AT);
+  endtask
+
+  // LINK STATUS STIMULUS
+  task automatic random_status();
+    tim_run = 1'($urandom);
+    tim_bc  = 12'($urandom);
+    for (int l = 0; l < NL; l++) begin
+      lnk_status[9*l+:9]  = 9'($urandom);
+      lnk_sticky[4*l+:4]  = ($urandom_range(3) == 0) ? 4'($urandom) : 4'd0;
+      lnk_count[16*l+:16] = 16'($urandom);
+      lnk_bcid[14*l+:14]  = 14'($urandom);
+    end
+  endtask
+
+  function automatic logic [15:0] random_link_addr();
+    return link_addr($urandom_range(NL - 1), 16'(4 * $urandom_range(7)));
+  endfunction
+
+  // SCENARIOS
+  logic [31:0] unused_data;  // read data compared by the monitor
+
+  task automatic sc_reset_values();
+    // Values from the register tables, with the link inputs at zero
+    rd_expect(R_ID, 32'h534D_5001);
+    rd_expect(R_BUILD, {8'd0, 8'(OVL_PAIRS), 8'(NUM_ENDCAP), 8'(NUM_BARREL)});
+    rd_expect(R_BUILD2, {11'd0, 5'(TX_START), 6'd0, 10'(NBOUND)});
+    rd_expect(R_TIM_CFG, 32'd0);
+    rd_expect(R_ORBIT_LEN, 32'd3564);
+    rd_expect(R_BC_LOAD, 32'd0);
+    rd_expect(R_TRIG_AGE, 32'd0);
+    rd_expect(R_LINK_CFG, 32'd4);
+    rd_expect(R_TIM_STATUS, 32'd0);
+    rd_expect(R_CMD, 32'd0);
+    rd_expect(R_STICKY, 32'd0);
+    rd_expect(R_IRQ_MASK, 32'd0);
+    rd_expect(R_IRQ_STATUS, 32'd0);
+    for (int w = 0; w < 4; w++) begin
+      rd_expect(R_LINK_UP + 16'(4 * w), 32'd0);
+      rd_expect(R_LINK_FLAGGED + 16'(4 * w), 32'd0);
+    end
+    // The reset configuration admits every link (MASK clear, BCID_OFS equal
+    // to TRIG_AGE), so ADMITTED reads one.
+    for (int l = 0; l < NL; l++) begin
+      rd_expect(link_addr(l, O_CFG), 32'h0000_0542);
+      rd_expect(link_addr(l, O_CMD), 32'd0);
+      rd_expect(link_addr(l, O_STATUS), 32'h0000_0040);
+      rd_expect(link_addr(l, O_STICKY), 32'd0);
+      rd_expect(link_addr(l, O_COUNT), 32'd0);
+      rd_expect(link_addr(l, O_BCID), 32'd0);
+    end
+    for (int e = 0; e < OVL_ENTRIES; e++) rd_expect(ovl_addr(e), 32'd0);
+    // every other global address
+    for (int a = 0; a < 16'h80; a += 4) rd(16'(a), unused_data);
+  endtask
+
+  task automatic sc_access_types();
+    logic [31:0] value;
+    // RW registers take legal values and read them back
+    for (int k = 0; k < 20; k++) begin
+      value = 32'($urandom_range(10));
+      wr(R_TIM_CFG, value | 32'hFFFF_FFF0);
+      rd_expect(R_TIM_CFG, value);
+      wr(R_IRQ_MASK, 32'($urandom));
+      wr(R_LINK_CFG, 32'($urandom_range(1, 15)) | 32'hABCD_0000);
+      wr(R_ORBIT_LEN, 32'($urandom_range(100, 4095)));
+      wr(R_BC_LOAD, 32'($urandom_range(99)));
+      wr(R_TRIG_AGE, 32'($urandom_range(99)));
+    end
+    // RO and WO registers ignore writes without an error
+    foreach (value_list[i]) wr(value_list[i], 32'hFFFF_FFFF);
+    rd_expect(R_ID, ID_VALUE);
+    rd_expect(R_CMD, 32'd0);
+    for (int l = 0; l < NL; l++) begin
+      wr(link_addr(l, O_STATUS), 32'hFFFF_FFFF);
+      wr(link_addr(l, O_BCID), 32'hFFFF_FFFF);
+      rd_expect(link_addr(l, O_CMD), 32'd0);
+    end
+    // W1C of the global flags
+    tim_bcr_phase_err = 1'b1;
+    tim_bcr_orbit_err = 1'b1;
+    next_cycle();
+    tim_bcr_phase_err = 1'b0;
+    tim_bcr_orbit_err = 1'b0;
+    rd_expect(R_STICKY, 32'd3);
+    wr(R_STICKY, 32'd1);
+    rd_expect(R_STICKY, 32'd2);
+    wr(R_STICKY, 32'd2, 4'b1110);
+    rd_expect(R_STICKY, 32'd2);
+    wr(R_STICKY, 32'hFFFF_FFFF);
+    rd_expect(R_STICKY, 32'd0);
+  endtask
+
+  logic [15:0] value_list[5] = '{R_ID, R_BUILD, R_BUILD2, R_TIM_STATUS, R_IRQ_STATUS};
+
+  task automatic sc_w1c_collision();
+    for (int k = 0; k < 4; k++) begin
+      tim_bcr_phase_err = 1'b1;
+      tim_bcr_orbit_err = 1'b1;
+      next_cycle();
+      tim_bcr_phase_err = 1'b0;
+      tim_bcr_orbit_err = 1'b0;
+      rd_expect(R_STICKY, 32'd3);
+      // clear both while the hardware sets one of them in the same cycle
+      hw_phase_in_access = k[0];
+      hw_orbit_in_access = !k[0];
+      wr(R_STICKY, 32'd3);
+      rd_expect(R_STICKY, k[0] ? 32'd1 : 32'd2);
+      hw_phase_in_access = 1'b1;
+      hw_orbit_in_access = 1'b1;
+      wr(R_STICKY, 32'd3);
+      rd_expect(R_STICKY, 32'd3);
+      wr(R_STICKY, 32'd3);
+      rd_expect(R_STICKY, 32'd0);
+    end
+  endtask
+
+  task automatic sc_refusals();
+    int link;
+    wr(R_ORBIT_LEN, 32'd3564);
+    wr(R_BC_LOAD, 32'd0);
+    wr(R_TRIG_AGE, 32'd0);
+    // PHASE_ADJ above 10
+    wr(R_TIM_CFG, 32'd7);
+    for (int v = 11; v < 16; v++) wr(R_TIM_CFG, 32'(v), 4'hF, 1'b1);
+    wr(R_TIM_CFG, 32'd10);
+    rd_expect(R_TIM_CFG, 32'd10);
+    // ORBIT_LEN below 16, or not above BC_LOAD and TRIG_AGE
+    wr(R_ORBIT_LEN, 32'd15, 4'hF, 1'b1);
+    wr(R_ORBIT_LEN, 32'd0, 4'hF, 1'b1);
+    wr(R_ORBIT_LEN, 32'd16);
+    wr(R_BC_LOAD, 32'd15);
+    wr(R_BC_LOAD, 32'd16, 4'hF, 1'b1);
+    wr(R_TRIG_AGE, 32'd16, 4'hF, 1'b1);
+    wr(R_ORBIT_LEN, 32'd200);
+    wr(R_BC_LOAD, 32'd100);
+    wr(R_ORBIT_LEN, 32'd100, 4'hF, 1'b1);
+    wr(R_ORBIT_LEN, 32'd101);
+    wr(R_TRIG_AGE, 32'd100);
+    wr(R_BC_LOAD, 32'd0);
+    wr(R_ORBIT_LEN, 32'd100, 4'hF, 1'b1);
+    wr(R_TRIG_AGE, 32'd101, 4'hF, 1'b1);
+    wr(R_TRIG_AGE, 32'd0);
+    rd_expect(R_ORBIT_LEN, 32'd101);
+    // The rule looks at the merged value: byte 1 alone makes 0x100 + 0x65
+    wr(R_ORBIT_LEN, 32'h0000_0000, 4'b0010);
+    rd_expect(R_ORBIT_LEN, 32'd101);
+    wr(R_BC_LOAD, 32'h0000_0065, 4'b0001, 1'b1);
+    wr(R_ORBIT_LEN, 32'h0000_0F00, 4'b0010);
+    rd_expect(R_ORBIT_LEN, 32'h0F65);
+    wr(R_ORBIT_LEN, 32'd3564);
+    // LOCK_LOSS zero
+    wr(R_LINK_CFG, 32'd4);
+    wr(R_LINK_CFG, 32'd0, 4'hF, 1'b1);
+    wr(R_LINK_CFG, 32'hFFFF_FF00, 4'hF, 1'b1);
+    wr(R_LINK_CFG, 32'd0, 4'b1110);
+    rd_expect(R_LINK_CFG, 32'd4);
+    // WR_DELAY change while ALIGN_BUSY, and BCID_OFS not below ORBIT_LEN
+    link = $urandom_range(NL - 1);
+    wr(link_addr(link, O_CFG), 32'h0000_0552);
+    lnk_status[9*link+4] = 1'b1;
+    wr(link_addr(link, O_CFG), 32'h0000_0562, 4'hF, 1'b1);
+    wr(link_addr(link, O_CFG), 32'h0000_0560, 4'b0001, 1'b1);
+    wr(link_addr(link, O_CFG), 32'h0123_0753, 4'b1110);
+    rd_expect(link_addr(link, O_CFG), 32'h0123_0752);
+    lnk_status[9*link+4] = 1'b0;
+    wr(link_addr(link, O_CFG), 32'h0000_0562);
+    wr(R_ORBIT_LEN, 32'd500);
+    wr(link_addr(link, O_CFG), 32'h01F4_0562, 4'hF, 1'b1);
+    wr(link_addr(link, O_CFG), 32'h01F3_0562);
+    wr(link_addr(link, O_CFG), 32'h0FFF_0000, 4'b1000, 1'b1);
+    rd_expect(link_addr(link, O_CFG), 32'h01F3_0562);
+    wr(R_ORBIT_LEN, 32'd3564);
+  endtask
+
+  task automatic sc_strobes();
+    logic [31:0] data;
+    int link;
+    int entry;
+    for (int k = 0; k < 200; k++) begin
+      data  = $urandom;
+      link  = $urandom_range(NL - 1);
+      entry = $urandom_range(OVL_ENTRIES - 1);
+      case ($urandom_range(
+          3
+      ))
+        0: wr(R_IRQ_MASK, data, 4'($urandom));
+        1: wr(link_addr(link, O_CFG), data & 32'h00FF_FFFF, 4'($urandom));
+        2: wr(ovl_addr(entry), data, 4'($urandom));
+        default: wr(R_TIM_CFG, data & 32'hFFFF_FFF7, 4'($urandom));
+      endcase
+    end
+    // commands and flags with the strobe of byte 0 low do nothing
+    wr(R_CMD, 32'h3, 4'b1110);
+    for (int l = 0; l < NL; l++) begin
+      wr(link_addr(l, O_CMD), 32'h3, 4'b1110);
+      wr(link_addr(l, O_STICKY), 32'hF, 4'b1110);
+      wr(link_addr(l, O_COUNT), 32'hFFFF, 4'b0000);
+    end
+  endtask
+
+  task automatic sc_unmapped();
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [15:0] holes[] = '{
+        16'h000C,
+        16'h002C,
+        16'h003C,
+        16'h0060,
+        16'h007C,
+        16'h0080,
+        16'h0FFC,
+        16'h2000,
+        16'h3FFC,
+        16'h5000,
+        16'h8000,
+        16'hFFFC
+    };
+    foreach (holes[i]) begin
+      wr(holes[i], 32'hFFFF_FFFF);
+      rd_expect(holes[i], 32'd0);
+    end
+    for (int l = 0; l < NL; l++) begin
+      wr(link_addr(l, 16'h18), 32'hFFFF_FFFF);
+      rd_expect(link_addr(l, 16'h1C), 32'd0);
+    end
+    for (int l = NL; l < 128; l += 7) begin
+      for (int o = 0; o < 32; o += 4) begin
+        wr(link_addr(l, 16'(o)), 32'hFFFF_FFFF);
+        rd_expect(link_addr(l, 16'(o)), 32'd0);
+      end
+    end
+    for (int e = OVL_ENTRIES; e < 1024; e += 37) begin
+      wr(ovl_addr(e), 32'hFFFF_FFFF);
+      rd_expect(ovl_addr(e), 32'd0);
+    end
+    for (int k = 0; k < 200; k++) begin
+      addr = 16'($urandom) & 16'hFFFC;
+      if (addr < 16'h0080 || addr >= 16'h1000 && addr < 16'h2000 || addr >= 16'h4000 &&
+          addr < 16'h5000)
+        continue;
+      wr(addr, $urandom);
+      rd(addr, data);
+      if (data != 32'd0) fail($sformatf("unmapped 0x%04h reads 0x%08h", addr, data));
+    end
+  endtask
+
+  task automatic sc_fan_out();
+    int link;
+    // The monitor compares every pulse with the model. These checks count
+    // the pulses of ALIGN_ALL and SNAP_ALL directly as well.
+    int pulses_before = n_align_pulses;
+    wr(R_CMD, 32'd1);
+    idle(2);
+    if (n_align_pulses != pulses_before + NL) fail("ALIGN_ALL did not pulse every link once");
+    wr(R_CMD, 32'd2);
+    wr(R_CMD, 32'd3);
+    for (int k = 0; k < 50; k++) begin
+      link = $urandom_range(NL - 1);
+      wr(link_addr(link, O_CMD), 32'($urandom_range(3)));
+      wr(link_addr(link, O_STICKY), 32'($urandom));
+      wr(link_addr(link, O_COUNT), 32'($urandom), 4'($urandom_range(1, 15)));
+    end
+  endtask
+
+  task automatic sc_status();
+    int link;
+    for (int k = 0; k < 40; k++) begin
+      random_status();
+      wr(R_IRQ_MASK, 32'($urandom));
+      next_cycle();
+      for (int w = 0; w < 4; w++) begin
+        rd(R_LINK_UP + 16'(4 * w), unused_data);
+        rd(R_LINK_FLAGGED + 16'(4 * w), unused_data);
+      end
+      rd(R_IRQ_STATUS, unused_data);
+      rd(R_TIM_STATUS, unused_data);
+      for (int j = 0; j < 8; j++) begin
+        link = $urandom_range(NL - 1);
+        rd(link_addr(link, O_STATUS), unused_data);
+        rd(link_addr(link, O_STICKY), unused_data);
+        rd(link_addr(link, O_COUNT), unused_data);
+        rd(link_addr(link, O_BCID), unused_data);
+      end
+      // admission follows MASK and BCID_OFS against TRIG_AGE
+      link = $urandom_range(NL - 1);
+      lnk_status[9*link+4] = 1'b0;
+      wr(link_addr(link, O_CFG), {
+         4'd0, 12'($urandom_range(3)), 5'd0, 3'd5, 1'b0, 3'd4, 2'd0, 1'b1, 1'($urandom)});
+      wr(R_TRIG_AGE, 32'($urandom_range(3)));
+      rd(link_addr(link, O_STATUS), unused_data);
+    end
+  endtask
+
+  task automatic sc_reset_cases();
+    bit done;
+    // PREADY stays low through a reset that hits a write in its access phase,
+    // and the write completes after the release.
+    wr(R_IRQ_MASK, 32'h3F);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b1;
+    apb_paddr = R_IRQ_MASK;
+    apb_pwdata = 32'h15;
+    apb_pstrb = 4'hF;
+    next_cycle();
+    apb_penable = 1'b1;
+    #(realtime'($urandom_range(100, 1500)));
+    rst_sys_n = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      @(posedge clk_sys);
+      #(CHECK_AT);
+      if (apb_pready) fail("PREADY high in reset");
+    end
+    @(posedge clk_sys);
+    #(RELEASE_AT);
+    rst_sys_n = 1'b1;
+    #(DRIVE_AT - RELEASE_AT);
+    // the transfer takes one access cycle for its address, then completes
+    done = 1'b0;
+    for (int k = 0; k < 4 && !done; k++) begin
+      #(CHECK_AT - DRIVE_AT);
+      if (apb_pready) begin
+        done = 1'b1;
+        if (apb_pslverr) fail("write over reset refused");
+      end
+      next_cycle();
+    end
+    if (!done) fail("write over reset never completes");
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    rd_expect(R_IRQ_MASK, 32'h15);
+
+    // A read held over a reset returns the reset value
+    wr(R_TIM_CFG, 32'd9);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = R_TIM_CFG;
+    next_cycle();
+    apb_penable = 1'b1;
+    #(realtime'($urandom_range(100, 1500)));
+    rst_sys_n = 1'b0;
+    @(posedge clk_sys);
+    #(CHECK_AT);
+    if (apb_pready) fail("PREADY high in reset");
+    @(posedge clk_sys);
+    #(RELEASE_AT);
+    rst_sys_n = 1'b1;
+    #(DRIVE_AT - RELEASE_AT);
+    for (int k = 0; k < 4; k++) begin
+      #(CHECK_AT - DRIVE_AT);
+      if (apb_pready) begin
+        if (apb_prdata !== 32'd0) fail("read over reset did not return the reset value");
+        break;
+      end
+      if (k == 3) fail("read over reset never completes");
+      next_cycle();
+    end
+    next_cycle();
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+
+    // Transfers whose setup phase is the first cycle after the release
+    for (int k = 0; k < 8; k++) begin
+      wr(R_TRIG_AGE, 32'($urandom_range(1, 100)));
+      random_status();
+      reset_block($urandom_range(0, 3));
+      case (k % 4)
+        0: rd_expect(R_TRIG_AGE, 32'd0);
+        1: wr(R_TRIG_AGE, 32'd5);
+        2: wr(R_CMD, 32'd1);
+        default: wr(R_TIM_CFG, 32'd11, 4'hF, 1'b1);
+      endcase
+      rd(R_TRIG_AGE, unused_data);
+    end
+  endtask
+
+  task automatic sc_random();
+    logic [15:0] addr;
+    logic [31:0] data;
+    bit unused_err;
+    for (int k = 0; k < 4000; k++) begin
+      if ($urandom_range(20) == 0) random_status();
+      if ($urandom_range(10) == 0) begin
+        tim_bcr_phase_err = 1'($urandom);
+        tim_bcr_orbit_err = 1'($urandom);
+        next_cycle();
+        tim_bcr_phase_err = 1'b0;
+        tim_bcr_orbit_err = 1'b0;
+      end
+      hw_phase_in_access = $urandom_range(7) == 0;
+      hw_orbit_in_access = $urandom_range(7) == 0;
+      case ($urandom_range(
+          9
+      ))
+        0, 1, 2: addr = random_link_addr();
+        3: addr = ovl_addr($urandom_range(OVL_ENTRIES + 20));
+        4: addr = 16'($urandom);
+        default: addr = 16'(4 * $urandom_range(31));
+      endcase
+      data = $urandom;
+      // keep the refusal rules busy with values near their limits
+      if ($urandom_range(1) != 0) data[11:0] = 12'($urandom_range(40));
+      if ($urandom_range(1) != 0) data[27:16] = 12'($urandom_range(40));
+      apb_xfer(1'($urandom), addr, data, 4'($urandom), data, unused_err);
+      if ($urandom_range(3) == 0) idle($urandom_range(1, 3));
+      if ($urandom_range(300) == 0) reset_block($urandom_range(0, 3));
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    hw_phase_in_access = 1'b0;
+    hw_orbit_in_access = 1'b0;
+    repeat (3) @(posedge clk_sys);
+    #(RELEASE_AT);
+    rst_sys_n = 1'b1;
+    #(DRIVE_AT - RELEASE_AT);
+
+    sc_reset_values();
+    sc_access_types();
+    sc_w1c_collision();
+    sc_refusals();
+    sc_strobes();
+    sc_unmapped();
+    sc_fan_out();
+    sc_status();
+    sc_reset_cases();
+    sc_random();
+    idle(4);
+
+    for (int e = 0; e < OVL_ENTRIES; e++)
+    if (table_mem[e] !== m_table[e]) fail($sformatf("table entry %0d differs", e));
+    $display("cycles %0d, links %0d, table entries %0d", cyc, NL, OVL_ENTRIES);
+    $display("reads %0d, writes %0d, refused %0d, table writes %0d, sticky collisions %0d",
+             n_reads, n_writes, n_refused, n_table_writes, n_sticky_collisions);
+    if (errors != 0) fail($sformatf("%0d mismatches", errors));
+    if (n_refused == 0 || n_table_writes == 0 || n_sticky_collisions == 0)
+      fail("a counted event never happened");
+    $display("PASS: smp_regs");
+    $finish;
+  end
+
+endmodule

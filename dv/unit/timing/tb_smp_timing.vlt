@@ -1,0 +1,7 @@
+`verilator_config
+
+// The testbench asserts reset at a random point inside a cycle.
+lint_off -rule ZERODLY -file "*dv/unit/timing/tb_smp_timing.sv"
+
+// The checker samples reset in its disable conditions as well as in its counters.
+lint_off -rule SYNCASYNCNET -file "*dv/unit/timing/tb_smp_timing.sv"

@@ -1,0 +1,31 @@
+# TIMING UNIT TESTS
+# The testbench runs at both build sizes. Usable alone with make -f mk/timing.mk.
+TIMING_OUT := build/timregs
+TIMING_VERILATOR ?= verilator
+TIMING_SEED ?= 1
+TIMING_VLT_FLAGS := --binary --timing -Wall --assert -j 0 --x-assign unique --x-initial unique \
+                    +incdir+rtl/include rtl/lint/verilator.vlt
+TIMING_SOURCES := dv/unit/timing/tb_smp_timing.vlt dv/unit/timing/tb_smp_timing.sv \
+                  dv/checkers/smp_timing_chk.sv rtl/smp_timing.v
+TIMING_DEPS := $(TIMING_SOURCES) $(wildcard rtl/include/*.vh)
+TIMING_PARAMS_small := -GNUM_BARREL=8 -GNUM_ENDCAP=16
+TIMING_PARAMS_large := -GNUM_BARREL=32 -GNUM_ENDCAP=72
+TIMING_BINS := $(TIMING_OUT)/timing-small/Vtb_smp_timing $(TIMING_OUT)/timing-large/Vtb_smp_timing
+
+.PHONY: test-timing test-timing-build
+
+$(TIMING_OUT)/timing-%/Vtb_smp_timing: $(TIMING_DEPS)
+	@mkdir -p $(@D)
+	$(TIMING_VERILATOR) $(TIMING_VLT_FLAGS) $(TIMING_PARAMS_$*) --top-module tb_smp_timing \
+	  -Mdir $(@D) -o Vtb_smp_timing $(TIMING_SOURCES)
+
+test-timing-build: $(TIMING_BINS)
+
+test-timing: test-timing-build
+	@set -e; for bin in $(TIMING_BINS); do \
+	  echo "run $$bin"; \
+	  (cd $$(dirname $$bin) && ./Vtb_smp_timing +verilator+rand+reset+2 +verilator+seed+$(TIMING_SEED)); \
+	done
+	@echo "PASS: test-timing"
+
+TEST_TARGETS += test-timing

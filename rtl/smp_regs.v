@@ -1,0 +1,471 @@
+// APB4 register file with global and per-link configuration, status and commands.
+module smp_regs #(
+    parameter integer NUM_BARREL = 8,
+    parameter integer NUM_ENDCAP = 16,
+    parameter integer OVL_PAIRS = 2,
+    parameter integer NBOUND = NUM_BARREL + 2 * NUM_ENDCAP
+) (
+    input clk_sys,
+    input rst_sys_n,
+
+    // APB4
+    input [15:0] apb_paddr,
+    input apb_psel,
+    input apb_penable,
+    input apb_pwrite,
+    input [31:0] apb_pwdata,
+    input [3:0] apb_pstrb,
+    input [2:0] apb_pprot,
+    output [31:0] apb_prdata,
+    output apb_pready,
+    output apb_pslverr,
+    output irq,
+
+    // Configuration
+    output [3:0] cfg_phase_adj,
+    output [11:0] cfg_orbit_len,
+    output [11:0] cfg_bc_load,
+    output [11:0] cfg_trig_age,
+    output [3:0] cfg_lock_loss,
+    output [NUM_BARREL+NUM_ENDCAP-1:0] cfg_mask,
+    output [NUM_BARREL+NUM_ENDCAP-1:0] cfg_auto,
+    output [NUM_BARREL+NUM_ENDCAP-1:0] cfg_admit,
+    output [3*(NUM_BARREL+NUM_ENDCAP)-1:0] cfg_wr_delay,
+    output [3*(NUM_BARREL+NUM_ENDCAP)-1:0] cfg_rd_offset,
+    output [12*(NUM_BARREL+NUM_ENDCAP)-1:0] cfg_bcid_ofs,
+
+    // Commands
+    output [NUM_BARREL+NUM_ENDCAP-1:0] reg_align_req,
+    output [NUM_BARREL+NUM_ENDCAP-1:0] reg_snap_req,
+    output [NUM_BARREL+NUM_ENDCAP-1:0] reg_cnt_clr,
+    output [4*(NUM_BARREL+NUM_ENDCAP)-1:0] reg_sticky_clr,
+
+    // Status
+    input tim_run,
+    input [11:0] tim_bc,
+    input tim_bcr_phase_err,
+    input tim_bcr_orbit_err,
+    input [9*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_status,
+    input [4*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_sticky,
+    input [16*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_count,
+    input [14*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_bcid,
+
+    // Overlap table bus
+    output rbus_ovl_wr,
+    output [9:0] rbus_ovl_addr,
+    output [16:0] rbus_ovl_wdata,
+    input [16:0] rbus_ovl_rdata
+);
+
+  `include "smp_defs.vh"
+  `include "smp_build.vh"
+  `include "smp_regmap.vh"
+
+  localparam integer LINK_SLOTS = 128;  // links the address map has room for
+  localparam integer CFG_W = 20;  // MASK, AUTO, WR_DELAY, RD_OFFSET, BCID_OFS
+  localparam integer STATUS_W = 9;
+  localparam integer COUNT_W = 16;
+  localparam integer BCID_W = 14;
+  localparam integer OVL_ENTRIES = NBOUND * OVL_PAIRS;
+  localparam [3:0] MAX_PHASE_ADJ = SMP_PHASE_LAST[3:0];
+  localparam [7:0] LINK_LIMIT = SMP_NL[7:0];
+  localparam [10:0] OVL_LIMIT = OVL_ENTRIES[10:0];
+
+  // BUILD and BUILD2 fields
+  localparam integer BUILD_NB_LSB = 0;
+  localparam integer BUILD_NE_LSB = 8;
+  localparam integer BUILD_PAIRS_LSB = 16;
+  localparam integer BUILD2_NBOUND_LSB = 0;
+  localparam integer BUILD2_TX_START_LSB = 16;
+
+  // Address regions, from the upper address bits
+  localparam [3:0] REGION_LINK = SMP_LINK_BASE[15:12];
+  localparam [3:0] REGION_OVL = SMP_OVL_BASE[15:12];
+
+  // Registers inside a region, word addresses
+  localparam [4:0] A_ID = SMP_REG_ID[6:2];
+  localparam [4:0] A_BUILD = SMP_REG_BUILD[6:2];
+  localparam [4:0] A_BUILD2 = SMP_REG_BUILD2[6:2];
+  localparam [4:0] A_TIM_CFG = SMP_REG_TIM_CFG[6:2];
+  localparam [4:0] A_ORBIT_LEN = SMP_REG_ORBIT_LEN[6:2];
+  localparam [4:0] A_BC_LOAD = SMP_REG_BC_LOAD[6:2];
+  localparam [4:0] A_TRIG_AGE = SMP_REG_TRIG_AGE[6:2];
+  localparam [4:0] A_LINK_CFG = SMP_REG_LINK_CFG[6:2];
+  localparam [4:0] A_TIM_STATUS = SMP_REG_TIM_STATUS[6:2];
+  localparam [4:0] A_CMD = SMP_REG_CMD[6:2];
+  localparam [4:0] A_STICKY = SMP_REG_STICKY[6:2];
+  localparam [4:0] A_IRQ_MASK = SMP_REG_IRQ_MASK[6:2];
+  localparam [4:0] A_IRQ_STATUS = SMP_REG_IRQ_STATUS[6:2];
+  localparam [2:0] A_LINK_UP = SMP_REG_LINK_UP[6:4];  // four words each
+  localparam [2:0] A_LINK_FLAGGED = SMP_REG_LINK_FLAGGED[6:4];
+  localparam [2:0] A_LNK_CFG = SMP_LNK_CFG[4:2];
+  localparam [2:0] A_LNK_CMD = SMP_LNK_CMD[4:2];
+  localparam [2:0] A_LNK_STATUS = SMP_LNK_STATUS[4:2];
+  localparam [2:0] A_LNK_STICKY = SMP_LNK_STICKY[4:2];
+  localparam [2:0] A_LNK_COUNT = SMP_LNK_COUNT[4:2];
+  localparam [2:0] A_LNK_BCID = SMP_LNK_BCID[4:2];
+
+  // APB TRANSFER
+  // Address, direction and write data are taken in the setup phase, so the
+  // decode and the wide read multiplexers start from registers. A transfer
+  // whose setup phase fell into reset is taken in its first access cycle
+  // after the release and completes one cycle later.
+  reg apb_taken_r;  // setup of the current transfer registered
+  reg apb_rd_ready_r;  // read data registered, completes in this cycle
+  reg apb_write_r;
+  reg [31:0] apb_wdata_r;
+  reg [3:0] apb_strb_r;
+  reg [9:0] apb_addr_r;  // word address inside the region
+  reg sel_glb_r;
+  reg sel_lnk_r;
+  reg sel_ovl_r;
+  reg [31:0] apb_prdata_r;
+
+  wire addr_glb = apb_paddr[15:7] == 9'd0;
+  wire addr_lnk = apb_paddr[15:12] == REGION_LINK && {1'b0, apb_paddr[11:5]} < LINK_LIMIT;
+  wire addr_ovl = apb_paddr[15:12] == REGION_OVL && {1'b0, apb_paddr[11:2]} < OVL_LIMIT;
+
+  wire apb_access = apb_psel & apb_penable & apb_taken_r;
+  wire apb_wr = apb_access & apb_write_r;
+  wire apb_rd_first = apb_access & ~apb_write_r & ~apb_rd_ready_r;
+  wire apb_done = apb_access & (apb_write_r | apb_rd_ready_r);
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      apb_taken_r <= 1'b0;
+      apb_rd_ready_r <= 1'b0;
+      apb_write_r <= 1'b0;
+      apb_wdata_r <= 32'd0;
+      apb_strb_r <= 4'd0;
+      apb_addr_r <= 10'd0;
+      sel_glb_r <= 1'b0;
+      sel_lnk_r <= 1'b0;
+      sel_ovl_r <= 1'b0;
+    end else begin
+      apb_taken_r <= apb_psel & ~apb_done;
+      apb_rd_ready_r <= apb_rd_first;
+      if (!apb_taken_r) begin
+        apb_write_r <= apb_pwrite;
+        apb_wdata_r <= apb_pwdata;
+        apb_strb_r  <= apb_pstrb;
+        apb_addr_r  <= apb_paddr[11:2];
+        sel_glb_r   <= addr_glb;
+        sel_lnk_r   <= addr_lnk;
+        sel_ovl_r   <= addr_ovl;
+      end
+    end
+  end
+
+  wire [4:0] glb_addr = apb_addr_r[4:0];
+  wire [2:0] lnk_reg = apb_addr_r[2:0];
+  wire [6:0] lnk_idx = apb_addr_r[9:3];
+  wire [31:0] strb_mask = {
+    {8{apb_strb_r[3]}}, {8{apb_strb_r[2]}}, {8{apb_strb_r[1]}}, {8{apb_strb_r[0]}}
+  };
+
+  // GLOBAL REGISTERS
+  reg [3:0] phase_adj_r;
+  reg [11:0] orbit_len_r;
+  reg [11:0] bc_load_r;
+  reg [11:0] trig_age_r;
+  reg [3:0] lock_loss_r;
+  reg [SMP_IRQ_W-1:0] irq_mask_r;
+  reg [1:0] sticky_r;  // BCR_PHASE, BCR_ORBIT
+  reg irq_r;
+
+  // PER-LINK CONFIGURATION
+  reg [SMP_NL-1:0] lnk_mask_r;
+  reg [SMP_NL-1:0] lnk_auto_r;
+  reg [3*SMP_NL-1:0] lnk_wr_delay_r;
+  reg [3*SMP_NL-1:0] lnk_rd_offset_r;
+  reg [12*SMP_NL-1:0] lnk_bcid_ofs_r;
+  reg [SMP_NL-1:0] lnk_admit_r;
+
+  // LINK SUMMARIES
+  wire [LINK_SLOTS-1:0] link_up_all;
+  wire [LINK_SLOTS-1:0] link_flagged_all;
+  wire [LINK_SLOTS*CFG_W-1:0] cfg_all;
+  wire [LINK_SLOTS*STATUS_W-1:0] status_all;
+  wire [LINK_SLOTS*SMP_LNK_STK_W-1:0] sticky_all;
+  wire [LINK_SLOTS*COUNT_W-1:0] count_all;
+  wire [LINK_SLOTS*BCID_W-1:0] bcid_all;
+  reg [SMP_LNK_STK_W-1:0] sticky_any;
+
+  genvar l;
+  generate
+    for (l = 0; l < LINK_SLOTS; l = l + 1) begin : g_slot
+      if (l < SMP_NL) begin : g_link
+        wire [STATUS_W-1:0] status = lnk_status[STATUS_W*l+:STATUS_W];
+        wire unused_admitted = status[SMP_LNK_ST_ADMITTED];  // replaced by cfg_admit
+        assign link_up_all[l] = status[SMP_LNK_ST_UP];
+        assign link_flagged_all[l] = |lnk_sticky[SMP_LNK_STK_W*l+:SMP_LNK_STK_W];
+        assign cfg_all[CFG_W*l+:CFG_W] = {
+          lnk_bcid_ofs_r[12*l+:12],
+          lnk_rd_offset_r[3*l+:3],
+          lnk_wr_delay_r[3*l+:3],
+          lnk_auto_r[l],
+          lnk_mask_r[l]
+        };
+        assign status_all[STATUS_W*l+:STATUS_W] = {
+          status[STATUS_W-1:SMP_LNK_ST_ADMITTED+1], lnk_admit_r[l], status[SMP_LNK_ST_ADMITTED-1:0]
+        };
+        assign sticky_all[SMP_LNK_STK_W*l+:SMP_LNK_STK_W] = lnk_sticky[SMP_LNK_STK_W*l+:SMP_LNK_STK_W];
+        assign count_all[COUNT_W*l+:COUNT_W] = lnk_count[COUNT_W*l+:COUNT_W];
+        assign bcid_all[BCID_W*l+:BCID_W] = lnk_bcid[BCID_W*l+:BCID_W];
+      end else begin : g_empty
+        assign link_up_all[l] = 1'b0;
+        assign link_flagged_all[l] = 1'b0;
+        assign cfg_all[CFG_W*l+:CFG_W] = {CFG_W{1'b0}};
+        assign status_all[STATUS_W*l+:STATUS_W] = {STATUS_W{1'b0}};
+        assign sticky_all[SMP_LNK_STK_W*l+:SMP_LNK_STK_W] = {SMP_LNK_STK_W{1'b0}};
+        assign count_all[COUNT_W*l+:COUNT_W] = {COUNT_W{1'b0}};
+        assign bcid_all[BCID_W*l+:BCID_W] = {BCID_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  integer k;
+  always @(*) begin
+    sticky_any = {SMP_LNK_STK_W{1'b0}};
+    for (k = 0; k < SMP_NL; k = k + 1) begin
+      sticky_any = sticky_any | lnk_sticky[SMP_LNK_STK_W*k+:SMP_LNK_STK_W];
+    end
+  end
+
+  wire [SMP_IRQ_W-1:0] irq_status = {
+    sticky_any[SMP_LNK_STK_DOWN],
+    sticky_any[SMP_LNK_STK_RX],
+    sticky_any[SMP_LNK_STK_BCID],
+    sticky_any[SMP_LNK_STK_CRC],
+    sticky_r
+  };
+
+  // GLOBAL READ WORD
+  // This is also the old value of a global register under write.
+  reg [31:0] glb_word;
+  always @(*) begin
+    glb_word = 32'd0;
+    case (glb_addr)
+      A_ID: glb_word = SMP_ID_VALUE;
+      A_BUILD: begin
+        glb_word[BUILD_NB_LSB+:8] = NUM_BARREL[7:0];
+        glb_word[BUILD_NE_LSB+:8] = NUM_ENDCAP[7:0];
+        glb_word[BUILD_PAIRS_LSB+:8] = OVL_PAIRS[7:0];
+      end
+      A_BUILD2: begin
+        glb_word[BUILD2_NBOUND_LSB+:10]  = NBOUND[9:0];
+        glb_word[BUILD2_TX_START_LSB+:5] = SMP_TX_START[4:0];
+      end
+      A_TIM_CFG: glb_word[SMP_TIM_CFG_PHASE_LSB+:4] = phase_adj_r;
+      A_ORBIT_LEN: glb_word[11:0] = orbit_len_r;
+      A_BC_LOAD: glb_word[11:0] = bc_load_r;
+      A_TRIG_AGE: glb_word[11:0] = trig_age_r;
+      A_LINK_CFG: glb_word[SMP_LINK_CFG_LOCK_LOSS_LSB+:4] = lock_loss_r;
+      A_TIM_STATUS: begin
+        glb_word[SMP_TIM_STATUS_RUN] = tim_run;
+        glb_word[SMP_TIM_STATUS_BC_LSB+:12] = tim_bc;
+      end
+      A_STICKY: glb_word[1:0] = sticky_r;
+      A_IRQ_MASK: glb_word[SMP_IRQ_W-1:0] = irq_mask_r;
+      A_IRQ_STATUS: glb_word[SMP_IRQ_W-1:0] = irq_status;
+      default: begin
+        if (glb_addr[4:2] == A_LINK_UP) glb_word = link_up_all[32*glb_addr[1:0]+:32];
+        if (glb_addr[4:2] == A_LINK_FLAGGED) glb_word = link_flagged_all[32*glb_addr[1:0]+:32];
+      end
+    endcase
+  end
+
+  // PER-LINK READ WORD
+  wire [CFG_W-1:0] cfg_sel = cfg_all[CFG_W*lnk_idx+:CFG_W];
+  wire [STATUS_W-1:0] status_sel = status_all[STATUS_W*lnk_idx+:STATUS_W];
+  wire [SMP_LNK_STK_W-1:0] sticky_sel = sticky_all[SMP_LNK_STK_W*lnk_idx+:SMP_LNK_STK_W];
+  wire [COUNT_W-1:0] count_sel = count_all[COUNT_W*lnk_idx+:COUNT_W];
+  wire [BCID_W-1:0] bcid_sel = bcid_all[BCID_W*lnk_idx+:BCID_W];
+
+  wire [2:0] wr_delay_sel = cfg_sel[4:2];
+  wire align_busy_sel = status_sel[SMP_LNK_ST_ALIGN_BUSY];
+
+  reg [31:0] lnk_word;
+  always @(*) begin
+    lnk_word = 32'd0;
+    case (lnk_reg)
+      A_LNK_CFG: begin
+        lnk_word[SMP_LNK_CFG_MASK] = cfg_sel[0];
+        lnk_word[SMP_LNK_CFG_AUTO] = cfg_sel[1];
+        lnk_word[SMP_LNK_CFG_DELAY_LSB+:3] = cfg_sel[4:2];
+        lnk_word[SMP_LNK_CFG_OFFSET_LSB+:3] = cfg_sel[7:5];
+        lnk_word[SMP_LNK_CFG_BCID_OFS_LSB+:12] = cfg_sel[19:8];
+      end
+      A_LNK_STATUS: lnk_word[STATUS_W-1:0] = status_sel;
+      A_LNK_STICKY: lnk_word[SMP_LNK_STK_W-1:0] = sticky_sel;
+      A_LNK_COUNT: lnk_word[COUNT_W-1:0] = count_sel;
+      A_LNK_BCID: begin
+        lnk_word[11:0] = bcid_sel[11:0];
+        lnk_word[SMP_LNK_BCID_OK] = bcid_sel[12];
+        lnk_word[SMP_LNK_BCID_VALID] = bcid_sel[13];
+      end
+      default: lnk_word = 32'd0;
+    endcase
+  end
+
+  // READ DATA
+  wire [31:0] ovl_word = {{(32 - SMP_OVL_ENTRY_W) {1'b0}}, rbus_ovl_rdata};
+  wire [31:0] rdata = sel_glb_r ? glb_word : sel_lnk_r ? lnk_word : sel_ovl_r ? ovl_word : 32'd0;
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) apb_prdata_r <= 32'd0;
+    else if (apb_rd_first) apb_prdata_r <= rdata;
+  end
+
+  // WRITE DECODE
+  // Bytes with their strobe low keep the old value, and the refusal rules
+  // look at the merged value.
+  wire [31:0] glb_merged = (glb_word & ~strb_mask) | (apb_wdata_r & strb_mask);
+  wire [31:0] lnk_merged = (lnk_word & ~strb_mask) | (apb_wdata_r & strb_mask);
+  wire [31:0] ovl_merged = (ovl_word & ~strb_mask) | (apb_wdata_r & strb_mask);
+
+  wire glb_wr = apb_wr & sel_glb_r;
+  wire lnk_wr = apb_wr & sel_lnk_r;
+  wire wr_tim_cfg = glb_wr && glb_addr == A_TIM_CFG;
+  wire wr_orbit_len = glb_wr && glb_addr == A_ORBIT_LEN;
+  wire wr_bc_load = glb_wr && glb_addr == A_BC_LOAD;
+  wire wr_trig_age = glb_wr && glb_addr == A_TRIG_AGE;
+  wire wr_link_cfg = glb_wr && glb_addr == A_LINK_CFG;
+  wire wr_cmd = glb_wr && glb_addr == A_CMD && apb_strb_r[0];
+  wire wr_sticky = glb_wr && glb_addr == A_STICKY && apb_strb_r[0];
+  wire wr_irq_mask = glb_wr && glb_addr == A_IRQ_MASK;
+  wire wr_lnk_cfg = lnk_wr && lnk_reg == A_LNK_CFG;
+  wire wr_lnk_cmd = lnk_wr && lnk_reg == A_LNK_CMD && apb_strb_r[0];
+  wire wr_lnk_sticky = lnk_wr && lnk_reg == A_LNK_STICKY && apb_strb_r[0];
+  wire wr_lnk_count = lnk_wr && lnk_reg == A_LNK_COUNT && apb_strb_r != 4'd0;
+
+  wire [3:0] new_phase_adj = glb_merged[SMP_TIM_CFG_PHASE_LSB+:4];
+  wire [11:0] new_glb12 = glb_merged[11:0];
+  wire [3:0] new_lock_loss = glb_merged[SMP_LINK_CFG_LOCK_LOSS_LSB+:4];
+  wire [2:0] new_wr_delay = lnk_merged[SMP_LNK_CFG_DELAY_LSB+:3];
+  wire [11:0] new_bcid_ofs = lnk_merged[SMP_LNK_CFG_BCID_OFS_LSB+:12];
+  wire [CFG_W-1:0] new_cfg = {
+    new_bcid_ofs,
+    lnk_merged[SMP_LNK_CFG_OFFSET_LSB+:3],
+    new_wr_delay,
+    lnk_merged[SMP_LNK_CFG_AUTO],
+    lnk_merged[SMP_LNK_CFG_MASK]
+  };
+
+  // REFUSAL RULES
+  wire refuse_tim_cfg = new_phase_adj > MAX_PHASE_ADJ;
+  wire refuse_orbit_len = new_glb12 < SMP_ORBIT_MIN || new_glb12 <= bc_load_r ||
+      new_glb12 <= trig_age_r;
+  wire refuse_below_orbit = new_glb12 >= orbit_len_r;
+  wire refuse_link_cfg = new_lock_loss == 4'd0;
+  wire refuse_lnk_cfg = (new_wr_delay != wr_delay_sel && align_busy_sel) ||
+      new_bcid_ofs >= orbit_len_r;
+
+  wire refuse = (wr_tim_cfg && refuse_tim_cfg) || (wr_orbit_len && refuse_orbit_len) ||
+      ((wr_bc_load || wr_trig_age) && refuse_below_orbit) || (wr_link_cfg && refuse_link_cfg) ||
+      (wr_lnk_cfg && refuse_lnk_cfg);
+
+  // GLOBAL REGISTER UPDATE
+  wire [1:0] sticky_set = {tim_bcr_orbit_err, tim_bcr_phase_err};
+  wire [1:0] sticky_clr = wr_sticky ? apb_wdata_r[1:0] : 2'd0;
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      phase_adj_r <= 4'd0;
+      orbit_len_r <= SMP_ORBIT_DEFAULT;
+      bc_load_r <= 12'd0;
+      trig_age_r <= 12'd0;
+      lock_loss_r <= SMP_LOCK_LOSS_DEFAULT;
+      irq_mask_r <= {SMP_IRQ_W{1'b0}};
+      sticky_r <= 2'd0;
+      irq_r <= 1'b0;
+    end else begin
+      if (wr_tim_cfg && !refuse_tim_cfg) phase_adj_r <= new_phase_adj;
+      if (wr_orbit_len && !refuse_orbit_len) orbit_len_r <= new_glb12;
+      if (wr_bc_load && !refuse_below_orbit) bc_load_r <= new_glb12;
+      if (wr_trig_age && !refuse_below_orbit) trig_age_r <= new_glb12;
+      if (wr_link_cfg && !refuse_link_cfg) lock_loss_r <= new_lock_loss;
+      if (wr_irq_mask) irq_mask_r <= glb_merged[SMP_IRQ_W-1:0];
+      sticky_r <= (sticky_r & ~sticky_clr) | sticky_set;
+      irq_r <= |(irq_status & irq_mask_r);
+    end
+  end
+
+  // PER-LINK UPDATE AND COMMANDS
+  // An accepted LNK_CFG write is stored one cycle after its access cycle, so
+  // that the refusal check through the link multiplexer does not also drive
+  // the enables of every link. Address, data and the old value are unchanged
+  // in that cycle, because the next setup phase is registered at its end.
+  reg cfg_write_r;
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) cfg_write_r <= 1'b0;
+    else cfg_write_r <= wr_lnk_cfg && !refuse_lnk_cfg;
+  end
+
+  wire align_all = wr_cmd && apb_wdata_r[SMP_CMD_ALIGN_ALL];
+  wire snap_all = wr_cmd && apb_wdata_r[SMP_CMD_SNAP_ALL];
+  wire align_one = wr_lnk_cmd && apb_wdata_r[SMP_LNK_CMD_ALIGN];
+  wire snap_one = wr_lnk_cmd && apb_wdata_r[SMP_LNK_CMD_SNAP];
+
+  generate
+    for (l = 0; l < SMP_NL; l = l + 1) begin : g_cfg
+      wire hit = lnk_idx == l;
+
+      always @(posedge clk_sys or negedge rst_sys_n) begin
+        if (!rst_sys_n) begin
+          lnk_mask_r[l] <= SMP_LNK_CFG_RESET[SMP_LNK_CFG_MASK];
+          lnk_auto_r[l] <= SMP_LNK_CFG_RESET[SMP_LNK_CFG_AUTO];
+          lnk_wr_delay_r[3*l+:3] <= SMP_LNK_CFG_RESET[SMP_LNK_CFG_DELAY_LSB+:3];
+          lnk_rd_offset_r[3*l+:3] <= SMP_LNK_CFG_RESET[SMP_LNK_CFG_OFFSET_LSB+:3];
+          lnk_bcid_ofs_r[12*l+:12] <= SMP_LNK_CFG_RESET[SMP_LNK_CFG_BCID_OFS_LSB+:12];
+          lnk_admit_r[l] <= 1'b1;
+        end else begin
+          if (cfg_write_r && hit) begin
+            lnk_mask_r[l] <= new_cfg[0];
+            lnk_auto_r[l] <= new_cfg[1];
+            lnk_wr_delay_r[3*l+:3] <= new_cfg[4:2];
+            lnk_rd_offset_r[3*l+:3] <= new_cfg[7:5];
+            lnk_bcid_ofs_r[12*l+:12] <= new_cfg[19:8];
+          end
+          lnk_admit_r[l] <= !lnk_mask_r[l] && lnk_bcid_ofs_r[12*l+:12] == trig_age_r;
+        end
+      end
+
+      assign reg_align_req[l] = align_all || (align_one && hit);
+      assign reg_snap_req[l] = snap_all || (snap_one && hit);
+      assign reg_cnt_clr[l] = wr_lnk_count && hit;
+      assign reg_sticky_clr[SMP_LNK_STK_W*l+:SMP_LNK_STK_W] =
+          (wr_lnk_sticky && hit) ? apb_wdata_r[SMP_LNK_STK_W-1:0] : {SMP_LNK_STK_W{1'b0}};
+    end
+  endgenerate
+
+  // OVERLAP TABLE BUS
+  assign rbus_ovl_wr = apb_wr & sel_ovl_r;
+  assign rbus_ovl_addr = apb_addr_r;
+  assign rbus_ovl_wdata = ovl_merged[SMP_OVL_ENTRY_W-1:0];
+
+  // OUTPUTS
+  assign apb_prdata = apb_prdata_r;
+  assign apb_pready = apb_done;
+  assign apb_pslverr = apb_wr & refuse;
+  assign irq = irq_r;
+
+  assign cfg_phase_adj = phase_adj_r;
+  assign cfg_orbit_len = orbit_len_r;
+  assign cfg_bc_load = bc_load_r;
+  assign cfg_trig_age = trig_age_r;
+  assign cfg_lock_loss = lock_loss_r;
+  assign cfg_mask = lnk_mask_r;
+  assign cfg_auto = lnk_auto_r;
+  assign cfg_admit = lnk_admit_r;
+  assign cfg_wr_delay = lnk_wr_delay_r;
+  assign cfg_rd_offset = lnk_rd_offset_r;
+  assign cfg_bcid_ofs = lnk_bcid_ofs_r;
+
+  // UNUSED INPUTS
+  wire unused_inputs = ^{
+    apb_pprot, apb_paddr[1:0], glb_merged[31:12], ovl_merged[31:SMP_OVL_ENTRY_W]
+  };
+
+endmodule
