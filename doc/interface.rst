@@ -563,6 +563,20 @@ bunch counter plus one, modulo ``ORBIT_LEN``, is not ``BC_LOAD`` sets
 ``STICKY.BCR_ORBIT``. Neither moves the strobe. ``ttc_ecr`` and ``ttc_l1a``
 are for the readout, which is not built.
 
+Some cases follow from these rules and are listed here because tests meet them:
+
+- ``TIM_STATUS.RUN`` is set in the cycle after the first BCR, and the bunch
+  counter shows ``BC_LOAD`` from then on, before the first strobe.
+- A BCR between the first BCR and the first strobe is a later BCR in the wrong
+  cycle, so it sets ``BCR_PHASE``.
+- If ``ORBIT_LEN`` is lowered below the current count, the bunch counter goes
+  to 0 at the next strobe, and the orbit check uses that next value.
+- A request is issued at a strobe edge only if it was pending in the running
+  cycle 10 before that edge. With ``PHASE_ADJ`` = 0 the first strobe has no
+  such cycle, so requests pending before it are issued at the second strobe.
+- A request that arrives in the cycle 10 in which a pending request of the same
+  link is issued stays pending and gives a second pulse one crossing later.
+
 Frame monitor
 -------------
 
@@ -654,8 +668,8 @@ cycles after the first strobe, and a frame follows every crossing, whether
 or not it has candidates. Before that, and in reset, the TX outputs are zero.
 
 The frame BCID is ``(bc - TRIG_AGE) mod ORBIT_LEN``, with ``bc`` the bunch
-counter of the crossing whose frames were read. It equals the BCID of every
-frame used.
+counter of the crossing whose frames were read and the register values of its
+cycle 10. It equals the BCID of every frame used.
 
 A sorted-candidate field has 32 bits: ``roi`` in 7:0, ``pt`` in 11:8,
 ``flags`` in 15:12, the candidate index in 24:16 and zero in 31:25. An empty
@@ -710,13 +724,17 @@ APB4 slave on ``clk_sys`` with 32-bit registers at byte addresses;
 - A write completes without wait states. A read has exactly one wait state
   (``PREADY`` low in the first access cycle), and ``PRDATA`` is registered.
 - ``PSTRB`` selects the bytes written. A byte with its strobe low keeps its
-  value, and is not cleared in a W1C register or taken as a command.
+  value, and is not cleared in a W1C register or taken as a command. A write
+  with every strobe low changes nothing, so it does not clear ``LNK_COUNT``.
 - ``PSLVERR`` is asserted with ``PREADY`` for a refused write only. A refused
   write changes nothing. Reads never fail.
 - Addresses not listed, and link or table entries beyond the build's size,
   read zero and ignore writes without error. Writes to read-only fields are
   ignored.
-- ``PPROT`` is ignored.
+- ``PPROT`` is ignored. ``PRDATA`` keeps the last read value between reads.
+- A transfer whose setup phase fell into reset is served after the release
+  with one extra wait state (a write completes in its second access cycle, a
+  read in its third).
 - ``irq`` is the registered OR of ``IRQ_STATUS & IRQ_MASK``.
 
 Global registers
@@ -839,7 +857,7 @@ Link ``l`` has its registers at ``0x1000 + 0x20 * l``.
    * - ``0x08``
      - ``LNK_STATUS``
      - RO
-     - 0
+     - ``0x40``
      - ``RESET`` 0, ``LOCK`` 1, ``RUN`` 2, ``START_MISSED`` 3, ``ALIGN_BUSY``
        4, ``ALIVE`` 5, ``ADMITTED`` 6, ``UP`` 7, ``SNAP_PEND`` 8
    * - ``0x0C``
@@ -862,7 +880,10 @@ Link ``l`` has its registers at ``0x1000 + 0x20 * l``.
 
 Status bits that come from the link domain (``RESET``, ``LOCK``, ``RUN``,
 ``START_MISSED``) pass a two-register synchronizer and lag the link by up to
-three system cycles. ``RESET`` reads 1 while the link's reset is asserted.
+three system cycles. ``RESET`` reads 1 while the link's reset is asserted, and for the two cycles
+after a system reset in which the link's state crosses again. ``ADMITTED``
+reads 1 after reset, because every link is unmasked and its ``BCID_OFS``
+equals ``TRIG_AGE``.
 
 A snapshot request toggles into the link domain, the counters are copied into
 a hold register, and an acknowledge toggles back. ``SNAP_PEND`` is set from
@@ -902,7 +923,9 @@ Requests that meet
      - Refused with ``PSLVERR``.
    * - Register writes that check another register (``ORBIT_LEN``,
        ``BC_LOAD``, ``TRIG_AGE``, ``BCID_OFS``)
-     - Checked against the values before the write.
+     - Checked against the values before the write. The ``BCID_OFS`` rule is
+       checked on every ``LNK_CFG`` write, even one that keeps ``BCID_OFS``.
+       ``ORBIT_LEN`` writes do not check the links.
    * - Overlap table write and its use in cycle 0
      - The write takes effect from the next cycle 0 after it completes.
    * - APB write and a calibration engine write of one link result
