@@ -1,0 +1,526 @@
+#!/usr/bin/env python3
+"""Checks the TX frames of one top-level test run against the reference model."""
+
+import argparse
+import bisect
+import os
+import sys
+from collections import defaultdict
+
+from smp_model import (Build, T_SYS_FS, TX_START_LIMIT, TX_WORDS, XING_FS, CYC_PER_XING,
+                       crc8, word_bytes, sys_edge_fs, tx_frames)
+from smp_regs import RegModel
+
+MAX_FRAME_AGE_FS = 8 * XING_FS
+BUSY_CROSSINGS = 4
+# A link reset or an alignment request changes UP from the cycle in which it is seen, so the
+# crossing whose cycles 0 to 5 it meets may use the link in part. Reset synchronizer: 3 cycles.
+TRANSITION_BEFORE_CYCLES = 3
+TRANSITION_AFTER_CYCLES = 6
+SLOT_IN_USE_CYCLES = 5
+MAX_REPORTED = 20
+RESET_RELEASE_EDGES = 4
+
+
+class Frame:
+    __slots__ = ("link", "bunch", "bcid", "first_fs", "eof_fs", "clean", "cands")
+
+    def __init__(self, fields):
+        self.eof_fs = int(fields[1])
+        self.link = int(fields[2])
+        self.bunch = int(fields[3])
+        self.bcid = int(fields[4])
+        self.first_fs = int(fields[5])
+        self.clean = fields[6] == "1"
+        self.cands = [int(w, 16) for w in fields[7:-1]]
+
+
+class Strobe:
+    __slots__ = ("edge", "bc", "snap", "check", "dontcare", "label", "phases", "cut", "busy", "transition",
+                 "refill")
+
+    def __init__(self, edge, bc, snap, check, dontcare, label, phases, busy, refill):
+        self.edge = edge
+        self.bc = bc
+        self.snap = snap
+        self.check = check
+        self.dontcare = dontcare
+        self.label = label
+        self.phases = phases
+        self.cut = False
+        self.busy = busy
+        self.refill = refill
+        self.transition = set()
+
+
+class Snapshot:
+    """Frozen configuration seen by one crossing."""
+
+    def __init__(self, regs):
+        self.orbit = regs.orbit
+        self.bc_load = regs.bc_load
+        self.trig_age = regs.trig_age
+        self.phase_adj = regs.phase_adj
+        self.admitted = [regs.admitted(l) for l in range(regs.build.nl)]
+        self.bcid_ofs = [regs.bcid_ofs(l) for l in range(regs.build.nl)]
+        self.rd_offset = [(regs.lnk_cfg[l] >> 8) & 7 for l in range(regs.build.nl)]
+        self.table = regs.table()
+
+    def key(self):
+        return (self.orbit, self.bc_load, self.trig_age, tuple(self.admitted), tuple(self.bcid_ofs),
+                tuple(tuple(t) for t in self.table))
+
+
+class Checker:
+    def __init__(self, test_dir, name, require, latency_label="", constant_age=False):
+        self.dir = test_dir
+        self.name = name
+        self.require = [r for r in require.split(",") if r]
+        self.latency_label = latency_label
+        self.constant_age = constant_age
+        self.ages = defaultdict(set)
+        self.errors = []
+        self.error_count = defaultdict(int)
+        self.cover = defaultdict(int)
+        self.notes = []
+
+    # REPORTING
+    def error(self, kind, text):
+        self.error_count[kind] += 1
+        if self.error_count[kind] <= MAX_REPORTED:
+            self.errors.append(f"{kind}: {text}")
+
+    # LOGS
+    def load(self):
+        self.cfg = {}
+        self.events = []
+        self.frames_by_bcid = defaultdict(list)
+        self.frames_by_bunch = {}
+        self.end_edge = None
+        seq = 0
+        with open(os.path.join(self.dir, "stim.log")) as stim:
+            for line in stim:
+                fields = line.split()
+                if not fields:
+                    continue
+                kind = fields[0]
+                if kind == "cfg":
+                    self.cfg[fields[2]] = fields[3]
+                elif kind == "frm":
+                    frame = Frame(fields)
+                    self.frames_by_bcid[(frame.link, frame.bcid)].append(frame)
+                    self.frames_by_bunch[(frame.link, frame.bunch)] = frame
+                elif kind == "end":
+                    self.end_edge = int(fields[2])
+                elif kind in ("apb", "bcr", "rsys", "chk", "dc", "point", "phase", "lrst", "lstop", "pulse"):
+                    self.events.append((int(fields[1]), seq, kind, fields))
+                    seq += 1
+                else:
+                    raise ValueError(f"unparsed line in stim.log: {line.strip()}")
+        self.events.sort()
+        for frames in self.frames_by_bcid.values():
+            frames.sort(key=lambda f: f.eof_fs)
+        self.eof_index = {key: [f.eof_fs for f in frames] for key, frames in self.frames_by_bcid.items()}
+        self.tx = []
+        with open(os.path.join(self.dir, "tx.log")) as txlog:
+            for line in txlog:
+                fields = line.split()
+                if not fields:
+                    continue
+                if fields[0] == "tx":
+                    words = [int(w, 16) for w in fields[3:]]
+                    if len(words) != 2 * TX_WORDS:
+                        raise ValueError(f"unparsed line in tx.log: {line.strip()}")
+                    self.tx.append((int(fields[2]), words[:TX_WORDS], words[TX_WORDS:]))
+                elif fields[0] == "txcut":
+                    continue
+                else:
+                    raise ValueError(f"unparsed line in tx.log: {line.strip()}")
+        self.build = Build(int(self.cfg["num_barrel"]), int(self.cfg["num_endcap"]))
+        if self.build.tx_start is None:
+            raise ValueError("build has no TX_START in the specification table")
+        if self.end_edge is None:
+            raise ValueError("stim.log has no end record")
+
+    # TIMING AND CONFIGURATION
+    def timeline(self):
+        build = self.build
+        regs = RegModel(build)
+        snap = Snapshot(regs)
+        self.strobes = {}
+        self.epochs = []
+        self.config_writes = []
+        running = False
+        in_reset = False
+        release_edge = None
+        next_strobe = None
+        bc = 0
+        bcr_pending = False
+        check = False
+        dontcare = frozenset()
+        label = ""
+        phases = {}
+        epoch = None
+        pulses = []
+
+        def emit_until(limit_fs):
+            nonlocal next_strobe, bc, bcr_pending
+            while running and sys_edge_fs(next_strobe) <= limit_fs:
+                if bcr_pending:
+                    bc = snap.bc_load
+                    bcr_pending = False
+                else:
+                    bc = 0 if bc + 1 == snap.orbit else (bc + 1) & 0xFFF
+                busy = set()
+                refill = set()
+                for first, links in pulses:
+                    crossing = (next_strobe - first) // CYC_PER_XING
+                    if 0 <= crossing < BUSY_CROSSINGS:
+                        busy |= links
+                    # slot 0, the first one written after the pulse, is read in crossing 8 - RD_OFFSET
+                    for link in links:
+                        if BUSY_CROSSINGS <= crossing < ((8 - snap.rd_offset[link]) % 8 or 8):
+                            refill.add(link)
+                self.strobes[next_strobe] = Strobe(next_strobe, bc, snap, check, dontcare, label, phases, busy,
+                                                   refill)
+                epoch["strobes"].append(next_strobe)
+                next_strobe += CYC_PER_XING
+
+        for fs, _, kind, fields in self.events:
+            emit_until(fs - 1)
+            if kind == "apb":
+                edge, rw, addr, data, strb, slverr = (int(fields[2]), fields[3], int(fields[4], 16),
+                                                      int(fields[5], 16), int(fields[6], 16), int(fields[7]))
+                if rw == "w":
+                    before = snap
+                    expect = regs.write(addr, data, strb)
+                    if isinstance(expect, tuple):
+                        if not slverr:
+                            regs.apply_busy_write(expect[1], expect[2])
+                        else:
+                            self.cover["wr_delay_refused_busy"] += 1
+                    elif expect != slverr:
+                        self.error("register", f"write {addr:#06x} data {data:#010x} strb {strb:x} "
+                                   f"at edge {edge}: PSLVERR {slverr}, expected {expect}")
+                    snap = Snapshot(regs)
+                    if snap.key() != before.key():
+                        self.config_writes.append(fs)
+                else:
+                    if slverr:
+                        self.error("register", f"read {addr:#06x} at edge {edge} has PSLVERR")
+                    expect = regs.read(addr)
+                    if expect is not None and expect != data:
+                        self.error("register", f"read {addr:#06x} at edge {edge}: {data:#010x}, "
+                                   f"expected {expect:#010x}")
+            elif kind == "bcr":
+                edge = int(fields[2])
+                if in_reset:
+                    continue
+                if release_edge is not None and edge + 1 <= release_edge + RESET_RELEASE_EDGES:
+                    self.error("tb", f"BCR at edge {edge} too close to the reset release")
+                    continue
+                if not running:
+                    running = True
+                    next_strobe = edge + 1 + snap.phase_adj
+                    bcr_pending = True
+                    epoch = {"start": next_strobe, "end_fs": None, "strobes": []}
+                    self.epochs.append(epoch)
+                else:
+                    bcr_pending = True
+            elif kind == "rsys":
+                if fields[2] == "0":
+                    in_reset = True
+                    running = False
+                    if epoch is not None and epoch["end_fs"] is None:
+                        epoch["end_fs"] = fs
+                    regs.reset()
+                    snap = Snapshot(regs)
+                else:
+                    in_reset = False
+                    release_edge = int(fields[3])
+            elif kind == "pulse":
+                links = set(range(build.nl)) if fields[3] == "all" else {int(fields[3])}
+                pulses = [p for p in pulses if p[0] + CYC_PER_XING * 8 > int(fields[2]) - 100]
+                pulses.append((int(fields[2]), links))
+            elif kind == "chk":
+                check = fields[2] == "1"
+            elif kind == "dc":
+                link = int(fields[2])
+                dontcare = dontcare | {link} if fields[3] == "1" else dontcare - {link}
+            elif kind == "point":
+                label = " ".join(fields[2:])
+            elif kind == "phase":
+                phases = dict(phases)
+                phases[int(fields[2])] = int(fields[3])
+        emit_until(sys_edge_fs(self.end_edge))
+        self.mark_transitions()
+
+    def mark_transitions(self):
+        """Crossings in which a link reset, a stopped clock or an alignment request is seen."""
+        events = []
+        for fs, _, kind, fields in self.events:
+            if kind == "lrst" and fields[3] == "0":
+                events.append((fs, {int(fields[2])}))
+            elif kind == "lstop":
+                events.append((fs, {int(fields[2])}))
+            elif kind == "pulse":
+                links = set(range(self.build.nl)) if fields[3] == "all" else {int(fields[3])}
+                events.append((fs, links))
+        for fs, links in events:
+            edge = int(fs * 2 * CYC_PER_XING // (2 * XING_FS))
+            first = edge - TRANSITION_AFTER_CYCLES - CYC_PER_XING
+            for strobe_edge in range(first, edge + TRANSITION_BEFORE_CYCLES + 2):
+                strobe = self.strobes.get(strobe_edge)
+                if strobe is None:
+                    continue
+                start = sys_edge_fs(strobe_edge) - TRANSITION_BEFORE_CYCLES * T_SYS_FS
+                if start <= fs <= sys_edge_fs(strobe_edge + TRANSITION_AFTER_CYCLES):
+                    strobe.transition |= links
+
+    # FRAMES OF ONE LINK
+    def expected_frame(self, link, bcid, strobe_fs):
+        key = (link, bcid)
+        if key not in self.eof_index:
+            return None, False
+        read_fs = strobe_fs + T_SYS_FS
+        pos = bisect.bisect_right(self.eof_index[key], read_fs) - 1
+        if pos < 0:
+            return None, False
+        frame = self.frames_by_bcid[key][pos]
+        if frame.eof_fs <= read_fs - MAX_FRAME_AGE_FS:
+            return None, False
+        successor = self.frames_by_bunch.get((link, frame.bunch + 8))
+        hazard = (successor is not None and successor.first_fs >= 0
+                  and successor.first_fs <= strobe_fs + SLOT_IN_USE_CYCLES * T_SYS_FS)
+        return frame, hazard
+
+    # TX FRAMES
+    def check_tx(self):
+        build = self.build
+        tx_start = build.tx_start
+        seen = set()
+        self.checked = 0
+        self.latency = []
+        self.trig_latency = set()
+        self.used_count = defaultdict(int)
+        for sof_edge, tx0, tx1 in self.tx:
+            for name, words in (("TX0", tx0), ("TX1", tx1)):
+                if crc8(word_bytes(words[:10], 8)) != words[10]:
+                    self.error("crc", f"{name} frame at edge {sof_edge} has a wrong CRC")
+            strobe_edge = sof_edge - tx_start
+            strobe = self.strobes.get(strobe_edge)
+            if strobe is None:
+                self.error("timing", f"TX frame at edge {sof_edge} is not {tx_start} cycles after a strobe")
+                continue
+            seen.add(strobe_edge)
+            self.trig_latency.add(sof_edge - strobe_edge)
+            if strobe.check:
+                self.check_frame(strobe, sof_edge, tx0, tx1)
+        for epoch in self.epochs:
+            for edge in epoch["strobes"]:
+                last_fs = sys_edge_fs(edge + tx_start + TX_WORDS)
+                if epoch["end_fs"] is not None and last_fs >= epoch["end_fs"]:
+                    continue
+                if edge + tx_start + TX_WORDS > self.end_edge:
+                    continue
+                if edge not in seen:
+                    self.error("timing", f"no TX frame for the strobe at edge {edge}")
+
+    def check_frame(self, strobe, sof_edge, tx0, tx1):
+        build = self.build
+        snap = strobe.snap
+        strobe_fs = sys_edge_fs(strobe.edge)
+        pos = bisect.bisect_right(self.config_writes, strobe_fs)
+        if pos < len(self.config_writes) and self.config_writes[pos] <= sys_edge_fs(sof_edge + TX_WORDS):
+            self.error("tb", f"configuration written while the frame of TX edge {sof_edge} was in flight")
+        bcid = (strobe.bc - snap.trig_age) % snap.orbit
+        used_map = tx1[1] | (tx1[2] << 64)
+        used = []
+        frames = {}
+        bad = False
+        for link in range(build.nl):
+            seen = (used_map >> link) & 1
+            if not snap.admitted[link]:
+                if seen:
+                    self.error("used-map", f"edge {sof_edge}: link {link} used but not admitted")
+                    bad = True
+                continue
+            link_bcid = (strobe.bc - snap.bcid_ofs[link]) % snap.orbit
+            frame, hazard = self.expected_frame(link, link_bcid, strobe_fs)
+            optional = link in strobe.dontcare or link in strobe.transition or link in strobe.refill
+            if link in strobe.refill:
+                self.cover["link_up_before_its_slots_refilled"] += 1
+            legit = frame is not None and frame.clean
+            if link in strobe.busy:
+                if seen:
+                    self.error("used-map", f"edge {sof_edge}: link {link} used while its alignment is busy")
+                    bad = True
+                continue
+            if legit and hazard and (seen or not optional):
+                self.error("hazard", f"edge {sof_edge}: link {link} frame of bunch {frame.bunch} is rewritten "
+                           "before the end of cycle 4")
+                bad = True
+                continue
+            if hazard:
+                continue
+            if seen and not legit:
+                why = "no frame with that BCID" if frame is None else "damaged frame"
+                self.error("used-map", f"edge {sof_edge}: link {link} used, {why} (BCID {link_bcid})")
+                bad = True
+                continue
+            if legit and not seen and not optional:
+                self.error("used-map", f"edge {sof_edge}: link {link} not used, frame of bunch {frame.bunch} "
+                           f"BCID {link_bcid} is good")
+                bad = True
+            if frame is not None and not frame.clean and not optional:
+                self.cover["damaged_frame_dropped"] += 1
+            if optional:
+                self.cover["dontcare_link_used" if seen else "dontcare_link_unused"] += 1
+            if legit and (seen or not optional):
+                used.append(link)
+                frames[link] = frame.cands
+                if strobe.label.startswith(self.latency_label):
+                    self.latency.append((strobe_fs + T_SYS_FS - frame.eof_fs, link, strobe.phases.get(link),
+                                         strobe.label, sof_edge))
+                self.ages[link].add(strobe.edge // CYC_PER_XING - frame.bunch)
+                self.used_count[link] += 1
+        self.checked += 1
+        if strobe.transition:
+            self.cover["transition_crossing_map_only"] += 1
+            if bad:
+                self.cover["bad_frames"] += 1
+            return
+        info = {}
+        exp0, exp1 = tx_frames(build, bcid, used, frames, snap.table, info)
+        for name, exp, got in (("TX0", exp0, tx0), ("TX1", exp1, tx1)):
+            for word, (e, g) in enumerate(zip(exp, got)):
+                if e != g:
+                    self.error("data", f"edge {sof_edge} {name} word {word}: {g:#018x}, expected {e:#018x}")
+                    bad = True
+        if bad:
+            self.cover["bad_frames"] += 1
+        self.count_cover(info)
+
+    def count_cover(self, info):
+        pts = info["pts"]
+        build = self.build
+        if info["valid"] == 0:
+            self.cover["empty_crossing"] += 1
+        if info["valid"] > 16:
+            self.cover["over_16_candidates"] += 1
+        if info["count"] == 16:
+            self.cover["full_output"] += 1
+        kept = [int(p) for p in pts]
+        if len(kept) >= 2 and len(set(kept)) == 1:
+            self.cover["all_equal_pt"] += 1
+        if len(kept) > 16:
+            ordered = sorted(kept, reverse=True)
+            if ordered[15] == ordered[16]:
+                self.cover["tie_at_cut"] += 1
+        if len(set(kept)) < len(kept):
+            self.cover["equal_pt"] += 1
+        if info["vetoed"]:
+            self.cover["overlap_veto"] += 1
+        for bound, index_a, index_b, equal in info["events"]:
+            if equal:
+                self.cover["overlap_equal_pt"] += 1
+                if bound >= build.nb + build.ne:
+                    self.cover["overlap_equal_pt_barrel_endcap"] += 1
+        if max(info["mult"]) == 7:
+            self.cover["multiplicity_saturated"] += 1
+        if 15 in kept:
+            self.cover["pt_15"] += 1
+
+    # SIMULATION RESULT
+    def sim_result(self):
+        path = os.path.join(self.dir, "sim.log")
+        if not os.path.exists(path):
+            return "no simulation log"
+        verdict = None
+        with open(path, errors="replace") as log:
+            for line in log:
+                if line.startswith("SIM-PASS:"):
+                    verdict = "pass"
+                elif line.startswith("SIM-FAIL:"):
+                    verdict = line.split(None, 2)[2].strip() if len(line.split(None, 2)) > 2 else "failed"
+        if verdict is None:
+            return "simulation ended without a result line"
+        return None if verdict == "pass" else verdict
+
+    def report(self):
+        print(f"model: {self.checked} crossings checked, {len(self.tx)} TX frames logged")
+        if self.trig_latency:
+            cycles = sorted(self.trig_latency)
+            print(f"model: trigger-path latency {cycles} cycles "
+                  f"({max(cycles) * T_SYS_FS / 1e6:.2f} ns), limit {TX_START_LIMIT}")
+        if self.latency:
+            worst = max(self.latency)
+            best = min(self.latency)
+            for tag, entry in (("max", worst), ("min", best)):
+                lat, link, phase, label, edge = entry
+                kind = "endcap" if self.build.is_endcap(link) else "barrel"
+                print(f"model: sync latency {tag} {lat / 1e6:.3f} ns at link {link} ({kind}), "
+                      f"phase {phase} UI, point '{label}', TX edge {edge}")
+        for key in sorted(self.cover):
+            print(f"cover: {key} {self.cover[key]}")
+        for line in self.notes:
+            print(line)
+        for line in self.errors:
+            print(f"mismatch: {line}")
+        for kind, count in sorted(self.error_count.items()):
+            print(f"model: {count} {kind} error(s)")
+
+    def run(self, max_latency_ns):
+        self.load()
+        self.timeline()
+        self.check_tx()
+        if max_latency_ns is not None and self.latency:
+            worst = max(self.latency)[0]
+            if worst > max_latency_ns * 1e6:
+                self.error("latency", f"sync latency {worst / 1e6:.3f} ns above {max_latency_ns} ns")
+        if self.constant_age:
+            for link, ages in sorted(self.ages.items()):
+                if len(ages) > 1:
+                    self.error("age", f"link {link} frames used at ages {sorted(ages)} crossings")
+        if any(c > TX_START_LIMIT for c in self.trig_latency):
+            self.error("latency", f"trigger-path latency above {TX_START_LIMIT} cycles")
+        self.report()
+        reasons = []
+        sim = self.sim_result()
+        if sim:
+            reasons.append(f"simulation: {sim}")
+        if self.error_count:
+            reasons.append(f"{sum(self.error_count.values())} model mismatches")
+        if self.checked == 0:
+            reasons.append("no frame checked")
+        missing = [r for r in self.require if self.cover[r] == 0]
+        if missing:
+            reasons.append("cover points not hit: " + " ".join(missing))
+        return reasons
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("test_dir")
+    parser.add_argument("--name", required=True)
+    parser.add_argument("--require", default="", help="comma-separated cover points that must be hit")
+    parser.add_argument("--max-latency-ns", type=float, default=None)
+    parser.add_argument("--latency-label", default="", help="measure latency at points with this label prefix")
+    parser.add_argument("--constant-age", action="store_true", help="every link keeps one frame age")
+    args = parser.parse_args()
+    checker = Checker(args.test_dir, args.name, args.require, args.latency_label, args.constant_age)
+    try:
+        reasons = checker.run(args.max_latency_ns)
+    except (OSError, ValueError, KeyError) as exc:
+        reasons = [f"log error: {exc}"]
+    except AssertionError as exc:
+        reasons = [f"model error: {exc}"]
+    if reasons:
+        print(f"FAIL: {args.name} {'; '.join(reasons)}")
+        return 1
+    print(f"PASS: {args.name}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,234 @@
+"""Transaction-level reference model of Sailor-MTP, written from doc/interface.rst."""
+
+import heapq
+
+import numpy as np
+
+# CONSTANTS
+CRC_POLY = 0x07
+CRC_INIT = 0x00
+K28_5 = 0xBC
+K29_7 = 0xFD
+D5_6 = 0xC5
+PAD_WORD = (D5_6 << 8) | K28_5
+CYC_PER_XING = 11
+WORDS_PER_FRAME = 8
+XING_FS = 25_000_000
+WORD_FS = 3_125_000
+NUM_OUT = 16
+NUM_THR = 15
+MULT_MAX = 7
+TX_WORDS = 11
+OVL_PAIRS = 2
+ORBIT_DEFAULT = 3564
+ORBIT_MIN = 16
+ID_VALUE = 0x534D5001
+TX_START_LIMIT = 22
+
+# Output-frame start cycle per build (NUM_BARREL, NUM_ENDCAP)
+TX_START_TABLE = {(32, 72): 21, (8, 16): 16}
+
+
+def sys_edge_fs(edge):
+    """Time of clk_sys rising edge number edge, 25000/11 ps per cycle, in fs."""
+    return (edge * 2 * XING_FS + CYC_PER_XING) // (2 * CYC_PER_XING)
+
+
+T_SYS_FS = sys_edge_fs(1)
+
+
+# CRC-8
+def _crc_table(poly):
+    table = []
+    for value in range(256):
+        crc = value
+        for _ in range(8):
+            crc = ((crc << 1) ^ poly) & 0xFF if crc & 0x80 else (crc << 1) & 0xFF
+        table.append(crc)
+    return table
+
+
+_CRC_TABLE = _crc_table(CRC_POLY)
+
+
+def crc8(data, init=CRC_INIT):
+    crc = init
+    for byte in data:
+        crc = _CRC_TABLE[crc ^ (byte & 0xFF)]
+    return crc
+
+
+def crc8_bitwise(data, poly=CRC_POLY, init=CRC_INIT):
+    crc = init
+    for byte in data:
+        crc ^= byte & 0xFF
+        for _ in range(8):
+            crc = ((crc << 1) ^ poly) & 0xFF if crc & 0x80 else (crc << 1) & 0xFF
+    return crc
+
+
+def word_bytes(words, width_bytes):
+    out = []
+    for word in words:
+        for j in range(width_bytes):
+            out.append((word >> (8 * j)) & 0xFF)
+    return out
+
+
+# BUILD
+class Build:
+    def __init__(self, num_barrel, num_endcap):
+        self.nb = num_barrel
+        self.ne = num_endcap
+        self.nl = num_barrel + num_endcap
+        self.ncand = 2 * num_barrel + 4 * num_endcap
+        self.nbound = num_barrel + 2 * num_endcap
+        self.tx_start = TX_START_TABLE.get((num_barrel, num_endcap))
+        self.boundaries = self._boundary_list()
+
+    def is_endcap(self, link):
+        return link >= self.nb
+
+    def cands_of(self, link):
+        return 4 if self.is_endcap(link) else 2
+
+    def eof_pos(self, link):
+        return 5 if self.is_endcap(link) else 3
+
+    def cand_index(self, link, slot):
+        if link < self.nb:
+            return 2 * link + slot
+        return 2 * self.nb + 4 * (link - self.nb) + slot
+
+    def _boundary_list(self):
+        hb = self.nb // 2
+        he = self.ne // 2
+        bounds = []
+        for link in range(self.nb):
+            side, sector = divmod(link, hb)
+            bounds.append((link, side * hb + (sector + 1) % hb))
+        for e in range(self.ne):
+            side, sector = divmod(e, he)
+            bounds.append((self.nb + e, self.nb + side * he + (sector + 1) % he))
+        for e in range(self.ne):
+            side, sector = divmod(e, he)
+            barrel = side * hb + (sector * hb) // he
+            bounds.append((barrel, self.nb + e))
+        return bounds
+
+
+# LINK FRAME
+def link_frame_words(build, link, cands, gflags, bcid):
+    """Eight line words (data, charisk) of one frame, cands as (pt, roi, flags)."""
+    data = [((f & 0xF) << 12) | ((p & 0xF) << 8) | (r & 0xFF) for p, r, f in cands]
+    data.append(((gflags & 0xF) << 12) | (bcid & 0xFFF))
+    crc = crc8(word_bytes(data, 2))
+    words = [(w, 0) for w in data]
+    words.append(((crc << 8) | K29_7, 1))
+    while len(words) < WORDS_PER_FRAME:
+        words.append((PAD_WORD, 1))
+    assert len(words) == WORDS_PER_FRAME and build.eof_pos(link) == len(data)
+    return words
+
+
+def decode_cand_word(word):
+    return (word >> 8) & 0xF, word & 0xFF, (word >> 12) & 0xF
+
+
+# TRIGGER PATH
+def valid_candidates(build, frames):
+    """frames: {link: list of candidate words} of the links used. Returns arrays."""
+    pts, rois, flags, index, links = [], [], [], [], []
+    for link in sorted(frames):
+        for slot, word in enumerate(frames[link]):
+            pt, roi, flg = decode_cand_word(word)
+            if pt == 0:
+                continue
+            pts.append(pt)
+            rois.append(roi)
+            flags.append(flg)
+            index.append(build.cand_index(link, slot))
+            links.append(link)
+    as_int = lambda v: np.array(v, dtype=np.int64)
+    return as_int(pts), as_int(rois), as_int(flags), as_int(index), as_int(links)
+
+
+def overlap_veto(build, table, pts, rois, index, links, events=None):
+    """Veto mask by the boundary list rule. table[b][e] = (roi_a, roi_b, en)."""
+    veto = np.zeros(len(pts), dtype=bool)
+    if len(pts) == 0:
+        return veto
+    by_link = {}
+    for pos, link in enumerate(links):
+        by_link.setdefault(int(link), []).append(pos)
+    for b, (link_a, link_b) in enumerate(build.boundaries):
+        if link_a not in by_link or link_b not in by_link:
+            continue
+        for roi_a, roi_b, enable in table[b]:
+            if not enable:
+                continue
+            for i in by_link[link_a]:
+                if rois[i] != roi_a:
+                    continue
+                for j in by_link[link_b]:
+                    if rois[j] != roi_b or i == j:
+                        continue
+                    if pts[i] != pts[j]:
+                        loser = i if pts[i] < pts[j] else j
+                    else:
+                        loser = i if index[i] > index[j] else j
+                    veto[loser] = True
+                    if events is not None:
+                        events.append((b, int(index[i]), int(index[j]), int(pts[i]) == int(pts[j])))
+    return veto
+
+
+def select_top(pts, index):
+    """Top 16 by key {pt, ~index}, checked against numpy.lexsort."""
+    keys = [(int(p) << 9) | (511 - int(i)) for p, i in zip(pts, index)]
+    by_key = [k for k in heapq.nlargest(NUM_OUT, range(len(keys)), key=lambda n: keys[n])]
+    by_lexsort = list(np.lexsort((index, -pts))[:NUM_OUT]) if len(pts) else []
+    if [int(x) for x in by_lexsort] != by_key:
+        raise AssertionError("selection differs from numpy.lexsort")
+    return by_key
+
+
+def multiplicities(pts):
+    return [min(MULT_MAX, int(np.count_nonzero(pts >= k))) for k in range(1, NUM_THR + 1)]
+
+
+def tx_frames(build, bcid, used_links, frames, table, info=None):
+    """Expected TX0 and TX1 words (11 each) of one crossing.
+
+    frames: {link: candidate words} for the links in used_links.
+    """
+    pts, rois, flags, index, links = valid_candidates(build, {l: frames[l] for l in used_links})
+    events = []
+    veto = overlap_veto(build, table, pts, rois, index, links, events)
+    keep = ~veto
+    pts_k, rois_k, flags_k, index_k = pts[keep], rois[keep], flags[keep], index[keep]
+    order = select_top(pts_k, index_k)
+    fields = []
+    for pos in order:
+        fields.append(int(rois_k[pos]) | (int(pts_k[pos]) << 8) | (int(flags_k[pos]) << 12)
+                      | (int(index_k[pos]) << 16))
+    count = len(fields)
+    fields += [0] * (NUM_OUT - count)
+    tx0 = [fields[2 * w] | (fields[2 * w + 1] << 32) for w in range(8)]
+    tx0.append((bcid & 0xFFF) | (count << 12))
+    tx0.append(0)
+    tx0.append(crc8(word_bytes(tx0, 8)))
+    mult = multiplicities(pts_k)
+    word = (bcid & 0xFFF) << 52
+    for k, value in enumerate(mult, start=1):
+        word |= value << (3 * k - 3)
+    link_map = 0
+    for link in used_links:
+        link_map |= 1 << link
+    tx1 = [word, link_map & (2**64 - 1), (link_map >> 64) & (2**64 - 1)]
+    tx1 += [0] * 7
+    tx1.append(crc8(word_bytes(tx1, 8)))
+    if info is not None:
+        info.update(valid=len(pts), vetoed=int(np.count_nonzero(veto)), count=count,
+                    pts=pts_k, events=events, mult=mult, index=index, links=links, veto=veto)
+    return tx0, tx1

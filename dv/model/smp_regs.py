@@ -1,0 +1,188 @@
+"""Register map of Sailor-MTP as the reference model sees it (doc/interface.rst, Register file)."""
+
+from smp_model import ID_VALUE, ORBIT_DEFAULT, ORBIT_MIN, OVL_PAIRS
+
+# GLOBAL
+REG_ID = 0x0000
+REG_BUILD = 0x0004
+REG_BUILD2 = 0x0008
+REG_TIM_CFG = 0x0010
+REG_ORBIT_LEN = 0x0014
+REG_BC_LOAD = 0x0018
+REG_TRIG_AGE = 0x001C
+REG_LINK_CFG = 0x0020
+REG_TIM_STATUS = 0x0024
+REG_CMD = 0x0028
+REG_STICKY = 0x0030
+REG_IRQ_MASK = 0x0034
+REG_IRQ_STATUS = 0x0038
+REG_LINK_UP = 0x0040
+REG_LINK_FLAGGED = 0x0050
+
+# PER LINK
+LINK_BASE = 0x1000
+LINK_STRIDE = 0x20
+LNK_CFG = 0x00
+LNK_CMD = 0x04
+LNK_STATUS = 0x08
+LNK_STICKY = 0x0C
+LNK_COUNT = 0x10
+LNK_BCID = 0x14
+LNK_CFG_RESET = 0x00000542
+LNK_CFG_MASK = 0x0FFF0773
+
+OVL_BASE = 0x4000
+OVL_ENTRY_MASK = 0x1FFFF
+
+STATUS_GLOBAL = {REG_TIM_STATUS, REG_STICKY, REG_IRQ_STATUS}
+STATUS_GLOBAL.update(REG_LINK_UP + 4 * n for n in range(4))
+STATUS_GLOBAL.update(REG_LINK_FLAGGED + 4 * n for n in range(4))
+
+
+def merge(old, data, strb):
+    value = old
+    for byte in range(4):
+        if strb & (1 << byte):
+            mask = 0xFF << (8 * byte)
+            value = (value & ~mask) | (data & mask)
+    return value & 0xFFFFFFFF
+
+
+class RegModel:
+    """Configuration registers with the refusal rules of the specification."""
+
+    def __init__(self, build):
+        self.build = build
+        self.reset()
+
+    def reset(self):
+        build = self.build
+        self.phase_adj = 0
+        self.orbit = ORBIT_DEFAULT
+        self.bc_load = 0
+        self.trig_age = 0
+        self.lock_loss = 4
+        self.irq_mask = 0
+        self.lnk_cfg = [LNK_CFG_RESET] * build.nl
+        self.ovl = [[0] * OVL_PAIRS for _ in range(build.nbound)]
+
+    # FIELDS
+    def mask(self, link):
+        return self.lnk_cfg[link] & 1
+
+    def bcid_ofs(self, link):
+        return (self.lnk_cfg[link] >> 16) & 0xFFF
+
+    def admitted(self, link):
+        return not self.mask(link) and self.bcid_ofs(link) == self.trig_age
+
+    def table(self):
+        out = []
+        for entries in self.ovl:
+            out.append([(e & 0xFF, (e >> 8) & 0xFF, (e >> 16) & 1) for e in entries])
+        return out
+
+    def decode(self, addr):
+        addr &= 0xFFFC
+        if LINK_BASE <= addr < OVL_BASE:
+            link, offset = divmod(addr - LINK_BASE, LINK_STRIDE)
+            return ("link", link, offset)
+        if addr >= OVL_BASE:
+            slot = (addr - OVL_BASE) // 4
+            bound, entry = divmod(slot, OVL_PAIRS)
+            return ("ovl", bound, entry)
+        return ("global", addr, 0)
+
+    def write(self, addr, data, strb):
+        """Apply a write. Returns 0 or 1 for the expected PSLVERR, or 'busy' when
+        only an ALIGN_BUSY check (not modelled) could refuse it."""
+        kind, a, b = self.decode(addr)
+        if kind == "global":
+            if a == REG_TIM_CFG:
+                new = merge(self.phase_adj, data, strb) & 0xF
+                if new > 10:
+                    return 1
+                self.phase_adj = new
+            elif a == REG_ORBIT_LEN:
+                new = merge(self.orbit, data, strb) & 0xFFF
+                if new < ORBIT_MIN or new <= self.bc_load or new <= self.trig_age:
+                    return 1
+                self.orbit = new
+            elif a == REG_BC_LOAD:
+                new = merge(self.bc_load, data, strb) & 0xFFF
+                if new >= self.orbit:
+                    return 1
+                self.bc_load = new
+            elif a == REG_TRIG_AGE:
+                new = merge(self.trig_age, data, strb) & 0xFFF
+                if new >= self.orbit:
+                    return 1
+                self.trig_age = new
+            elif a == REG_LINK_CFG:
+                new = merge(self.lock_loss, data, strb) & 0xF
+                if new == 0:
+                    return 1
+                self.lock_loss = new
+            elif a == REG_IRQ_MASK:
+                self.irq_mask = merge(self.irq_mask, data, strb) & 0x3F
+            return 0
+        if kind == "link":
+            if a >= self.build.nl or b != LNK_CFG:
+                return 0
+            new = merge(self.lnk_cfg[a], data, strb) & LNK_CFG_MASK
+            if ((new >> 16) & 0xFFF) >= self.orbit:
+                return 1
+            if (new ^ self.lnk_cfg[a]) & 0x70:
+                return ("busy", a, new)
+            self.lnk_cfg[a] = new
+            return 0
+        if a < self.build.nbound:
+            self.ovl[a][b] = merge(self.ovl[a][b], data, strb) & OVL_ENTRY_MASK
+        return 0
+
+    def apply_busy_write(self, link, new):
+        self.lnk_cfg[link] = new
+
+    def read(self, addr):
+        """Expected read data, or None for status the model does not hold."""
+        kind, a, b = self.decode(addr)
+        build = self.build
+        if kind == "global":
+            if a == REG_ID:
+                return ID_VALUE
+            if a == REG_BUILD:
+                return build.nb | (build.ne << 8) | (OVL_PAIRS << 16)
+            if a == REG_BUILD2:
+                if build.tx_start is None:
+                    return None
+                return build.nbound | (build.tx_start << 16)
+            if a == REG_TIM_CFG:
+                return self.phase_adj
+            if a == REG_ORBIT_LEN:
+                return self.orbit
+            if a == REG_BC_LOAD:
+                return self.bc_load
+            if a == REG_TRIG_AGE:
+                return self.trig_age
+            if a == REG_LINK_CFG:
+                return self.lock_loss
+            if a == REG_IRQ_MASK:
+                return self.irq_mask
+            if a == REG_CMD:
+                return 0
+            if a in STATUS_GLOBAL:
+                return None
+            return 0
+        if kind == "link":
+            if a >= build.nl:
+                return 0
+            if b == LNK_CFG:
+                return self.lnk_cfg[a]
+            if b == LNK_CMD:
+                return 0
+            if b in (LNK_STATUS, LNK_STICKY, LNK_COUNT, LNK_BCID):
+                return None
+            return 0
+        if a < build.nbound:
+            return self.ovl[a][b]
+        return 0

@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+"""Self-test of the Sailor-MTP reference model and its log checker."""
+
+import os
+import random
+import sys
+import tempfile
+
+import numpy as np
+
+from smp_check import Checker
+from smp_model import (Build, CYC_PER_XING, K29_7, PAD_WORD, T_SYS_FS, XING_FS, crc8, crc8_bitwise,
+                       link_frame_words, multiplicities, overlap_veto, select_top, sys_edge_fs,
+                       tx_frames, word_bytes)
+from smp_regs import RegModel
+
+failures = []
+
+
+def expect(cond, text):
+    if not cond:
+        failures.append(text)
+
+
+# CRC
+def test_crc():
+    expect(crc8(b"123456789") == 0xF4, "CRC-8 of '123456789' is not 0xF4")
+    rng = random.Random(1)
+    for _ in range(200):
+        data = [rng.randrange(256) for _ in range(rng.randrange(1, 90))]
+        expect(crc8(data) == crc8_bitwise(data), "table CRC differs from bitwise CRC")
+
+
+# BOUNDARY LIST
+def test_boundaries():
+    small = Build(8, 16)
+    b = small.boundaries
+    expect(len(b) == 40, "small build has 40 boundaries")
+    expect(b[3] == (3, 0) and b[7] == (7, 4) and b[0] == (0, 1), "barrel ring of the small build")
+    expect(b[8 + 7] == (15, 8) and b[8 + 15] == (23, 16), "endcap ring of the small build")
+    expect(b[24] == (0, 8) and b[24 + 7] == (3, 15) and b[24 + 8] == (4, 16) and b[24 + 15] == (7, 23),
+           "barrel to endcap boundaries of the small build")
+    large = Build(32, 72)
+    b = large.boundaries
+    expect(len(b) == 176, "large build has 176 boundaries")
+    expect(b[104 + 35] == (15, 32 + 35) and b[104 + 36] == (16, 32 + 36), "barrel to endcap of the large build")
+    expect(b[32 + 71] == (103, 68), "last endcap ring boundary of the large build")
+    expect(large.cand_index(31, 1) == 63 and large.cand_index(32, 0) == 64 and large.cand_index(103, 3) == 351,
+           "candidate index")
+    expect(large.tx_start == 21 and small.tx_start == 16, "TX_START per build")
+
+
+# SELECTION
+def reference_order(pts, index):
+    order = sorted(range(len(pts)), key=lambda n: (-int(pts[n]), int(index[n])))
+    return order[:16]
+
+
+def test_select():
+    rng = random.Random(2)
+    pts = np.array([5, 5, 7, 5], dtype=np.int64)
+    index = np.array([9, 3, 40, 1], dtype=np.int64)
+    expect(select_top(pts, index) == [2, 3, 1, 0], "tie goes to the lower index")
+    expect(select_top(np.array([], dtype=np.int64), np.array([], dtype=np.int64)) == [], "empty selection")
+    for trial in range(400):
+        n = rng.choice([0, 1, 5, 16, 17, 40, 80, 352])
+        index = np.array(rng.sample(range(352), n), dtype=np.int64)
+        mode = trial % 4
+        if mode == 0:
+            pts = np.array([rng.randrange(1, 16) for _ in range(n)], dtype=np.int64)
+        elif mode == 1:
+            pts = np.full(n, rng.randrange(1, 16), dtype=np.int64)
+        elif mode == 2:
+            pts = np.array([rng.choice([7, 8]) for _ in range(n)], dtype=np.int64)
+        else:
+            pts = np.full(n, 15, dtype=np.int64)
+        expect(select_top(pts, index) == reference_order(pts, index), f"selection trial {trial}")
+
+
+# OVERLAP
+def test_overlap():
+    build = Build(8, 16)
+    table = [[(0, 0, 0), (0, 0, 0)] for _ in range(build.nbound)]
+    table[0][0] = (1, 2, 1)
+    table[1][1] = (2, 3, 1)
+    pts = np.array([5, 7, 9], dtype=np.int64)
+    rois = np.array([1, 2, 3], dtype=np.int64)
+    links = np.array([0, 1, 2], dtype=np.int64)
+    index = np.array([0, 2, 4], dtype=np.int64)
+    veto = overlap_veto(build, table, pts, rois, index, links)
+    expect(list(veto) == [True, True, False], "a vetoed candidate still vetoes")
+    pts = np.array([6, 6], dtype=np.int64)
+    rois = np.array([1, 2], dtype=np.int64)
+    veto = overlap_veto(build, table, pts, rois, np.array([0, 2]), np.array([0, 1]))
+    expect(list(veto) == [False, True], "equal pT vetoes the higher index")
+    table[0][0] = (1, 2, 0)
+    veto = overlap_veto(build, table, pts, rois, np.array([0, 2]), np.array([0, 1]))
+    expect(list(veto) == [False, False], "disabled entry has no effect")
+    table[24][0] = (5, 9, 1)
+    pts = np.array([4, 4], dtype=np.int64)
+    veto = overlap_veto(build, table, pts, np.array([5, 9]), np.array([0, 16]), np.array([0, 8]))
+    expect(list(veto) == [False, True], "equal pT barrel and endcap: the endcap candidate is vetoed")
+
+
+# MULTIPLICITY AND TX FRAMES
+def test_tx_frames():
+    pts = np.array([1, 15, 15] + [3] * 9, dtype=np.int64)
+    mult = multiplicities(pts)
+    expect(mult[0] == 7 and mult[2] == 7 and mult[3] == 2 and mult[14] == 2, "multiplicity saturation")
+    build = Build(8, 16)
+    table = [[(0, 0, 0), (0, 0, 0)] for _ in range(build.nbound)]
+    frames = {0: [0x5A12, 0x0000], 9: [0x0000, 0x3C34, 0x0000, 0x0000]}
+    tx0, tx1 = tx_frames(build, 0x123, [0, 9], frames, table)
+    cand_a = 0x12 | (0xA << 8) | (0x5 << 12) | (0 << 16)
+    cand_b = 0x34 | (0xC << 8) | (0x3 << 12) | (build.cand_index(9, 1) << 16)
+    expect(tx0[0] == cand_b | (cand_a << 32), "TX0 word 0 holds the two highest candidates")
+    expect(tx0[1:8] == [0] * 7 and tx0[8] == 0x123 | (2 << 12) and tx0[9] == 0, "TX0 words 1 to 9")
+    expect(tx0[10] == crc8(word_bytes(tx0[:10], 8)), "TX0 CRC")
+    mult_word = sum((2 if k <= 10 else 1 if k <= 12 else 0) << (3 * k - 3) for k in range(1, 16))
+    expect(tx1[0] == (0x123 << 52) | mult_word, "TX1 word 0")
+    expect(tx1[1] == (1 << 0) | (1 << 9) and tx1[2] == 0 and tx1[3:10] == [0] * 7, "TX1 used-link map")
+
+
+def test_link_frame():
+    build = Build(8, 16)
+    words = link_frame_words(build, 2, [(3, 0x11, 1), (0, 0, 0)], 0x5, 0xABC)
+    expect(words[2] == (0x5ABC, 0) and words[3][0] & 0xFF == K29_7 and words[3][1] == 1, "barrel frame layout")
+    expect(words[3][0] >> 8 == crc8([0x11, 0x13, 0x00, 0x00, 0xBC, 0x5A]), "barrel frame CRC")
+    expect(all(w == (PAD_WORD, 1) for w in words[4:]), "barrel padding")
+    words = link_frame_words(build, 8, [(1, 1, 1)] * 4, 0, 7)
+    expect(words[5][0] & 0xFF == K29_7 and words[6] == (PAD_WORD, 1), "endcap frame layout")
+
+
+# REGISTERS
+def test_regs():
+    regs = RegModel(Build(8, 16))
+    expect(regs.write(0x0014, 15, 0xF) == 1 and regs.orbit == 3564, "ORBIT_LEN below 16 refused")
+    expect(regs.write(0x001C, 40, 0xF) == 0 and regs.write(0x0014, 40, 0xF) == 1, "ORBIT_LEN not above TRIG_AGE")
+    expect(regs.write(0x0014, 41, 0xF) == 0 and regs.write(0x0018, 41, 0xF) == 1, "BC_LOAD not below ORBIT_LEN")
+    expect(regs.write(0x0010, 11, 0x1) == 1 and regs.write(0x0010, 0x0B00, 0x2) == 0, "PHASE_ADJ and PSTRB")
+    expect(regs.write(0x0020, 0, 0xF) == 1 and regs.read(0x0020) == 4, "LOCK_LOSS zero refused")
+    expect(regs.write(0x1000, 0x00290542, 0xF) == 1, "BCID_OFS not below ORBIT_LEN refused")
+    expect(regs.write(0x1000, 0x00050543, 0xC) == 0 and regs.read(0x1000) == 0x00050542, "LNK_CFG byte strobes")
+    expect(regs.write(0x1000 + 0x20 * 24, 0xFF, 0xF) == 0 and regs.read(0x1000 + 0x20 * 24) == 0,
+           "link beyond the build reads zero")
+    expect(regs.write(0x4000 + 4 * 79, 0x1FFFF, 0xF) == 0 and regs.read(0x4000 + 4 * 79) == 0x1FFFF,
+           "last overlap entry of the small build")
+    expect(regs.read(0x4000 + 4 * 80) == 0 and regs.read(0x002C) == 0, "unlisted addresses read zero")
+    expect(regs.read(0x0008) == 40 | (16 << 16), "BUILD2 of the small build")
+
+
+# CHECKER ON SYNTHETIC LOGS
+def synthetic_run(directory, corrupt):
+    """Logs of a clean run of three crossings, written from the model itself."""
+    build = Build(8, 16)
+    rng = random.Random(5)
+    stim = ["cfg 0 num_barrel 8", "cfg 0 num_endcap 16",
+            f"apb {sys_edge_fs(10)} 10 w 0014 00000010 f 0"]
+    bcr_edge = 100
+    stim.append(f"bcr {sys_edge_fs(bcr_edge)} {bcr_edge}")
+    first = bcr_edge + 1
+    stim.append(f"chk {sys_edge_fs(first) - 1} 1")
+    tx = []
+    table = [[(0, 0, 0), (0, 0, 0)] for _ in range(build.nbound)]
+    for k in range(3):
+        strobe = first + CYC_PER_XING * k
+        bc = k
+        frames = {}
+        for link in range(build.nl):
+            cands = [rng.choice([0, rng.randrange(0x100, 0x10000)]) for _ in range(build.cands_of(link))]
+            eof = sys_edge_fs(strobe) - 5_000_000
+            words = " ".join(f"{w:04x}" for w in cands + [bc])
+            stim.append(f"frm {eof} {link} {k} {bc} {eof - 9_000_000} 1 {words}")
+            frames[link] = cands
+        used = list(range(build.nl))
+        if corrupt == "drop":
+            used.remove(5)
+        tx0, tx1 = tx_frames(build, bc, used, frames, table)
+        if corrupt == "word" and k == 1:
+            tx0[3] ^= 1 << 40
+        sof = strobe + build.tx_start
+        tx.append("tx {} {} {}".format(sys_edge_fs(sof), sof, " ".join(f"{w:016x}" for w in tx0 + tx1)))
+    end = first + CYC_PER_XING * 3 + build.tx_start
+    stim.append(f"end {sys_edge_fs(end)} {end}")
+    with open(os.path.join(directory, "stim.log"), "w") as f:
+        f.write("\n".join(stim) + "\n")
+    with open(os.path.join(directory, "tx.log"), "w") as f:
+        f.write("\n".join(tx) + "\n")
+    with open(os.path.join(directory, "sim.log"), "w") as f:
+        f.write("SIM-PASS: synthetic\n")
+
+
+def test_checker():
+    for corrupt, want in ((None, None), ("word", "data"), ("drop", "used-map")):
+        with tempfile.TemporaryDirectory() as directory:
+            synthetic_run(directory, corrupt)
+            checker = Checker(directory, "synthetic", "")
+            stdout = sys.stdout
+            sys.stdout = open(os.devnull, "w")
+            try:
+                reasons = checker.run(35.0)
+            finally:
+                sys.stdout.close()
+                sys.stdout = stdout
+            if want is None:
+                expect(not reasons and checker.checked == 3, f"clean synthetic run: {reasons}")
+            else:
+                expect(checker.error_count.get(want, 0) > 0, f"synthetic run with {corrupt} not caught")
+    expect(abs(T_SYS_FS - 2_272_727) <= 1 and sys_edge_fs(11) == XING_FS, "clk_sys edge times")
+
+
+def main():
+    for test in (test_crc, test_boundaries, test_select, test_overlap, test_tx_frames, test_link_frame,
+                 test_regs, test_checker):
+        test()
+    for text in failures:
+        print(f"self-test: {text}")
+    if failures:
+        print(f"FAIL: test-top-model {len(failures)} self-test failure(s)")
+        return 1
+    print("PASS: test-top-model")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,155 @@
+`timescale 1ps / 1fs
+package smp_tb_pkg;
+
+  // LIMITS AND TIME
+  localparam int MAX_LINKS = 104;
+  localparam int MAX_BCID = 4096;
+  localparam longint XING_FS = 64'd25_000_000;
+  localparam longint WORD_FS = 64'd3_125_000;
+  localparam longint HALF_WORD_FS = 64'd1_562_500;
+  localparam longint UI_FS = 64'd156_250;
+  localparam int UI_PER_WORD = 20;
+  localparam int UI_PER_XING = 160;
+  localparam longint CYC = 11;
+
+  // LINE WORDS
+  localparam logic [15:0] PAD_WORD = 16'hC5BC;
+  localparam logic [7:0] K29_7 = 8'hFD;
+
+  // CANDIDATE CONTENT MODES
+  localparam int MODE_MIX = 0;
+  localparam int MODE_DENSE = 1;
+  localparam int MODE_STRADDLE = 2;
+
+  localparam longint T_SYS_FS = 64'd2_272_727;
+
+  // BUILD
+  int num_barrel;
+  int num_endcap;
+  int nl;
+  longint tx_start;  // cycle of the first output word after the strobe
+
+  // SHARED STATE
+  longint sys_edge;
+  int log_fd;
+  int tx_fd;
+  int orbit_len = 3564;
+  longint seed = 1;
+  int cand_mode = MODE_MIX;
+  int straddle_barrel[4];
+  int straddle_endcap[4];
+  int straddle_roi_a = 5;
+  int straddle_roi_b = 9;
+  int tb_errors;
+  string test_name = "none";
+
+  // LINK CONTROLS, one entry per link
+  int lk_phase[MAX_LINKS];  // UI from the strobe to the sample of word 0
+  int lk_phase_next[MAX_LINKS];  // phase after the next PHY reset
+  int lk_label[MAX_LINKS];  // BCID = sender crossing - label
+  bit lk_hold_reset[MAX_LINKS];
+  bit lk_stop[MAX_LINKS];
+  bit lk_idle[MAX_LINKS];
+  int lk_err_every[MAX_LINKS];
+  longint lk_burst_fs[MAX_LINKS];
+  int lk_burst_len[MAX_LINKS];
+  longint lk_disp_fs[MAX_LINKS];
+  longint lk_kmis_fs[MAX_LINKS];
+  longint lk_long_fs[MAX_LINKS];
+  longint lk_short_fs[MAX_LINKS];
+  int lk_slip_req[MAX_LINKS];
+  int lk_phy_req[MAX_LINKS];
+  longint lk_phy_stop_fs[MAX_LINKS];
+  int lk_phy_idle_words[MAX_LINKS];
+  int lk_rst_req[MAX_LINKS];
+  int lk_rst_edges[MAX_LINKS];
+
+  // LINK BOOKKEEPING
+  longint lk_eof_fs[MAX_LINKS][MAX_BCID];  // slot write of the latest frame per BCID
+  bit lk_clean[MAX_LINKS][MAX_BCID];
+  int lk_cnt_code[MAX_LINKS];  // words with a code or disparity flag
+  int lk_cnt_bad[MAX_LINKS];  // frame periods with a missing or misplaced end-of-frame word
+  int lk_cnt_fault[MAX_LINKS];  // frame periods with any fault
+  bit lk_in_reset[MAX_LINKS];
+
+  // TTC
+  bit ttc_enable;
+  bit ttc_bcr_enable = 1'b1;
+  int ttc_phase;  // the BCR comes in cycle 10 - ttc_phase of the last crossing of an orbit
+  longint ttc_last_bcr;
+  longint ttc_force_bcr;  // extra BCR at this edge
+  longint timing_start;  // edge of the BCR that started the timing unit
+
+  // TX MONITOR RESULTS
+  int tx_frames;
+  bit tx_timing_run;
+  longint tx_last_edge;
+  logic [127:0] tx_last_map;
+  int tx_last_bcid;
+
+  // TIME HELPERS
+  function automatic longint now_fs();
+    return longint'($realtime * 1000.0);
+  endfunction
+
+  function automatic longint sys_edge_fs(longint index);
+    return (index * 2 * XING_FS + CYC) / (2 * CYC);
+  endfunction
+
+  function automatic int floor_div(int a, int b);
+    return (a >= 0) ? a / b : -((-a + b - 1) / b);
+  endfunction
+
+  function automatic int pos_mod(int a, int b);
+    return a - b * floor_div(a, b);
+  endfunction
+
+  // RANDOM NUMBERS, splitmix64 so that content depends on the crossing only
+  function automatic longint unsigned mix64(longint unsigned x);
+    longint unsigned z;
+    z = x + 64'h9E37_79B9_7F4A_7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic longint unsigned hash3(longint unsigned a, longint unsigned b,
+                                            longint unsigned c);
+    return mix64(mix64(mix64(longint'(seed) ^ a) ^ b) ^ c);
+  endfunction
+
+  // LOGGING
+  function automatic void log_line(string text);
+    $fwrite(log_fd, "%s\n", text);
+  endfunction
+
+  function automatic void tb_error(string text);
+    tb_errors++;
+    $display("ERROR: %0d ps %s", longint'($realtime), text);
+  endfunction
+
+  function automatic void log_phase(int link);
+    log_line($sformatf("phase %0d %0d %0d", now_fs(), link, lk_phase[link]));
+  endfunction
+
+  function automatic void log_dc(int link, bit on);
+    log_line($sformatf("dc %0d %0d %0d", now_fs(), link, on));
+  endfunction
+
+  function automatic void log_check(bit on);
+    log_line($sformatf("chk %0d %0d", now_fs(), on));
+  endfunction
+
+  function automatic void log_point(string label);
+    log_line($sformatf("point %0d %s", now_fs(), label));
+  endfunction
+
+  // CRC-8 of the link frame, polynomial 0x07, MSB first
+  function automatic logic [7:0] crc8_byte(logic [7:0] crc, logic [7:0] data);
+    logic [7:0] c;
+    c = crc ^ data;
+    for (int i = 0; i < 8; i++) c = c[7] ? ((c << 1) ^ 8'h07) : (c << 1);
+    return c;
+  endfunction
+
+endpackage

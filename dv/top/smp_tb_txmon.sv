@@ -1,0 +1,75 @@
+`timescale 1ps / 1fs
+/* verilator lint_off BLKSEQ */
+// Monitor and logger of both TX ports and the idle readout outputs.
+module smp_tb_txmon (
+    input logic        clk_sys,
+    input logic        rst_sys_n,
+    input logic [63:0] tx0_data,
+    input logic        tx0_sof,
+    input logic [63:0] tx1_data,
+    input logic        tx1_sof,
+    input logic [63:0] ro_tdata,
+    input logic        ro_tvalid,
+    input logic        ro_tlast,
+    input logic        busy,
+    input logic        irq,
+    input logic        apb_pready
+);
+  import smp_tb_pkg::*;
+
+  localparam int WORDS = 11;
+
+  int count;
+  longint sof_edge;
+  logic [63:0] words0[WORDS];
+  logic [63:0] words1[WORDS];
+  int reported;
+
+  initial count = -1;
+
+  function automatic void monitor_error(string text);
+    if (reported < 20) tb_error(text);
+    reported++;
+  endfunction
+
+  // Outputs are registered at the rising edge, so they are sampled at the falling edge.
+  always @(negedge clk_sys) begin
+    string line;
+    if (!rst_sys_n) begin
+      if (tx0_data != 0 || tx1_data != 0 || tx0_sof || tx1_sof)
+        monitor_error("TX outputs not zero in reset");
+      if (irq) monitor_error("irq high in reset");
+      if (apb_pready) monitor_error("PREADY high in reset");
+      if (count >= 0) $fwrite(tx_fd, "txcut %0d %0d\n", now_fs(), sys_edge);
+      count = -1;
+    end else begin
+      if (ro_tvalid || ro_tlast || ro_tdata != 0 || busy) monitor_error("readout outputs not idle");
+      if (tx0_sof !== tx1_sof) monitor_error("tx0_sof and tx1_sof differ");
+      if (tx0_sof && !tx_timing_run) monitor_error("TX frame before the first BCR");
+      if (tx0_sof) begin
+        if (count >= 0) monitor_error($sformatf("tx0_sof at word %0d of a frame", count));
+        count = 0;
+        sof_edge = sys_edge;
+      end else if (count < 0 && (tx0_data != 0 || tx1_data != 0)) begin
+        monitor_error("TX data outside a frame");
+      end
+      if (count >= 0) begin
+        words0[count] = tx0_data;
+        words1[count] = tx1_data;
+        count++;
+        if (count == WORDS) begin
+          line = $sformatf("tx %0d %0d", sys_edge_fs(sof_edge), sof_edge);
+          for (int w = 0; w < WORDS; w++) line = {line, $sformatf(" %016h", words0[w])};
+          for (int w = 0; w < WORDS; w++) line = {line, $sformatf(" %016h", words1[w])};
+          $fwrite(tx_fd, "%s\n", line);
+          tx_last_edge = sof_edge;
+          tx_last_map = {words1[2], words1[1]};
+          tx_last_bcid = int'(words0[8][11:0]);
+          tx_frames++;
+          count = -1;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,225 @@
+`timescale 1ps / 1fs
+/* verilator lint_off BLKSEQ */
+// Top-level testbench of Sailor-MTP.
+module tb_smp_top #(
+    parameter int NUM_BARREL = 8,
+    parameter int NUM_ENDCAP = 16
+);
+  import smp_tb_pkg::*;
+  import smp_tb_env_pkg::*;
+
+  localparam int NL = NUM_BARREL + NUM_ENDCAP;
+  localparam longint TX_START = (NUM_BARREL == 32 && NUM_ENDCAP == 72) ? 21 : 16;
+
+  // DUT PORTS
+  logic clk_sys;
+  wire [NL-1:0] lnk_clk;
+  wire [NL-1:0] lnk_rst_n;
+  wire [16*NL-1:0] lnk_data;
+  wire [2*NL-1:0] lnk_charisk;
+  wire [2*NL-1:0] lnk_code_err;
+  wire [2*NL-1:0] lnk_disp_err;
+  logic ttc_bcr;
+  logic ttc_ecr;
+  logic ttc_l1a;
+  logic [63:0] tx0_data;
+  logic tx0_sof;
+  logic [63:0] tx1_data;
+  logic tx1_sof;
+  logic [63:0] ro_tdata;
+  logic ro_tvalid;
+  logic ro_tready;
+  logic ro_tlast;
+  logic busy;
+
+  smp_tb_if u_if (.clk_sys(clk_sys));
+
+  smp_top #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP)
+  ) u_dut (
+      .clk_sys     (clk_sys),
+      .rst_sys_n   (u_if.rst_sys_n),
+      .lnk_clk     (lnk_clk),
+      .lnk_rst_n   (lnk_rst_n),
+      .lnk_data    (lnk_data),
+      .lnk_charisk (lnk_charisk),
+      .lnk_code_err(lnk_code_err),
+      .lnk_disp_err(lnk_disp_err),
+      .ttc_bcr     (ttc_bcr),
+      .ttc_ecr     (ttc_ecr),
+      .ttc_l1a     (ttc_l1a),
+      .apb_paddr   (u_if.apb_paddr),
+      .apb_psel    (u_if.apb_psel),
+      .apb_penable (u_if.apb_penable),
+      .apb_pwrite  (u_if.apb_pwrite),
+      .apb_pwdata  (u_if.apb_pwdata),
+      .apb_pstrb   (u_if.apb_pstrb),
+      .apb_pprot   (u_if.apb_pprot),
+      .apb_prdata  (u_if.apb_prdata),
+      .apb_pready  (u_if.apb_pready),
+      .apb_pslverr (u_if.apb_pslverr),
+      .irq         (u_if.irq),
+      .tx0_data    (tx0_data),
+      .tx0_sof     (tx0_sof),
+      .tx1_data    (tx1_data),
+      .tx1_sof     (tx1_sof),
+      .ro_tdata    (ro_tdata),
+      .ro_tvalid   (ro_tvalid),
+      .ro_tready   (ro_tready),
+      .ro_tlast    (ro_tlast),
+      .busy        (busy)
+  );
+
+  // LINK MODELS
+  for (genvar l = 0; l < NL; l++) begin : g_link
+    smp_tb_link #(
+        .LINK  (l),
+        .ENDCAP(l >= NUM_BARREL)
+    ) u_link (
+        .lnk_clk     (lnk_clk[l]),
+        .lnk_rst_n   (lnk_rst_n[l]),
+        .lnk_data    (lnk_data[16*l+:16]),
+        .lnk_charisk (lnk_charisk[2*l+:2]),
+        .lnk_code_err(lnk_code_err[2*l+:2]),
+        .lnk_disp_err(lnk_disp_err[2*l+:2])
+    );
+  end
+
+  // TX MONITOR
+  smp_tb_txmon u_txmon (
+      .clk_sys   (clk_sys),
+      .rst_sys_n (u_if.rst_sys_n),
+      .tx0_data  (tx0_data),
+      .tx0_sof   (tx0_sof),
+      .tx1_data  (tx1_data),
+      .tx1_sof   (tx1_sof),
+      .ro_tdata  (ro_tdata),
+      .ro_tvalid (ro_tvalid),
+      .ro_tlast  (ro_tlast),
+      .busy      (busy),
+      .irq       (u_if.irq),
+      .apb_pready(u_if.apb_pready)
+  );
+
+  // SYSTEM CLOCK AND WATCHDOG
+  longint watchdog_edges = 2_000_000;
+
+  task automatic wait_until_fs(longint t_fs);
+    longint now;
+    now = now_fs();
+    /* verilator lint_off ZERODLY */
+    if (t_fs > now) #((t_fs - now) / 1000.0);
+    /* verilator lint_on ZERODLY */
+  endtask
+
+  initial begin
+    clk_sys = 1'b0;
+    sys_edge = 0;
+    forever begin
+      wait_until_fs(sys_edge_fs(sys_edge + 1));
+      sys_edge++;
+      clk_sys = 1'b1;
+      if (sys_edge > watchdog_edges) begin
+        $display("SIM-FAIL: %s watchdog at cycle %0d", test_name, sys_edge);
+        finish_files();
+        $finish;
+      end
+      wait_until_fs(((2 * sys_edge + 1) * 2 * XING_FS + 2 * CYC) / (4 * CYC));
+      clk_sys = 1'b0;
+    end
+  end
+
+  // TTC
+  bit ttc_l1a_enable = 1'b1;
+
+  initial begin
+    ttc_last_bcr = -1;
+    ttc_force_bcr = -1;
+    timing_start = -1;
+    ttc_bcr = 1'b0;
+    ttc_ecr = 1'b0;
+    ttc_l1a = 1'b0;
+    ro_tready = 1'b1;
+  end
+
+  always @(posedge clk_sys) begin
+    bit bcr;
+    bcr = ttc_enable && ttc_bcr_enable && (sys_edge % CYC == 10 - longint'(ttc_phase)) &&
+        ((sys_edge / CYC) % longint'(orbit_len) == longint'(orbit_len) - 1);
+    bcr = bcr || sys_edge == ttc_force_bcr;
+    ttc_bcr <= bcr;
+    ttc_ecr <= ttc_enable && (mix64(longint'(sys_edge) ^ 64'h55) % 997 == 0);
+    ttc_l1a <= ttc_enable && ttc_l1a_enable && (mix64(longint'(sys_edge) ^ 64'hAA) % 53 == 0);
+    ro_tready <= 1'(mix64(longint'(sys_edge)) % 2);
+    if (bcr) begin
+      log_line($sformatf("bcr %0d %0d", now_fs(), sys_edge));
+      if (u_if.rst_sys_n) begin
+        ttc_last_bcr = sys_edge;
+        if (timing_start < 0) begin
+          timing_start = sys_edge;
+          tx_timing_run = 1'b1;
+        end
+      end
+    end
+  end
+
+  // TEST CONTROL
+  string log_dir = "build/verif/run";
+  smp_tb_env env;
+
+  function automatic void finish_files();
+    log_line($sformatf("end %0d %0d", now_fs(), sys_edge));
+    $fclose(log_fd);
+    $fclose(tx_fd);
+  endfunction
+
+  task automatic finish_test();
+    finish_files();
+    if (tb_errors == 0) $display("SIM-PASS: %s", test_name);
+    else $display("SIM-FAIL: %s %0d testbench error(s)", test_name, tb_errors);
+    $finish;
+  endtask
+
+  initial begin
+    longint seed_arg;
+    string name;
+    if ($value$plusargs("seed=%d", seed_arg)) seed = seed_arg;
+    if (!$value$plusargs("test=%s", name)) name = "e2e";
+    void'($value$plusargs("logdir=%s", log_dir));
+    void'($value$plusargs("watchdog=%d", watchdog_edges));
+    test_name = name;
+    num_barrel = NUM_BARREL;
+    num_endcap = NUM_ENDCAP;
+    nl = NL;
+    tx_start = TX_START;
+    log_fd = $fopen({log_dir, "/stim.log"}, "w");
+    tx_fd = $fopen({log_dir, "/tx.log"}, "w");
+    if (log_fd == 0 || tx_fd == 0) begin
+      $display("SIM-FAIL: %s cannot open logs in %s", test_name, log_dir);
+      $finish;
+    end
+    log_line($sformatf("cfg 0 num_barrel %0d", NUM_BARREL));
+    log_line($sformatf("cfg 0 num_endcap %0d", NUM_ENDCAP));
+    log_line($sformatf("cfg 0 seed %0d", seed));
+    log_line($sformatf("cfg 0 test %s", test_name));
+    u_if.rst_sys_n = 1'b1;
+    u_if.apb_psel = 1'b0;
+    u_if.apb_penable = 1'b0;
+    u_if.apb_pwrite = 1'b0;
+    u_if.apb_paddr = '0;
+    u_if.apb_pwdata = '0;
+    u_if.apb_pstrb = '0;
+    u_if.apb_pprot = '0;
+    for (int l = 0; l < NL; l++) lk_hold_reset[l] = 1'b1;
+
+    // resets are asserted by an edge, so the asynchronous reset of every flop is exercised
+    #100;
+    u_if.rst_sys_n = 1'b0;
+    log_line($sformatf("rsys %0d 0 0", now_fs()));
+    env = new(u_if);
+    env.run_test(name);
+    finish_test();
+  end
+
+endmodule

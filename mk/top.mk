@@ -1,0 +1,74 @@
+# TOP-LEVEL TESTS
+# One testbench binary per build, shared by every test of that build. A run
+# writes stim.log, tx.log and sim.log under build/verif/<target>/, then the
+# reference model checks the TX frames. Usable alone with make -f mk/top.mk.
+TOP_OUT := build/verif
+TOP_VERILATOR ?= verilator
+TOP_PYTHON ?= python3
+TOP_VLT_EXTRA ?=
+# The generated C++ is compiled at -O1, its start-up code at -O0. This builds the large
+# testbench in about a third of the time of the default -Os and it runs no slower.
+TOP_VLT_FLAGS := --binary --timing -Wall --assert -j 0 --x-assign unique --x-initial unique \
+                 -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1' \
+                 $(VLT_MUTANT_FLAGS) $(TOP_VLT_EXTRA) +incdir+rtl/include +incdir+dv/top rtl/lint/verilator.vlt
+TOP_TB := dv/top/smp_tb_pkg.sv dv/top/smp_tb_if.sv dv/top/smp_tb_env_pkg.sv dv/top/smp_tb_link.sv \
+          dv/top/smp_tb_txmon.sv dv/top/tb_smp_top.sv
+TOP_TB_DEPS := $(TOP_TB) $(wildcard dv/top/*.svh) $(wildcard dv/checkers/smp_*_chk.sv) \
+               $(wildcard rtl/*.v rtl/include/*.vh rtl/*.f) $(wildcard dv/models/*.v)
+TOP_PARAMS_small := -GNUM_BARREL=8 -GNUM_ENDCAP=16
+TOP_PARAMS_large := -GNUM_BARREL=32 -GNUM_ENDCAP=72
+TOP_MODEL := dv/model/smp_check.py
+TOP_MODEL_DEPS := $(wildcard dv/model/*.py)
+
+# Every test of a build shares one binary, and make test runs the tests in separate makes,
+# so the build runs under a lock and is redone only if the first build left it stale.
+$(TOP_OUT)/%/Vtb_smp_top: $(TOP_TB_DEPS)
+	@mkdir -p $(TOP_OUT)
+	@flock $(TOP_OUT)/$*.lock $(MAKE) -f mk/top.mk $(TOP_OUT)/$*/built.stamp \
+	  TOP_VLT_EXTRA='$(TOP_VLT_EXTRA)' VLT_MUTANT_FLAGS='$(VLT_MUTANT_FLAGS)'
+
+$(TOP_OUT)/%/built.stamp: $(TOP_TB_DEPS)
+	@mkdir -p $(@D)
+	$(TOP_VERILATOR) $(TOP_VLT_FLAGS) $(TOP_PARAMS_$*) --top-module tb_smp_top -Mdir $(@D) \
+	  -o Vtb_smp_top $(TOP_TB) -f rtl/smp_$*.f $(wildcard dv/models/*.v) \
+	  $(wildcard dv/checkers/smp_*_chk.sv) > $(@D)/build.log 2>&1 || \
+	  { tail -n 40 $(@D)/build.log; exit 1; }
+	@touch $@
+
+# $(1) target, $(2) build, $(3) seed, $(4) test, $(5) watchdog cycles,
+# $(6) model options, $(7) extra run arguments
+define TOP_TEST
+.PHONY: $(1) $(1)-build
+$(1)-build: $(TOP_OUT)/$(2)/Vtb_smp_top
+
+$(1): $(1)-build $(TOP_MODEL_DEPS)
+	@rm -rf $(TOP_OUT)/$(1)
+	@mkdir -p $(TOP_OUT)/$(1)
+	@$(TOP_OUT)/$(2)/Vtb_smp_top +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
+	  +test=$(4) +watchdog=$(5) +logdir=$(TOP_OUT)/$(1) $(7) > $(TOP_OUT)/$(1)/sim.log 2>&1 || true
+	@grep -E '^(ERROR|SIM-|cal:|map:|sweep:|oldest:|corner:|admit:|stopclk:|calerr:|%Error|%Warning)' \
+	  $(TOP_OUT)/$(1)/sim.log || true
+	@$(TOP_PYTHON) $(TOP_MODEL) $(TOP_OUT)/$(1) --name $(1) $(6)
+endef
+
+TOP_COVER_SORT := empty_crossing,all_equal_pt,equal_pt,over_16_candidates,tie_at_cut,full_output,overlap_veto,overlap_equal_pt,multiplicity_saturated
+
+$(eval $(call TOP_TEST,test-top-e2e,small,11,e2e,400000,--constant-age --require $(TOP_COVER_SORT)))
+$(eval $(call TOP_TEST,test-top-e2e-large,large,12,e2e_large,200000,--constant-age --require empty_crossing,all_equal_pt,over_16_candidates,tie_at_cut,full_output,overlap_veto,multiplicity_saturated))
+$(eval $(call TOP_TEST,test-top-sweep,small,13,sweep,2000000,--latency-label min --max-latency-ns 35))
+$(eval $(call TOP_TEST,test-top-phyreset,small,14,phyreset,600000,--constant-age --require dontcare_link_unused))
+$(eval $(call TOP_TEST,test-top-corner,small,15,corner,600000,--constant-age --require overlap_equal_pt_barrel_endcap))
+$(eval $(call TOP_TEST,test-top-errors,small,16,errors,600000,--require damaged_frame_dropped))
+$(eval $(call TOP_TEST,test-top-resets,small,17,resets,800000,--constant-age))
+$(eval $(call TOP_TEST,test-top-stopclk,small,18,stopclk,600000,))
+$(eval $(call TOP_TEST,test-top-admit,small,19,admit,600000,))
+$(eval $(call TOP_TEST,test-top-calerr,small,20,calerr,900000,))
+$(eval $(call TOP_TEST,sweep,small,21,sweep,60000000,--latency-label min --max-latency-ns 35,+sweep_full))
+
+.PHONY: test-top-model
+test-top-model:
+	@$(TOP_PYTHON) dv/model/test_smp_model.py
+
+TEST_TARGETS += test-top-model test-top-e2e test-top-e2e-large test-top-sweep test-top-phyreset \
+                test-top-corner test-top-errors test-top-resets test-top-stopclk test-top-admit \
+                test-top-calerr
