@@ -1,0 +1,103 @@
+// Frame monitor: CRC and BCID check of the slot read, frame_good, BCID latch and sticky flags.
+module smp_frame_mon #(
+    parameter integer NUM_CAND = 2
+) (
+    input clk_sys,
+    input rst_sys_n,
+    input tim_strobe,
+    input [11:0] tim_bc,
+    input tim_bcr_xing,
+    input [11:0] cfg_bcid_ofs,
+    input [11:0] cfg_orbit_len,
+    input [3:0] reg_sticky_clr,
+    input [16*NUM_CAND-1:0] sbf_rd_cand,
+    input [15:0] sbf_rd_flags,
+    input [7:0] sbf_rd_crc,
+    input sbf_rd_err,
+    input sbf_up,
+    input sbf_down_set,
+    output fmn_frame_good,
+    output [3:0] fmn_sticky,
+    output [13:0] fmn_bcid
+);
+
+  `include "smp_defs.vh"
+  `include "smp_regmap.vh"
+
+  localparam integer NUM_BYTES = 2 * (NUM_CAND + 1);
+
+  // CHECKS
+  // Both run on the slot multiplexer output in cycle 0, with no register in
+  // between.
+  wire [ 7:0] fmn_crc;
+  wire [11:0] fmn_frame_bcid = sbf_rd_flags[11:0];
+
+  smp_crc8 #(
+      .NUM_BYTES(NUM_BYTES),
+      .POLY     (SMP_CRC_POLY),
+      .INIT     (SMP_CRC_INIT)
+  ) u_crc (
+      .crc_data({sbf_rd_flags, sbf_rd_cand}),
+      .crc_out (fmn_crc)
+  );
+
+  wire fmn_crc_ok = (fmn_crc == sbf_rd_crc);
+  wire [12:0] fmn_bcid_sum = {1'b0, fmn_frame_bcid} + {1'b0, cfg_bcid_ofs};
+  wire [12:0] fmn_bc_wrap = {1'b0, tim_bc} + {1'b0, cfg_orbit_len};
+  wire fmn_bcid_ok = (fmn_bcid_sum == {1'b0, tim_bc}) || (fmn_bcid_sum == fmn_bc_wrap);
+  wire fmn_frame_ok = fmn_crc_ok && !sbf_rd_err;
+
+  // FRAME GOOD
+  // Taken only while the link is up, so frames left in the slots of a link
+  // that is down never pass.
+  reg fmn_frame_good_r;
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      fmn_frame_good_r <= 1'b0;
+    end else if (tim_strobe) begin
+      fmn_frame_good_r <= fmn_frame_ok && fmn_bcid_ok && sbf_up;
+    end
+  end
+
+  // STICKY FLAGS
+  reg [SMP_LNK_STK_W-1:0] fmn_sticky_r;
+  wire [SMP_LNK_STK_W-1:0] fmn_sticky_set;
+  wire fmn_check = tim_strobe && sbf_up;
+
+  assign fmn_sticky_set[SMP_LNK_STK_CRC]  = fmn_check && !fmn_crc_ok;
+  assign fmn_sticky_set[SMP_LNK_STK_BCID] = fmn_check && fmn_frame_ok && !fmn_bcid_ok;
+  assign fmn_sticky_set[SMP_LNK_STK_RX]   = fmn_check && sbf_rd_err;
+  assign fmn_sticky_set[SMP_LNK_STK_DOWN] = sbf_down_set;
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      fmn_sticky_r <= {SMP_LNK_STK_W{1'b0}};
+    end else begin
+      fmn_sticky_r <= (fmn_sticky_r & ~reg_sticky_clr) | fmn_sticky_set;
+    end
+  end
+
+  // BCID LATCH
+  reg fmn_latch_valid_r;
+  reg fmn_latch_ok_r;
+  reg [11:0] fmn_latch_bcid_r;
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      fmn_latch_valid_r <= 1'b0;
+      fmn_latch_ok_r <= 1'b0;
+      fmn_latch_bcid_r <= 12'd0;
+    end else if (tim_strobe && tim_bcr_xing) begin
+      fmn_latch_valid_r <= 1'b1;
+      fmn_latch_ok_r <= fmn_frame_ok;
+      fmn_latch_bcid_r <= fmn_frame_bcid;
+    end
+  end
+
+  // OUTPUTS
+  assign fmn_frame_good = fmn_frame_good_r;
+  assign fmn_sticky = fmn_sticky_r;
+  assign fmn_bcid = {fmn_latch_valid_r, fmn_latch_ok_r, fmn_latch_bcid_r};
+
+endmodule

@@ -1,0 +1,264 @@
+// Link receiver: input register, frame lock, frame error bit and event counters.
+module smp_link_rx #(
+    parameter integer NUM_CAND = 2
+) (
+    input lnk_clk,
+    input lnk_rst_n,
+    input rst_sys_n,
+    input [15:0] lnk_data,
+    input [1:0] lnk_charisk,
+    input [1:0] lnk_code_err,
+    input [1:0] lnk_disp_err,
+    input [3:0] cfg_lock_loss,
+    input sbf_snap_req_t,
+    input sbf_clear_req_t,
+    output lrx_rst_n,
+    output lrx_live,
+    output [15:0] lrx_word,
+    output lrx_locked,
+    output lrx_eof_pos,
+    output lrx_eof_ok,
+    output [NUM_CAND:0] lrx_field_en,
+    output lrx_frame_err,
+    output lrx_snap_ack,
+    output [15:0] lrx_count_hold
+);
+
+  `include "smp_defs.vh"
+
+  // Word positions are counted from the locked end-of-frame position, which
+  // is position 0 of this relative count.
+  localparam integer FIRST_DATA_POS = SMP_WORDS_PER_FRAME - 1 - NUM_CAND;
+  localparam integer FLAGS_POS_INT = SMP_WORDS_PER_FRAME - 1;
+  localparam [2:0] FIRST_DATA = FIRST_DATA_POS[2:0];
+  localparam [2:0] FLAGS_POS = FLAGS_POS_INT[2:0];
+  localparam [7:0] COUNT_MAX = 8'hFF;
+
+  // RESETS
+  wire rst_n;
+  wire xing_rst_n;
+
+  smp_rst_sync u_rst_sync (
+      .clk      (lnk_clk),
+      .rst_n_in (lnk_rst_n),
+      .rst_n_out(rst_n)
+  );
+
+  // The snapshot and clear crossings are reset with the system domain only,
+  // so that a request pending across a link reset is still seen after it.
+  smp_rst_sync u_xing_rst_sync (
+      .clk      (lnk_clk),
+      .rst_n_in (rst_sys_n),
+      .rst_n_out(xing_rst_n)
+  );
+
+  // INPUT REGISTER
+  reg [15:0] lrx_word_r;
+  reg [1:0] lrx_charisk_r;
+  reg lrx_code_err_r;  // code or disparity error on either byte
+
+  always @(posedge lnk_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lrx_word_r <= 16'h0000;
+      lrx_charisk_r <= 2'b00;
+      lrx_code_err_r <= 1'b0;
+    end else begin
+      lrx_word_r <= lnk_data;
+      lrx_charisk_r <= lnk_charisk;
+      lrx_code_err_r <= |{lnk_code_err, lnk_disp_err};
+    end
+  end
+
+  // WORD POSITION
+  reg [2:0] lrx_pos_r;
+  reg [2:0] lrx_lock_pos_r;
+
+  always @(posedge lnk_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lrx_pos_r <= 3'd0;
+    end else begin
+      lrx_pos_r <= lrx_pos_r + 3'd1;
+    end
+  end
+
+  wire [2:0] lrx_rel_pos = lrx_pos_r - lrx_lock_pos_r;
+  wire lrx_at_eof = (lrx_rel_pos == 3'd0);
+  wire lrx_at_data = (lrx_rel_pos >= FIRST_DATA);
+  wire lrx_at_pad = !lrx_at_eof && !lrx_at_data;
+
+  // WORD CHECKS
+  wire lrx_is_eof = lrx_charisk_r[0] && (lrx_word_r[7:0] == SMP_K29_7);
+  wire lrx_is_pad = (lrx_charisk_r == SMP_PAD_CHARISK) && (lrx_word_r == SMP_PAD_WORD);
+  wire lrx_word_fault = lrx_code_err_r ||
+                        (lrx_at_eof ? !lrx_is_eof : lrx_is_eof) ||
+                        (lrx_at_data && (lrx_charisk_r != 2'b00)) ||
+                        (lrx_at_pad && !lrx_is_pad);
+
+  // FRAME PERIOD
+  // Both flags restart after the end-of-frame position.
+  reg lrx_fault_r;  // any fault so far in the period
+  reg lrx_misplaced_r;  // K29.7 off the locked position so far in the period
+
+  always @(posedge lnk_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lrx_fault_r <= 1'b0;
+      lrx_misplaced_r <= 1'b0;
+    end else if (lrx_at_eof) begin
+      lrx_fault_r <= 1'b0;
+      lrx_misplaced_r <= 1'b0;
+    end else begin
+      lrx_fault_r <= lrx_fault_r || lrx_word_fault;
+      lrx_misplaced_r <= lrx_misplaced_r || lrx_is_eof;
+    end
+  end
+
+  wire lrx_period_err = lrx_fault_r || lrx_word_fault;
+  wire lrx_eof_bad = !lrx_is_eof || lrx_misplaced_r;
+
+  // FRAME LOCK
+  // The count holds the K29.7 seen in a row at the candidate position while
+  // unlocked, and the bad frame periods in a row while locked.
+  reg lrx_locked_r;
+  reg [3:0] lrx_count_r;
+  wire [4:0] lrx_loss_next = {1'b0, lrx_count_r} + 5'd1;
+
+  always @(posedge lnk_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lrx_locked_r <= 1'b0;
+      lrx_lock_pos_r <= 3'd0;
+      lrx_count_r <= 4'd0;
+    end else if (!lrx_locked_r) begin
+      if (lrx_at_eof) begin
+        if (!lrx_is_eof) begin
+          lrx_count_r <= 4'd0;
+        end else if (lrx_count_r == 4'd3) begin
+          lrx_locked_r <= 1'b1;
+          lrx_count_r  <= 4'd0;
+        end else begin
+          lrx_count_r <= lrx_count_r + 4'd1;
+        end
+      end else if (lrx_is_eof) begin
+        lrx_lock_pos_r <= lrx_pos_r;
+        lrx_count_r <= 4'd1;
+      end
+    end else if (lrx_at_eof) begin
+      if (!lrx_eof_bad) begin
+        lrx_count_r <= 4'd0;
+      end else if (lrx_loss_next >= {1'b0, cfg_lock_loss}) begin
+        lrx_locked_r <= 1'b0;
+        lrx_count_r  <= 4'd0;
+      end else begin
+        lrx_count_r <= lrx_loss_next[3:0];
+      end
+    end
+  end
+
+  // FIELD POSITIONS
+  genvar k;
+  generate
+    for (k = 0; k < NUM_CAND; k = k + 1) begin : g_cand_en
+      localparam integer CAND_POS_INT = FIRST_DATA_POS + k;
+      localparam [2:0] CAND_POS = CAND_POS_INT[2:0];
+      assign lrx_field_en[k] = lrx_locked_r && (lrx_rel_pos == CAND_POS);
+    end
+  endgenerate
+
+  assign lrx_field_en[NUM_CAND] = lrx_locked_r && (lrx_rel_pos == FLAGS_POS);
+
+  // EVENT COUNTERS
+  reg [7:0] lrx_code_cnt_r;
+  reg [7:0] lrx_frame_cnt_r;
+  wire lrx_frame_event = lrx_locked_r && lrx_at_eof && lrx_period_err;
+
+  // Clear crossing
+  wire lrx_clear_req_s;
+  reg lrx_clear_seen_r;
+
+  smp_sync u_clear_sync (
+      .clk   (lnk_clk),
+      .rst_n (xing_rst_n),
+      .sync_d(sbf_clear_req_t),
+      .sync_q(lrx_clear_req_s)
+  );
+
+  always @(posedge lnk_clk or negedge xing_rst_n) begin
+    if (!xing_rst_n) begin
+      lrx_clear_seen_r <= 1'b0;
+    end else begin
+      lrx_clear_seen_r <= lrx_clear_req_s;
+    end
+  end
+
+  wire lrx_clear = (lrx_clear_req_s != lrx_clear_seen_r);
+
+  always @(posedge lnk_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lrx_code_cnt_r  <= 8'd0;
+      lrx_frame_cnt_r <= 8'd0;
+    end else if (lrx_clear) begin
+      lrx_code_cnt_r  <= 8'd0;
+      lrx_frame_cnt_r <= 8'd0;
+    end else begin
+      if (lrx_code_err_r && (lrx_code_cnt_r != COUNT_MAX)) begin
+        lrx_code_cnt_r <= lrx_code_cnt_r + 8'd1;
+      end
+      if (lrx_frame_event && (lrx_frame_cnt_r != COUNT_MAX)) begin
+        lrx_frame_cnt_r <= lrx_frame_cnt_r + 8'd1;
+      end
+    end
+  end
+
+  // SNAPSHOT
+  // The acknowledge follows the request only while the receiver is out of
+  // reset, so a snapshot pending across a link reset takes the counters
+  // after it. The same flag is the reset status seen by the system domain.
+  wire lrx_snap_req_s;
+  reg lrx_live_r;
+  reg lrx_snap_ack_r;
+  reg [15:0] lrx_hold_r;
+  wire lrx_snap = lrx_live_r && (lrx_snap_req_s != lrx_snap_ack_r);
+  wire hold_rst_n = rst_n && xing_rst_n;
+
+  always @(posedge lnk_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lrx_live_r <= 1'b0;
+    end else begin
+      lrx_live_r <= 1'b1;
+    end
+  end
+
+  smp_sync u_snap_sync (
+      .clk   (lnk_clk),
+      .rst_n (xing_rst_n),
+      .sync_d(sbf_snap_req_t),
+      .sync_q(lrx_snap_req_s)
+  );
+
+  always @(posedge lnk_clk or negedge xing_rst_n) begin
+    if (!xing_rst_n) begin
+      lrx_snap_ack_r <= 1'b0;
+    end else if (lrx_snap) begin
+      lrx_snap_ack_r <= lrx_snap_req_s;
+    end
+  end
+
+  always @(posedge lnk_clk or negedge hold_rst_n) begin
+    if (!hold_rst_n) begin
+      lrx_hold_r <= 16'h0000;
+    end else if (lrx_snap) begin
+      lrx_hold_r <= {lrx_frame_cnt_r, lrx_code_cnt_r};
+    end
+  end
+
+  // OUTPUTS
+  assign lrx_rst_n = rst_n;
+  assign lrx_live = lrx_live_r;
+  assign lrx_word = lrx_word_r;
+  assign lrx_locked = lrx_locked_r;
+  assign lrx_eof_pos = lrx_locked_r && lrx_at_eof;
+  assign lrx_eof_ok = lrx_locked_r && lrx_at_eof && lrx_is_eof;
+  assign lrx_frame_err = lrx_period_err;
+  assign lrx_snap_ack = lrx_snap_ack_r;
+  assign lrx_count_hold = lrx_hold_r;
+
+endmodule
