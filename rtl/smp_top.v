@@ -1,0 +1,361 @@
+// Muon trigger interface processor, top level.
+module smp_top #(
+    parameter integer NUM_BARREL = 32,
+    parameter integer NUM_ENDCAP = 72
+) (
+    input wire clk_sys,
+    input wire rst_sys_n,
+
+    // SECTOR LINKS
+    input wire [     NUM_BARREL+NUM_ENDCAP-1:0] lnk_clk,
+    input wire [     NUM_BARREL+NUM_ENDCAP-1:0] lnk_rst_n,
+    input wire [16*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_data,
+    input wire [ 2*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_charisk,
+    input wire [ 2*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_code_err,
+    input wire [ 2*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_disp_err,
+
+    // TTC
+    input wire ttc_bcr,
+    input wire ttc_ecr,
+    input wire ttc_l1a,
+
+    // APB4
+    input  wire [15:0] apb_paddr,
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [31:0] apb_pwdata,
+    input  wire [ 3:0] apb_pstrb,
+    input  wire [ 2:0] apb_pprot,
+    output wire [31:0] apb_prdata,
+    output wire        apb_pready,
+    output wire        apb_pslverr,
+    output wire        irq,
+
+    // OUTPUT FRAMES
+    output wire [63:0] tx0_data,
+    output wire        tx0_sof,
+    output wire [63:0] tx1_data,
+    output wire        tx1_sof,
+
+    // READOUT
+    output wire [63:0] ro_tdata,
+    output wire        ro_tvalid,
+    input  wire        ro_tready,
+    output wire        ro_tlast,
+    output wire        busy
+);
+
+  `include "smp_defs.vh"
+  `include "smp_build.vh"
+
+  // SYSTEM RESET
+  wire sys_rst_n;
+
+  smp_rst_sync u_sys_rst_sync (
+      .clk      (clk_sys),
+      .rst_n_in (rst_sys_n),
+      .rst_n_out(sys_rst_n)
+  );
+
+  // CONFIGURATION
+  wire [                      3:0] cfg_phase_adj;
+  wire [                     11:0] cfg_orbit_len;
+  wire [                     11:0] cfg_bc_load;
+  wire [                     11:0] cfg_trig_age;
+  wire [                      3:0] cfg_lock_loss;
+  wire [               SMP_NL-1:0] cfg_mask;
+  wire [               SMP_NL-1:0] cfg_auto;
+  wire [               SMP_NL-1:0] cfg_admit;
+  wire [             3*SMP_NL-1:0] cfg_wr_delay;
+  wire [             3*SMP_NL-1:0] cfg_rd_offset;
+  wire [            12*SMP_NL-1:0] cfg_bcid_ofs;
+  wire [               SMP_NL-1:0] reg_align_req;
+  wire [               SMP_NL-1:0] reg_snap_req;
+  wire [               SMP_NL-1:0] reg_cnt_clr;
+  wire [             4*SMP_NL-1:0] reg_sticky_clr;
+  wire                             rbus_ovl_wr;
+  wire [          SMP_RBUS_AW-1:0] rbus_ovl_addr;
+  wire [      SMP_OVL_ENTRY_W-1:0] rbus_ovl_wdata;
+  wire [      SMP_OVL_ENTRY_W-1:0] rbus_ovl_rdata;
+
+  // TIMING
+  wire                             tim_run;
+  wire [                      3:0] tim_phase;
+  wire                             tim_strobe;
+  wire                             tim_last;
+  wire [                     11:0] tim_bc;
+  wire                             tim_bcr_xing;
+  wire                             tim_tick16;
+  wire [               SMP_NL-1:0] tim_align_pulse;
+  wire [               SMP_NL-1:0] tim_align_start;
+  wire [               SMP_NL-1:0] tim_align_busy;
+  wire                             tim_bcr_phase_err;
+  wire                             tim_bcr_orbit_err;
+  wire                             tim_ecr;
+  wire                             tim_l1a;
+
+  // LINKS
+  wire [               SMP_NL-1:0] lnk_align_req;
+  wire [               SMP_NL-1:0] lnk_frame_good;
+  wire [               SMP_NL-1:0] lnk_up;
+  wire [             9*SMP_NL-1:0] lnk_status;
+  wire [             4*SMP_NL-1:0] lnk_sticky;
+  wire [            16*SMP_NL-1:0] lnk_count;
+  wire [            14*SMP_NL-1:0] lnk_bcid;
+  wire [        32*NUM_BARREL-1:0] lnk_rd_cand_b;
+  wire [        64*NUM_ENDCAP-1:0] lnk_rd_cand_e;
+  wire [               SMP_NL-1:0] lnk_ok;
+
+  // TRIGGER PATH
+  wire [            SMP_NCAND-1:0] ovl_veto;
+  wire [    SMP_KPS*SMP_REC_W-1:0] dec_slice_rec_q;
+  wire [               SMP_NL-1:0] dec_used_q;
+  wire [SMP_NUM_OUT*SMP_REC_W-1:0] srt_top_rec_q;
+  wire [       SMP_MULT_VEC_W-1:0] mlt_count_q;
+
+  // REGISTER FILE
+  smp_regs #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP),
+      .OVL_PAIRS (SMP_OVL_PAIRS),
+      .NBOUND    (SMP_NBOUND)
+  ) u_regs (
+      .clk_sys          (clk_sys),
+      .rst_sys_n        (sys_rst_n),
+      .apb_paddr        (apb_paddr),
+      .apb_psel         (apb_psel),
+      .apb_penable      (apb_penable),
+      .apb_pwrite       (apb_pwrite),
+      .apb_pwdata       (apb_pwdata),
+      .apb_pstrb        (apb_pstrb),
+      .apb_pprot        (apb_pprot),
+      .apb_prdata       (apb_prdata),
+      .apb_pready       (apb_pready),
+      .apb_pslverr      (apb_pslverr),
+      .irq              (irq),
+      .cfg_phase_adj    (cfg_phase_adj),
+      .cfg_orbit_len    (cfg_orbit_len),
+      .cfg_bc_load      (cfg_bc_load),
+      .cfg_trig_age     (cfg_trig_age),
+      .cfg_lock_loss    (cfg_lock_loss),
+      .cfg_mask         (cfg_mask),
+      .cfg_auto         (cfg_auto),
+      .cfg_admit        (cfg_admit),
+      .cfg_wr_delay     (cfg_wr_delay),
+      .cfg_rd_offset    (cfg_rd_offset),
+      .cfg_bcid_ofs     (cfg_bcid_ofs),
+      .reg_align_req    (reg_align_req),
+      .reg_snap_req     (reg_snap_req),
+      .reg_cnt_clr      (reg_cnt_clr),
+      .reg_sticky_clr   (reg_sticky_clr),
+      .tim_run          (tim_run),
+      .tim_bc           (tim_bc),
+      .tim_bcr_phase_err(tim_bcr_phase_err),
+      .tim_bcr_orbit_err(tim_bcr_orbit_err),
+      .lnk_status       (lnk_status),
+      .lnk_sticky       (lnk_sticky),
+      .lnk_count        (lnk_count),
+      .lnk_bcid         (lnk_bcid),
+      .rbus_ovl_wr      (rbus_ovl_wr),
+      .rbus_ovl_addr    (rbus_ovl_addr),
+      .rbus_ovl_wdata   (rbus_ovl_wdata),
+      .rbus_ovl_rdata   (rbus_ovl_rdata)
+  );
+
+  // TIMING UNIT
+  smp_timing #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP)
+  ) u_timing (
+      .clk_sys          (clk_sys),
+      .rst_sys_n        (sys_rst_n),
+      .ttc_bcr          (ttc_bcr),
+      .ttc_ecr          (ttc_ecr),
+      .ttc_l1a          (ttc_l1a),
+      .cfg_phase_adj    (cfg_phase_adj),
+      .cfg_orbit_len    (cfg_orbit_len),
+      .cfg_bc_load      (cfg_bc_load),
+      .tim_align_req    (reg_align_req | lnk_align_req),
+      .tim_run          (tim_run),
+      .tim_phase        (tim_phase),
+      .tim_strobe       (tim_strobe),
+      .tim_last         (tim_last),
+      .tim_bc           (tim_bc),
+      .tim_bcr_xing     (tim_bcr_xing),
+      .tim_tick16        (tim_tick16),
+      .tim_align_pulse  (tim_align_pulse),
+      .tim_align_start  (tim_align_start),
+      .tim_align_busy   (tim_align_busy),
+      .tim_bcr_phase_err(tim_bcr_phase_err),
+      .tim_bcr_orbit_err(tim_bcr_orbit_err),
+      .tim_ecr          (tim_ecr),
+      .tim_l1a          (tim_l1a)
+  );
+
+  // LINK PATHS
+  genvar link;
+  generate
+    for (link = 0; link < SMP_NL; link = link + 1) begin : g_link
+      localparam integer LinkType = (link < NUM_BARREL) ? SMP_TYPE_BARREL : SMP_TYPE_ENDCAP;
+      localparam integer NumWords = (link < NUM_BARREL) ? SMP_CAND_BARREL : SMP_CAND_ENDCAP;
+      wire [16*NumWords-1:0] rd_cand;
+
+      smp_link #(
+          .LINK_TYPE(LinkType)
+      ) u_link (
+          .lnk_clk        (lnk_clk[link]),
+          .lnk_rst_n      (lnk_rst_n[link]),
+          .lnk_data       (lnk_data[16*link+:16]),
+          .lnk_charisk    (lnk_charisk[2*link+:2]),
+          .lnk_code_err   (lnk_code_err[2*link+:2]),
+          .lnk_disp_err   (lnk_disp_err[2*link+:2]),
+          .clk_sys        (clk_sys),
+          .rst_sys_n      (sys_rst_n),
+          .tim_run        (tim_run),
+          .tim_strobe     (tim_strobe),
+          .tim_last       (tim_last),
+          .tim_phase      (tim_phase),
+          .tim_bc         (tim_bc),
+          .tim_bcr_xing   (tim_bcr_xing),
+          .tim_tick16      (tim_tick16),
+          .tim_align_pulse(tim_align_pulse[link]),
+          .tim_align_start(tim_align_start[link]),
+          .tim_align_busy (tim_align_busy[link]),
+          .cfg_wr_delay   (cfg_wr_delay[3*link+:3]),
+          .cfg_rd_offset  (cfg_rd_offset[3*link+:3]),
+          .cfg_bcid_ofs   (cfg_bcid_ofs[12*link+:12]),
+          .cfg_orbit_len  (cfg_orbit_len),
+          .cfg_lock_loss  (cfg_lock_loss),
+          .cfg_auto       (cfg_auto[link]),
+          .reg_snap_req   (reg_snap_req[link]),
+          .reg_cnt_clr    (reg_cnt_clr[link]),
+          .reg_sticky_clr (reg_sticky_clr[4*link+:4]),
+          .lnk_align_req  (lnk_align_req[link]),
+          .lnk_rd_cand    (rd_cand),
+          .lnk_frame_good (lnk_frame_good[link]),
+          .lnk_up         (lnk_up[link]),
+          .lnk_status     (lnk_status[9*link+:9]),
+          .lnk_sticky     (lnk_sticky[4*link+:4]),
+          .lnk_count      (lnk_count[16*link+:16]),
+          .lnk_bcid       (lnk_bcid[14*link+:14])
+      );
+
+      if (link < NUM_BARREL) begin : g_barrel
+        assign lnk_rd_cand_b[32*link+:32] = rd_cand;
+      end else begin : g_endcap
+        assign lnk_rd_cand_e[64*(link-NUM_BARREL)+:64] = rd_cand;
+      end
+    end
+  endgenerate
+
+  // A link joins or leaves the trigger only at a crossing boundary, so that
+  // every slice and the used-link map of one crossing see the same links.
+  reg [SMP_NL-1:0] top_lnk_ok_q;
+
+  always @(posedge clk_sys or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      top_lnk_ok_q <= {SMP_NL{1'b0}};
+    end else if (tim_last) begin
+      top_lnk_ok_q <= lnk_up & cfg_admit;
+    end
+  end
+
+  assign lnk_ok = top_lnk_ok_q;
+
+  // OVERLAP REMOVAL
+  smp_overlap #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP),
+      .OVL_PAIRS (SMP_OVL_PAIRS)
+  ) u_overlap (
+      .clk_sys       (clk_sys),
+      .rst_sys_n     (sys_rst_n),
+      .tim_phase     (tim_phase),
+      .tim_run       (tim_run),
+      .lnk_rd_cand_b (lnk_rd_cand_b),
+      .lnk_rd_cand_e (lnk_rd_cand_e),
+      .lnk_ok        (lnk_ok),
+      .lnk_frame_good(lnk_frame_good),
+      .ovl_veto      (ovl_veto),
+      .rbus_ovl_wr   (rbus_ovl_wr),
+      .rbus_ovl_addr (rbus_ovl_addr),
+      .rbus_ovl_wdata(rbus_ovl_wdata),
+      .rbus_ovl_rdata(rbus_ovl_rdata)
+  );
+
+  // CANDIDATE DECODER
+  smp_cand_dec #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP)
+  ) u_cand_dec (
+      .clk_sys        (clk_sys),
+      .rst_sys_n      (sys_rst_n),
+      .tim_phase      (tim_phase),
+      .tim_run        (tim_run),
+      .lnk_rd_cand_b  (lnk_rd_cand_b),
+      .lnk_rd_cand_e  (lnk_rd_cand_e),
+      .lnk_ok         (lnk_ok),
+      .lnk_frame_good (lnk_frame_good),
+      .ovl_veto       (ovl_veto),
+      .dec_slice_rec_q(dec_slice_rec_q),
+      .dec_used_q     (dec_used_q)
+  );
+
+  // SORTER
+  smp_sort #(
+      .KPS  (SMP_KPS),
+      .NOUT (SMP_NUM_OUT),
+      .REC_W(SMP_REC_W),
+      .KEY_W(SMP_KEY_W)
+  ) u_sort (
+      .clk_sys        (clk_sys),
+      .rst_sys_n      (sys_rst_n),
+      .tim_phase      (tim_phase),
+      .dec_slice_rec_q(dec_slice_rec_q),
+      .srt_top_rec_q  (srt_top_rec_q)
+  );
+
+  // MULTIPLICITY
+  smp_mult #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP)
+  ) u_mult (
+      .clk_sys        (clk_sys),
+      .rst_sys_n      (sys_rst_n),
+      .tim_phase      (tim_phase),
+      .tim_run        (tim_run),
+      .dec_slice_rec_q(dec_slice_rec_q),
+      .mlt_count_q    (mlt_count_q)
+  );
+
+  // OUTPUT FRAMES
+  smp_out_fmt #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP)
+  ) u_out_fmt (
+      .clk_sys      (clk_sys),
+      .rst_sys_n    (sys_rst_n),
+      .tim_run      (tim_run),
+      .tim_strobe   (tim_strobe),
+      .tim_phase    (tim_phase),
+      .tim_bc       (tim_bc),
+      .cfg_trig_age (cfg_trig_age),
+      .cfg_orbit_len(cfg_orbit_len),
+      .srt_top_rec_q(srt_top_rec_q),
+      .mlt_count_q  (mlt_count_q),
+      .dec_used_q   (dec_used_q),
+      .tx0_data     (tx0_data),
+      .tx0_sof      (tx0_sof),
+      .tx1_data     (tx1_data),
+      .tx1_sof      (tx1_sof)
+  );
+
+  // READOUT
+  // The level-1 pipeline is not built, so the stream stays idle and never asks for a hold.
+  assign ro_tdata  = 64'd0;
+  assign ro_tvalid = 1'b0;
+  assign ro_tlast  = 1'b0;
+  assign busy      = 1'b0;
+
+endmodule
