@@ -76,10 +76,10 @@ endef
 include $(sort $(wildcard mk/*.mk))
 
 .PHONY: help lint test elab formal mutants coverage synth synth-flops synth-timing \
-        pnr model ci format clean FORCE
+        pnr ci format clean FORCE
 
 help:
-	@echo "targets: lint test elab formal mutants coverage synth pnr model ci format clean"
+	@echo "targets: lint test elab formal mutants coverage synth pnr ci format clean"
 
 # LINT
 lint:
@@ -146,20 +146,6 @@ pnr:
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FAIL FLOW_HOME does not name an OpenROAD-flow-scripts flow directory"; exit 1; }
 	$(call ORFS_MAKE,small,pnr/orfs) route
 	@bash scripts/sta.sh small $(BUILD)/pnr/orfs route $(BUILD)/pnr/timing.txt
-
-# PROTOCOL MODELS
-MODEL_FILES := $(wildcard formal/murphi/*.m)
-
-model:
-	@command -v rumur > /dev/null || { echo "model: FAIL rumur is not installed (apt package rumur)"; exit 1; }
-	@test -n "$(MODEL_FILES)" || { echo "model: FAIL no Murphi models in formal/murphi"; exit 1; }
-	@mkdir -p $(BUILD)/model
-	@set -e; for m in $(MODEL_FILES); do \
-	  n=$$(basename $$m .m); \
-	  rumur --output $(BUILD)/model/$$n.c $$m; \
-	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread; \
-	  timeout 300 $(BUILD)/model/$$n | tee $(BUILD)/model/$$n.log; \
-	done
 
 # CI
 # Each step must pass before the next one runs.

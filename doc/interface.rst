@@ -343,8 +343,7 @@ Frame lock
    7:0) has been seen at the same position in four consecutive frame periods.
    Once locked, the end-of-frame word is expected every eight words at the
    locked position. A frame period whose end-of-frame word is missing or
-   misplaced is marked bad (its slot error bit is set and the frame error
-   counter counts it). Lock is lost only after ``LOCK_LOSS`` consecutive frame
+   misplaced is marked bad (its slot error bit is set). Lock is lost only after ``LOCK_LOSS`` consecutive frame
    periods with a missing or misplaced end-of-frame word (register
    ``LINK_CFG``, default 4). A single bit error that turns a data byte into
    K29.7 therefore costs one frame.
@@ -362,7 +361,9 @@ Frame period and error bit
 Event counters
    Two 8-bit counters in the link domain saturate at 255: ``CODE_ERR`` counts
    words with any code or disparity error flag, whether or not the link is
-   locked, and ``FRAME_ERR`` counts bad frame periods of a locked link. They
+   locked, and ``FRAME_ERR`` counts the frame periods of a locked link whose
+   error bit is set, whatever the cause, so it counts the frames lost to the
+   trigger. They
    are read through a snapshot and cleared by a write (see ``LNK_COUNT``).
 
 Alignment
@@ -419,6 +420,10 @@ up link can contribute candidates:
 - no alignment is busy (``ALIGN_BUSY``): a request is pending, or the pulse was
   issued in the current crossing or one of the three before.
 
+``UP`` and ``ADMITTED`` are sampled at each strobe edge and hold for the whole
+crossing in the trigger path, so one crossing never drops a link part of the
+way through its slices.
+
 Auto-realign
    With ``LNK_CFG.AUTO`` set, a link that is not up, not in reset, not busy
    and locked requests a pulse by itself. This restarts a link after its
@@ -428,9 +433,10 @@ Stopped clock
    The top bit of the write pointer crosses to the system domain. On a shared
    tick every 16 crossings, a link whose bit has not changed since the
    previous tick is no longer alive. It leaves the trigger within 32 crossings
-   of its clock stopping and needs a new pulse. This keeps frames that were
-   left in the slots from being replayed when the read pointer and the
-   bunch counter come round to them again (after two orbits of 3564).
+   (plus the synchronizer delay) of its clock stopping and needs a new pulse.
+   A pulse sets ``ALIVE`` again. This keeps frames that were left in the slots
+   from being replayed when the read pointer and the bunch counter come round
+   to them again (after two orbits of 3564).
 
 Minimum-latency offsets
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -588,17 +594,17 @@ read:
 - ``bcid_ok``: the 13-bit sum ``bcid + BCID_OFS`` equals the bunch counter
   ``bc`` or ``bc + ORBIT_LEN`` (the sum modulo the orbit for BCIDs inside the
   orbit),
-- ``frame_good = crc_ok & ~error_bit & bcid_ok``, registered at the end of
-  cycle 0.
+- ``frame_good = crc_ok & ~error_bit & bcid_ok & UP``, registered at the end
+  of cycle 0.
 
 A CRC error means that reading and writing overlapped. A BCID error with a
 good CRC means a whole frame from the wrong crossing.
 
 While a link is up, a failed check sets its sticky flags ``CRC_ERR``
 (``~crc_ok``), ``BCID_ERR`` (``crc_ok & ~error_bit & ~bcid_ok``) and ``RX_ERR``
-(error bit set). ``LINK_DOWN`` is set when the link's reset is seen, its
-clock stops being alive, ``START_MISSED`` is set, or ``RUN`` falls while no
-alignment is busy.
+(error bit set). ``LINK_DOWN`` is set while the link's reset is seen, when
+its clock stops being alive, and once when alignment stops being busy if a
+link that had a pulse issued then shows ``RUN`` low or ``START_MISSED`` set.
 
 In the crossing that starts at the first strobe after a BCR, the monitor
 latches the BCID of the slot being read into ``LNK_BCID`` together with
@@ -890,7 +896,11 @@ a hold register, and an acknowledge toggles back. ``SNAP_PEND`` is set from
 the request until the acknowledge arrives, and ``LNK_COUNT`` is valid while it
 is clear. A link whose clock has stopped leaves ``SNAP_PEND`` set, and no
 register access ever waits for a link clock. A snapshot pending across a link
-reset completes after the reset with the counter values after the reset.
+reset completes after the reset with the counter values after the reset. The
+hold register is cleared by either reset, so ``LNK_COUNT`` reads 0 after
+``rst_sys_n`` alone while the counters keep counting. A clear wins over an
+event in the same link cycle, and a clear requested during a link reset is
+absorbed by it.
 
 Overlap table
 ~~~~~~~~~~~~~

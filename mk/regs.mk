@@ -5,7 +5,7 @@ REGS_OUT := build/timregs
 REGS_VERILATOR ?= verilator
 REGS_PYTHON ?= python3
 REGS_SEED ?= 1
-REGS_VLT_FLAGS := --binary --timing -Wall --assert -j 0 --x-assign unique --x-initial unique \
+REGS_VLT_FLAGS := $(VLT_MUTANT_FLAGS) --binary --timing -Wall --assert -j 0 --x-assign unique --x-initial unique \
                   +incdir+rtl/include rtl/lint/verilator.vlt
 REGS_SOURCES := dv/unit/regs/tb_smp_regs.vlt dv/unit/regs/tb_smp_regs.sv \
                 dv/checkers/smp_apb_chk.sv rtl/smp_regs.v

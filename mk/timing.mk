@@ -3,7 +3,7 @@
 TIMING_OUT := build/timregs
 TIMING_VERILATOR ?= verilator
 TIMING_SEED ?= 1
-TIMING_VLT_FLAGS := --binary --timing -Wall --assert -j 0 --x-assign unique --x-initial unique \
+TIMING_VLT_FLAGS := $(VLT_MUTANT_FLAGS) --binary --timing -Wall --assert -j 0 --x-assign unique --x-initial unique \
                     +incdir+rtl/include rtl/lint/verilator.vlt
 TIMING_SOURCES := dv/unit/timing/tb_smp_timing.vlt dv/unit/timing/tb_smp_timing.sv \
                   dv/checkers/smp_timing_chk.sv rtl/smp_timing.v

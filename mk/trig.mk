@@ -9,7 +9,7 @@ TRIG_BUILDS := large small
 TRIG_PARAMS_large := -GNUM_BARREL=32 -GNUM_ENDCAP=72
 TRIG_PARAMS_small := -GNUM_BARREL=8 -GNUM_ENDCAP=16
 TRIG_INCLUDES := $(wildcard rtl/include/*.vh) rtl/smp_ovl_bounds.vh rtl/lint/verilator.vlt
-TRIG_VLT_FLAGS := --binary --timing -Wall --assert -j 0 --x-assign unique --x-initial unique \
+TRIG_VLT_FLAGS := $(VLT_MUTANT_FLAGS) --binary --timing -Wall --assert -j 0 --x-assign unique --x-initial unique \
                   --output-split 4000 +incdir+rtl/include +incdir+rtl rtl/lint/verilator.vlt
 TRIG_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TRIG_SEED) +verilator+quiet
 

@@ -659,9 +659,9 @@ task test_errors();
     if (lock_loss[l]) begin
       if (l == num_barrel + 3 && frame < 3)
         tb_error($sformatf("link %0d FRAME_ERR %0d after losing lock", l, frame));
-    end else if (frame != lk_cnt_bad[l]) begin
-      tb_error($sformatf("link %0d FRAME_ERR %0d, expected %0d (%0d periods with any fault)", l, frame,
-                         lk_cnt_bad[l], lk_cnt_fault[l]));
+    end else if (frame != ((lk_cnt_fault[l] > 255) ? 255 : lk_cnt_fault[l])) begin
+      tb_error($sformatf("link %0d FRAME_ERR %0d, expected %0d periods with any fault", l, frame,
+                         lk_cnt_fault[l]));
     end
     if (lock_loss[l]) expect_flags(l, 4'b1000, 4'b1010, "lock loss");
     else if (damaged[l]) expect_flags(l, 4'b0100, 4'b1110, "damaged frames");
