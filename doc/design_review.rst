@@ -49,8 +49,9 @@ yet says so.
      - high
      - The target must lie between the minimum-latency offset and one
        crossing short of the oldest error-free offset.
-     - Calibration engine not built. ``test-top-resets`` covers 20 PHY resets
-       per link at the minimum-latency offsets.
+     - Calibration engine not built. ``test-top-phyreset`` runs 20 PHY resets
+       per link in target mode and fails (known issue: sticky errors while
+       an older offset reads slots of the old pointer sequence).
    * - DR-05
      - Auto-realign after a PHY reset while the sender still sends commas
        loaded the write pointer three crossings late, and a garbage K29.7
@@ -67,7 +68,8 @@ yet says so.
      - Samples judged by ``FRAME_OK``, invalid steps retried, every wait with
        a timeout.
      - Calibration engine not built. The rule is in the specification and in
-       the testbench alignment procedure (``dv/top``).
+       the testbench alignment procedure (``dv/top``), and ``test-top-calerr``
+       runs that procedure with bursts, a link reset and a missing BCR.
    * - DR-07
      - An L1A at latency 127 in cycle 9 or 10 read a record already
        overwritten by the next crossing's writes.
@@ -118,14 +120,15 @@ yet says so.
      - high
      - A link is admitted only when its ``BCID_OFS`` equals the global
        ``TRIG_AGE``. Per-link offsets stay for monitoring.
-     - ``test-top-e2e`` (links of different ages), ``test-regs``
+     - ``test-top-admit``, ``test-regs``
    * - R-2
      - A stopped link clock freezes the write pointer. After two orbits the
        slot number and the expected BCID match again and old frames pass.
      - high
      - Clock watchdog on the write pointer's top bit drops the link within
-       32 crossings.
-     - ``test-link``, ``test-top-errors``
+       32 crossings. Still open at short orbits, see below.
+     - ``test-sync-buf`` passes at the LHC orbit. ``test-top-stopclk`` fails
+       at ``ORBIT_LEN`` 16 and is a known issue.
    * - R-3
      - The alignment pulse path had no delay limit, yet the minimum-latency
        table depends on it.
@@ -146,3 +149,10 @@ yet says so.
      - ``FRAME_OK`` of the BCR latch leaves out the BCID check. The read-side
        scan measures the age before counting errors.
      - Calibration engine not built. ``test-link`` checks ``FRAME_OK``.
+
+R-2 is not closed. At ``ORBIT_LEN`` 16 the slot number and the BCID come round
+together after 16 crossings, before the watchdog acts, and every pulse of
+auto-realign sets ``ALIVE`` again, so a link without a clock rejoins. A
+four-crossing tick on pointer bit 1, with ``ALIVE`` set only by a toggle, was
+tried and reverted, because the later ``UP`` broke the alignment timing that
+the unit and top-level tests rely on.
