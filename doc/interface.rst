@@ -420,10 +420,6 @@ up link can contribute candidates:
 - no alignment is busy (``ALIGN_BUSY``): a request is pending, or the pulse was
   issued in the current crossing or one of the three before.
 
-``UP`` and ``ADMITTED`` are sampled at each strobe edge and hold for the whole
-crossing in the trigger path, so one crossing never drops a link part of the
-way through its slices.
-
 Auto-realign
    With ``LNK_CFG.AUTO`` set, a link that is not up, not in reset, not busy
    and locked requests a pulse by itself. This restarts a link after its

@@ -249,19 +249,7 @@ module smp_top #(
     end
   endgenerate
 
-  // A link joins or leaves the trigger only at a crossing boundary, so that
-  // every slice and the used-link map of one crossing see the same links.
-  reg [SMP_NL-1:0] top_lnk_ok_q;
-
-  always @(posedge clk_sys or negedge sys_rst_n) begin
-    if (!sys_rst_n) begin
-      top_lnk_ok_q <= {SMP_NL{1'b0}};
-    end else if (tim_last) begin
-      top_lnk_ok_q <= lnk_up & cfg_admit;
-    end
-  end
-
-  assign lnk_ok = top_lnk_ok_q;
+  assign lnk_ok = lnk_up & cfg_admit;
 
   // OVERLAP REMOVAL
   smp_overlap #(

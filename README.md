@@ -114,6 +114,12 @@ without failing it.
   link, the pulse sets `ALIVE`, and the link rejoins without a clock. At the
   LHC orbit of 3564 a replay needs 7,128 crossings and the watchdog acts first,
   but the auto-realign loop remains.
+- A link whose `UP` changes in the middle of a crossing (an alignment request
+  or a reset seen after cycle 0) can appear in the TX1 used-link map of that
+  crossing while the later slices have already dropped its candidates. The
+  reference model accepts either outcome for such a crossing. Sampling `UP`
+  once per crossing was tried and delayed the return of a link by one
+  crossing against the specification, so it was not kept.
 - Calibration engine, level-1 pipeline and readout are not built (see above).
 - `make synth` timing and `make pnr` have not been run, and the slot-to-system
   and pulse-path constraints of `syn/smp.sdc` have therefore not been checked
