@@ -125,6 +125,12 @@ without failing it.
   and pulse-path constraints of `syn/smp.sdc` have therefore not been checked
   by static timing.
 - Coverage collection (`make coverage`) is not set up and fails.
+- Mutant M023 (the reset value of the misplaced-K29.7 flag of the receiver)
+  survives `test-link`. The flag is cleared at every end-of-frame position and
+  read only after four frames of lock, so we believe it is equivalent, but it
+  has not been proved with eqy and the two waivers are taken (M005, M012). It
+  is listed in `dv/known_issues.txt` and `make mutants` reports it without
+  failing.
 - The sorter and buffer proofs are bounded, not unbounded (`abc pdr` did not
   converge). The buffer proof argues that later crossings repeat the checked
   pointer distance, which the tool does not check.
