@@ -1,7 +1,8 @@
 # LINK PATH TESTS AND PROOF
 # Receiver, synchronization buffer and frame monitor. Usable alone with
 # make -f mk/link.mk.
-LINK_OUT := build/link
+BUILD ?= build
+LINK_OUT := $(BUILD)/link
 LINK_VERILATOR ?= verilator
 LINK_SBY ?= sby
 LINK_SEED ?= 1
@@ -15,11 +16,11 @@ LINK_DEPS := $(LINK_RTL) $(LINK_DV) $(wildcard rtl/include/*.vh)
 # not apply the include-file waiver to a design with bound checkers, so the
 # testbenches waive UNUSEDPARAM themselves. Modules without a timescale run
 # on the picosecond scale of the testbenches.
-LINK_VLT_FLAGS := $(VLT_MUTANT_FLAGS) --binary --timing -Wall --assert -j 0 --x-assign unique --x-initial unique \
+LINK_VLT_FLAGS := $(VLT_MUTANT_FLAGS) $(VLT_COVER_FLAGS) --binary --timing -Wall --assert -j $(or $(VLT_JOBS),0) $(VLT_OPT_FLAGS) --x-assign unique --x-initial unique \
                   +incdir+rtl/include -Wno-UNUSEDPARAM --timescale 1ps/1fs
 LINK_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(LINK_SEED)
 
-.PHONY: test-link test-link-build test-sync-buf test-sync-buf-build formal-sync-buf
+.PHONY: test-link test-link-build test-sync-buf test-sync-buf-build formal-sync-buf formal-link-rx-eqv
 
 $(LINK_OUT)/test-link/Vtb_smp_link: $(LINK_DEPS) dv/unit/link/tb_smp_link.sv
 	@mkdir -p $(@D)
@@ -39,11 +40,11 @@ test-link-build: $(LINK_OUT)/test-link/Vtb_smp_link
 test-sync-buf-build: $(LINK_OUT)/test-sync-buf/Vtb_smp_sync_buf
 
 test-link: test-link-build
-	cd $(LINK_OUT)/test-link && ./Vtb_smp_link $(LINK_RUN_FLAGS)
+	cd $(LINK_OUT)/test-link && ./Vtb_smp_link $(LINK_RUN_FLAGS) $(call COVER_FILE,test-link)
 
 # The phase map is written to build/link/test-sync-buf/sync_buf_map.txt.
 test-sync-buf: test-sync-buf-build
-	cd $(LINK_OUT)/test-sync-buf && ./Vtb_smp_sync_buf $(LINK_RUN_FLAGS)
+	cd $(LINK_OUT)/test-sync-buf && ./Vtb_smp_sync_buf $(LINK_RUN_FLAGS) $(call COVER_FILE,test-sync-buf)
 
 # Unbounded proofs (abc pdr) for both link types, and cover traces that show
 # the assumptions leave the window edges reachable.
@@ -60,5 +61,27 @@ formal-sync-buf:
 	  echo "FAIL: formal-sync-buf $$tasks of 4 tasks passed"; exit 1; \
 	fi
 
+# Mutant M023 against the design, with eqy. The mutant is applied to a copy
+# from its row of the mutant table, and a row that no longer applies fails.
+LINK_EQY ?= eqy
+LINK_PYTHON ?= python3
+LINK_EQV_OUT := $(LINK_OUT)/formal-link-rx-eqv
+
+formal-link-rx-eqv:
+	@rm -rf $(LINK_EQV_OUT)
+	@mkdir -p $(LINK_EQV_OUT)/mutant
+	@ln -s $(CURDIR)/rtl $(LINK_EQV_OUT)/rtl
+	@ln -s $(CURDIR)/formal/link_rx_eqv $(LINK_EQV_OUT)/eqv
+	@$(LINK_PYTHON) scripts/mutants.py apply --id M023 --out $(LINK_EQV_OUT)/mutant/smp_link_rx.v
+	@cd $(LINK_EQV_OUT) && for cand in 2 4; do \
+	  sed "s/@NUM_CAND@/$$cand/" eqv/link_rx.eqy > link_rx_$$cand.eqy; \
+	  $(LINK_EQY) -f link_rx_$$cand.eqy > eqy_$$cand.log 2>&1; \
+	  if grep -q "DONE (PASS, rc=0)" eqy_$$cand.log; then \
+	    echo "formal-link-rx-eqv: NUM_CAND $$cand equivalent"; \
+	  else \
+	    tail -n 5 eqy_$$cand.log; echo "FAIL: formal-link-rx-eqv (NUM_CAND $$cand)"; exit 1; \
+	  fi; \
+	done; echo "PASS: formal-link-rx-eqv"
+
 TEST_TARGETS += test-link test-sync-buf
-FORMAL_TARGETS += formal-sync-buf
+FORMAL_TARGETS += formal-sync-buf formal-link-rx-eqv

@@ -1,9 +1,10 @@
 # TIMING UNIT TESTS
 # The testbench runs at both build sizes. Usable alone with make -f mk/timing.mk.
-TIMING_OUT := build/timregs
+BUILD ?= build
+TIMING_OUT := $(BUILD)/timregs
 TIMING_VERILATOR ?= verilator
 TIMING_SEED ?= 1
-TIMING_VLT_FLAGS := $(VLT_MUTANT_FLAGS) --binary --timing -Wall --assert -j 0 --x-assign unique --x-initial unique \
+TIMING_VLT_FLAGS := $(VLT_MUTANT_FLAGS) $(VLT_COVER_FLAGS) --binary --timing -Wall --assert -j $(or $(VLT_JOBS),0) $(VLT_OPT_FLAGS) --x-assign unique --x-initial unique \
                     +incdir+rtl/include rtl/lint/verilator.vlt
 TIMING_SOURCES := dv/unit/timing/tb_smp_timing.vlt dv/unit/timing/tb_smp_timing.sv \
                   dv/checkers/smp_timing_chk.sv rtl/smp_timing.v
@@ -24,7 +25,8 @@ test-timing-build: $(TIMING_BINS)
 test-timing: test-timing-build
 	@set -e; for bin in $(TIMING_BINS); do \
 	  echo "run $$bin"; \
-	  (cd $$(dirname $$bin) && ./Vtb_smp_timing +verilator+rand+reset+2 +verilator+seed+$(TIMING_SEED)); \
+	  (cd $$(dirname $$bin) && ./Vtb_smp_timing +verilator+rand+reset+2 +verilator+seed+$(TIMING_SEED) \
+	    $(call COVER_FILE,test-timing.$$(basename $$(dirname $$bin)))); \
 	done
 	@echo "PASS: test-timing"
 

@@ -1,6 +1,7 @@
 # TOOLS AND FLAGS
 # Only variables of this fragment are used, so make -f mk/trig.mk works too.
-TRIG_BUILD := build/trig
+BUILD ?= build
+TRIG_BUILD := $(BUILD)/trig
 TRIG_VERILATOR ?= verilator
 TRIG_SBY ?= sby
 TRIG_PYTHON ?= python3
@@ -9,7 +10,7 @@ TRIG_BUILDS := large small
 TRIG_PARAMS_large := -GNUM_BARREL=32 -GNUM_ENDCAP=72
 TRIG_PARAMS_small := -GNUM_BARREL=8 -GNUM_ENDCAP=16
 TRIG_INCLUDES := $(wildcard rtl/include/*.vh) rtl/smp_ovl_bounds.vh rtl/lint/verilator.vlt
-TRIG_VLT_FLAGS := $(VLT_MUTANT_FLAGS) --binary --timing -Wall --assert -j 0 --x-assign unique --x-initial unique \
+TRIG_VLT_FLAGS := $(VLT_MUTANT_FLAGS) $(VLT_COVER_FLAGS) --binary --timing -Wall --assert -j $(or $(VLT_JOBS),0) $(VLT_OPT_FLAGS) --x-assign unique --x-initial unique \
                   --output-split 4000 +incdir+rtl/include +incdir+rtl rtl/lint/verilator.vlt
 TRIG_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TRIG_SEED) +verilator+quiet
 
@@ -29,7 +30,7 @@ $(foreach b,$(TRIG_BUILDS),$(TRIG_BUILD)/test-$(1)/$(b)/V$(2)): $(TRIG_BUILD)/te
 test-$(1): test-$(1)-build
 	@status=0; \
 	for b in $(TRIG_BUILDS); do \
-	  ./$(TRIG_BUILD)/test-$(1)/$$$$b/V$(2) $(TRIG_RUN_FLAGS) || status=1; \
+	  ./$(TRIG_BUILD)/test-$(1)/$$$$b/V$(2) $(TRIG_RUN_FLAGS) $(call COVER_FILE,test-$(1).$$$$b) || status=1; \
 	done; \
 	if [ $$$$status -eq 0 ]; then echo "PASS: test-$(1)"; \
 	else echo "FAIL: test-$(1) a testbench run failed, see above"; exit 1; fi

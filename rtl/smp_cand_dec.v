@@ -12,6 +12,7 @@ module smp_cand_dec #(
     lnk_ok,
     lnk_frame_good,
     ovl_veto,
+    dec_admit_q,
     dec_slice_rec_q,
     dec_used_q
 );
@@ -29,15 +30,16 @@ module smp_cand_dec #(
   input tim_run;
   input [32*NUM_BARREL-1:0] lnk_rd_cand_b;
   input [64*NUM_ENDCAP-1:0] lnk_rd_cand_e;
-  input [SMP_NL-1:0] lnk_ok;  // up and admitted
+  input [SMP_NL-1:0] lnk_ok;  // up, admitted and not under calibration
   input [SMP_NL-1:0] lnk_frame_good;
   input [SMP_NCAND-1:0] ovl_veto;
+  output reg [SMP_NL-1:0] dec_admit_q;
   output [KPS*REC_W-1:0] dec_slice_rec_q;
   output reg [SMP_NL-1:0] dec_used_q;
 
   // Barrel words already sit at their candidate index, and endcap words follow.
   wire [16*SMP_NCAND-1:0] dec_cand = {lnk_rd_cand_e, lnk_rd_cand_b};
-  wire [SMP_NL-1:0] dec_link_used = lnk_ok & lnk_frame_good;
+  wire [SMP_NL-1:0] dec_link_used = dec_admit_q & lnk_frame_good;
   reg [1:0] dec_slice_q;  // slice formed in this cycle
 
   // SLICE SELECT
@@ -48,6 +50,17 @@ module smp_cand_dec #(
       dec_slice_q <= 2'd0;
     end else begin
       dec_slice_q <= tim_phase[1:0];
+    end
+  end
+
+  // ADMISSION, END OF CYCLE 10
+  // Sampled once per crossing, so that the overlap vetoes, all four slices
+  // and the used-link map agree when UP changes in mid-crossing.
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      dec_admit_q <= {SMP_NL{1'b0}};
+    end else if (tim_run && (tim_phase == SMP_PHASE_LAST[3:0])) begin
+      dec_admit_q <= lnk_ok;
     end
   end
 

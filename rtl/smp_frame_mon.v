@@ -5,6 +5,7 @@ module smp_frame_mon #(
     input clk_sys,
     input rst_sys_n,
     input tim_strobe,
+    input [3:0] tim_phase,
     input [11:0] tim_bc,
     input tim_bcr_xing,
     input [11:0] cfg_bcid_ofs,
@@ -17,6 +18,7 @@ module smp_frame_mon #(
     input sbf_up,
     input sbf_down_set,
     output fmn_frame_good,
+    output [2:0] fmn_err_evt,
     output [3:0] fmn_sticky,
     output [13:0] fmn_bcid
 );
@@ -61,19 +63,32 @@ module smp_frame_mon #(
   end
 
   // STICKY FLAGS
+  // A link reset that lands on the end-of-frame write just before the strobe
+  // leaves a torn frame in the slot, and the system domain sees that reset
+  // only two edges later. The check results are therefore held until the end
+  // of cycle 2 and set the flags only if the link is still up then.
+  localparam [3:0] FLAG_PHASE = 4'd2;
+
   reg [SMP_LNK_STK_W-1:0] fmn_sticky_r;
+  reg [SMP_LNK_STK_RX:SMP_LNK_STK_CRC] fmn_check_q;
+  wire [SMP_LNK_STK_RX:SMP_LNK_STK_CRC] fmn_check_evt;
   wire [SMP_LNK_STK_W-1:0] fmn_sticky_set;
   wire fmn_check = tim_strobe && sbf_up;
+  wire fmn_flag_now = (tim_phase == FLAG_PHASE) && sbf_up;
 
-  assign fmn_sticky_set[SMP_LNK_STK_CRC]  = fmn_check && !fmn_crc_ok;
-  assign fmn_sticky_set[SMP_LNK_STK_BCID] = fmn_check && fmn_frame_ok && !fmn_bcid_ok;
-  assign fmn_sticky_set[SMP_LNK_STK_RX]   = fmn_check && sbf_rd_err;
+  assign fmn_check_evt[SMP_LNK_STK_CRC] = fmn_check && !fmn_crc_ok;
+  assign fmn_check_evt[SMP_LNK_STK_BCID] = fmn_check && fmn_frame_ok && !fmn_bcid_ok;
+  assign fmn_check_evt[SMP_LNK_STK_RX] = fmn_check && sbf_rd_err;
+
+  assign fmn_sticky_set[SMP_LNK_STK_RX:SMP_LNK_STK_CRC] = fmn_flag_now ? fmn_check_q : 3'b000;
   assign fmn_sticky_set[SMP_LNK_STK_DOWN] = sbf_down_set;
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
+      fmn_check_q  <= 3'b000;
       fmn_sticky_r <= {SMP_LNK_STK_W{1'b0}};
     end else begin
+      if (tim_strobe) fmn_check_q <= fmn_check_evt;
       fmn_sticky_r <= (fmn_sticky_r & ~reg_sticky_clr) | fmn_sticky_set;
     end
   end
@@ -97,6 +112,7 @@ module smp_frame_mon #(
 
   // OUTPUTS
   assign fmn_frame_good = fmn_frame_good_r;
+  assign fmn_err_evt = fmn_check_evt;
   assign fmn_sticky = fmn_sticky_r;
   assign fmn_bcid = {fmn_latch_valid_r, fmn_latch_ok_r, fmn_latch_bcid_r};
 

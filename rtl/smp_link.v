@@ -12,18 +12,18 @@ module smp_link #(
     input rst_sys_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // The link path keys on the strobe and on tim_last, which already carry
-    // the run state and the phase. Both stay in the common unit interface.
+    // the run state. It stays in the common unit interface.
     input tim_run,
-    input [3:0] tim_phase,
     /* verilator lint_on UNUSEDSIGNAL */
+    input [3:0] tim_phase,
     input tim_strobe,
     input tim_last,
     input [11:0] tim_bc,
     input tim_bcr_xing,
-    input tim_tick16,
+    input tim_tick,
     input tim_align_pulse,
     input tim_align_start,
-    input tim_align_busy,
+    input tim_align_pend,
     input [2:0] cfg_wr_delay,
     input [2:0] cfg_rd_offset,
     input [11:0] cfg_bcid_ofs,
@@ -36,6 +36,7 @@ module smp_link #(
     output lnk_align_req,
     output [((LINK_TYPE != 0) ? 64 : 32)-1:0] lnk_rd_cand,
     output lnk_frame_good,
+    output [2:0] lnk_err_evt,
     output lnk_up,
     output [8:0] lnk_status,
     output [3:0] lnk_sticky,
@@ -105,10 +106,10 @@ module smp_link #(
       .clk_sys        (clk_sys),
       .rst_sys_n      (rst_sys_n),
       .tim_last       (tim_last),
-      .tim_tick16     (tim_tick16),
+      .tim_tick       (tim_tick),
       .tim_align_pulse(tim_align_pulse),
       .tim_align_start(tim_align_start),
-      .tim_align_busy (tim_align_busy),
+      .tim_align_pend (tim_align_pend),
       .cfg_rd_offset  (cfg_rd_offset),
       .cfg_auto       (cfg_auto),
       .reg_snap_req   (reg_snap_req),
@@ -132,6 +133,7 @@ module smp_link #(
       .clk_sys       (clk_sys),
       .rst_sys_n     (rst_sys_n),
       .tim_strobe    (tim_strobe),
+      .tim_phase     (tim_phase),
       .tim_bc        (tim_bc),
       .tim_bcr_xing  (tim_bcr_xing),
       .cfg_bcid_ofs  (cfg_bcid_ofs),
@@ -144,6 +146,7 @@ module smp_link #(
       .sbf_up        (lnk_up),
       .sbf_down_set  (sbf_down_set),
       .fmn_frame_good(lnk_frame_good),
+      .fmn_err_evt   (lnk_err_evt),
       .fmn_sticky    (lnk_sticky),
       .fmn_bcid      (lnk_bcid)
   );

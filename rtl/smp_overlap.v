@@ -10,7 +10,7 @@ module smp_overlap #(
     tim_run,
     lnk_rd_cand_b,
     lnk_rd_cand_e,
-    lnk_ok,
+    dec_admit_q,
     lnk_frame_good,
     ovl_veto,
     rbus_ovl_wr,
@@ -43,7 +43,7 @@ module smp_overlap #(
   input [32*NUM_BARREL-1:0] lnk_rd_cand_b;
   input [64*NUM_ENDCAP-1:0] lnk_rd_cand_e;
   /* verilator lint_on UNUSEDSIGNAL */
-  input [SMP_NL-1:0] lnk_ok;  // up and admitted
+  input [SMP_NL-1:0] dec_admit_q;  // admission of the crossing, from the decoder
   input [SMP_NL-1:0] lnk_frame_good;
   output reg [SMP_NCAND-1:0] ovl_veto;
   input rbus_ovl_wr;
@@ -205,9 +205,9 @@ module smp_overlap #(
   endgenerate
 
   // VETO, CYCLES 1 TO 4
-  // A hit vetoes only while the other candidate's link is up, admitted and
-  // has a good frame.
-  wire [SMP_NL-1:0] ovl_used = lnk_ok & lnk_frame_good;
+  // A hit vetoes only while the other candidate's link is admitted in this
+  // crossing and has a good frame.
+  wire [SMP_NL-1:0] ovl_used = dec_admit_q & lnk_frame_good;
   integer b;
   integer s;
 

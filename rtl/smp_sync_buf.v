@@ -19,10 +19,10 @@ module smp_sync_buf #(
     input clk_sys,
     input rst_sys_n,
     input tim_last,
-    input tim_tick16,
+    input tim_tick,
     input tim_align_pulse,
     input tim_align_start,
-    input tim_align_busy,
+    input tim_align_pend,
     input [2:0] cfg_rd_offset,
     input cfg_auto,
     input reg_snap_req,
@@ -168,64 +168,121 @@ module smp_sync_buf #(
     end
   end
 
+  // ALIGNMENT BUSY
+  // Busy lasts from the pulse until the strobe at which the read pointer
+  // advances onto slot 0, the first slot written after the pulse. Slot 0 is
+  // written about two crossings after the pulse, so the advance at the end of
+  // the pulse crossing (offset 7) is skipped and the next one, eight crossings
+  // later, is taken.
+  reg sbf_aligning_r;
+  reg sbf_pulse_xing_r;  // crossing of the pulse
+  wire sbf_reach_slot0 = tim_last && !tim_align_start && !sbf_pulse_xing_r &&
+                         (sbf_rd_ptr_r == {SMP_PTR_W{1'b1}});
+  wire sbf_busy = tim_align_pend || sbf_aligning_r;
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      sbf_aligning_r   <= 1'b0;
+      sbf_pulse_xing_r <= 1'b0;
+    end else begin
+      if (sbf_issue) begin
+        sbf_aligning_r <= 1'b1;
+      end else if (sbf_reach_slot0) begin
+        sbf_aligning_r <= 1'b0;
+      end
+
+      if (tim_last) begin
+        sbf_pulse_xing_r <= sbf_issue;
+      end
+    end
+  end
+
   // LINK STATUS
   wire sbf_live_s;
   wire sbf_lock_s;
   wire sbf_run_s;
   wire sbf_missed_s;
-  wire sbf_ptr_top_s;
+  wire sbf_pulse_echo_s;
+  wire sbf_ptr_lsb_s;
 
   smp_sync #(
-      .WIDTH(5),
-      .RESET_VALUE(5'b00000)
+      .WIDTH(6),
+      .RESET_VALUE(6'b000000)
   ) u_status_sync (
       .clk   (clk_sys),
       .rst_n (rst_sys_n),
-      .sync_d({lrx_live, lrx_locked, sbf_run_r, sbf_missed_r, sbf_wr_ptr_r[SMP_PTR_W-1]}),
-      .sync_q({sbf_live_s, sbf_lock_s, sbf_run_s, sbf_missed_s, sbf_ptr_top_s})
+      .sync_d({lrx_live, lrx_locked, sbf_run_r, sbf_missed_r, sbf_pulse_seen_r, sbf_wr_ptr_r[0]}),
+      .sync_q({sbf_live_s, sbf_lock_s, sbf_run_s, sbf_missed_s, sbf_pulse_echo_s, sbf_ptr_lsb_s})
   );
 
   wire sbf_in_reset = !sbf_live_s;
 
-  // CLOCK WATCHDOG
-  // The pointer's top bit toggles every four crossings while the write side
-  // runs. A tick interval without any toggle means the link clock or the
-  // write side has stopped.
-  reg  sbf_ptr_top_d_r;
-  reg  sbf_toggled_r;
-  reg  sbf_alive_r;
-  wire sbf_ptr_toggle = sbf_ptr_top_s != sbf_ptr_top_d_r;
-  wire sbf_alive_fall = tim_tick16 && sbf_alive_r && !sbf_toggled_r && !sbf_ptr_toggle;
+  // PULSE ACKNOWLEDGE
+  // The write side echoes the pulse it detected. A pulse without echo was
+  // lost to a stopped clock, and the write side did not restart from it.
+  reg  sbf_acked_r;
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
-      sbf_ptr_top_d_r <= 1'b0;
+      sbf_acked_r <= 1'b0;
+    end else if (sbf_issue) begin
+      sbf_acked_r <= 1'b0;
+    end else if (sbf_pulse_echo_s) begin
+      sbf_acked_r <= 1'b1;
+    end
+  end
+
+  // CLOCK WATCHDOG
+  // Bit 0 of the write pointer toggles every crossing while the write side
+  // runs, and the tick comes every second crossing. A tick interval without a
+  // toggle means that the link clock or the write side has stopped. The
+  // write side pauses while it restarts, so busy time counts as toggled.
+  // Toggles are taken only after the status has been valid for a cycle,
+  // because the synchronizer leaves reset with a pointer bit that may differ
+  // from its reset value without any link clock edge.
+  reg  sbf_live_d_r;
+  reg  sbf_ptr_lsb_d_r;
+  reg  sbf_toggled_r;
+  reg  sbf_alive_r;
+  wire sbf_ptr_toggle = sbf_live_s && sbf_live_d_r && (sbf_ptr_lsb_s != sbf_ptr_lsb_d_r);
+  wire sbf_quiet = tim_tick && !sbf_toggled_r && !sbf_ptr_toggle;
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      sbf_live_d_r <= 1'b0;
+      sbf_ptr_lsb_d_r <= 1'b0;
       sbf_toggled_r <= 1'b0;
       sbf_alive_r <= 1'b0;
     end else begin
-      sbf_ptr_top_d_r <= sbf_ptr_top_s;
-      if (sbf_issue) begin
+      sbf_live_d_r <= sbf_live_s;
+      sbf_ptr_lsb_d_r <= sbf_ptr_lsb_s;
+
+      if (sbf_busy) begin
         sbf_toggled_r <= 1'b1;
-        sbf_alive_r   <= 1'b1;
-      end else if (tim_tick16) begin
+      end else if (tim_tick) begin
         sbf_toggled_r <= sbf_ptr_toggle;
-        if (sbf_alive_fall) begin
-          sbf_alive_r <= 1'b0;
-        end
       end else if (sbf_ptr_toggle) begin
         sbf_toggled_r <= 1'b1;
+      end
+
+      if (sbf_ptr_toggle) begin
+        sbf_alive_r <= 1'b1;
+      end else if (sbf_quiet) begin
+        sbf_alive_r <= 1'b0;
       end
     end
   end
 
   // UP AND DOWN
-  // Run, start-missed and alive are judged once no alignment is busy, and a
-  // failure clears the issued pulse, so it is reported once.
+  // Run, start-missed and the echo are judged once no alignment is busy. A
+  // failure clears the issued pulse, so it is reported once. An issued link
+  // whose pointer stays quiet goes down even if it never became alive, so a
+  // clock that comes back later cannot bring back the old pointer sequence.
   reg sbf_issued_r;
-  wire sbf_running = sbf_run_s && sbf_alive_r && !sbf_missed_s;
-  wire sbf_down = sbf_in_reset || sbf_alive_fall ||
-                  (sbf_issued_r && !tim_align_busy && !sbf_running);
-  wire sbf_up_now = sbf_issued_r && sbf_run_s && sbf_alive_r && !sbf_in_reset && !tim_align_busy;
+  wire sbf_running = sbf_run_s && !sbf_missed_s && sbf_acked_r;
+  wire sbf_down = sbf_in_reset || (sbf_quiet && (sbf_alive_r || sbf_issued_r)) ||
+                  (sbf_issued_r && !sbf_busy && !sbf_running);
+  wire sbf_up_now = sbf_issued_r && sbf_running && sbf_alive_r && !sbf_busy && !sbf_down;
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
@@ -269,13 +326,15 @@ module smp_sync_buf #(
   assign sbf_clear_req_t = sbf_clear_req_r;
   assign sbf_up = sbf_up_now;
   assign sbf_down_set = sbf_down;
-  assign sbf_align_req = cfg_auto && !sbf_up_now && !sbf_in_reset && !tim_align_busy && sbf_lock_s;
+  // A link that waits for ALIVE after its pulse does not ask again, and the
+  // watchdog takes it down if ALIVE never comes.
+  assign sbf_align_req = cfg_auto && !sbf_issued_r && !sbf_in_reset && !sbf_busy && sbf_lock_s;
 
   assign sbf_status[SMP_LNK_ST_RESET] = sbf_in_reset;
   assign sbf_status[SMP_LNK_ST_LOCK] = sbf_lock_s;
   assign sbf_status[SMP_LNK_ST_RUN] = sbf_run_s;
   assign sbf_status[SMP_LNK_ST_START_MISSED] = sbf_missed_s;
-  assign sbf_status[SMP_LNK_ST_ALIGN_BUSY] = tim_align_busy;
+  assign sbf_status[SMP_LNK_ST_ALIGN_BUSY] = sbf_busy;
   assign sbf_status[SMP_LNK_ST_ALIVE] = sbf_alive_r;
   assign sbf_status[SMP_LNK_ST_ADMITTED] = 1'b0;
   assign sbf_status[SMP_LNK_ST_UP] = sbf_up_now;

@@ -18,10 +18,10 @@ module smp_timing #(
     output tim_last,
     output [11:0] tim_bc,
     output tim_bcr_xing,
-    output tim_tick16,
+    output tim_tick,
     output [NUM_BARREL+NUM_ENDCAP-1:0] tim_align_pulse,
     output [NUM_BARREL+NUM_ENDCAP-1:0] tim_align_start,
-    output [NUM_BARREL+NUM_ENDCAP-1:0] tim_align_busy,
+    output [NUM_BARREL+NUM_ENDCAP-1:0] tim_align_pend,
     output tim_bcr_phase_err,
     output tim_bcr_orbit_err,
     output tim_ecr,
@@ -33,7 +33,6 @@ module smp_timing #(
 
   localparam [3:0] PHASE_LAST = SMP_PHASE_LAST[3:0];
   localparam [3:0] PHASE_PULSE_END = SMP_PULSE_CYCLES[3:0] - 4'd1;
-  localparam [2:0] BUSY_CROSSINGS = 3'd4;  // pulse crossing and the three after it
 
   // PHASE COUNTER
   reg tim_run_r;
@@ -79,7 +78,7 @@ module smp_timing #(
   reg tim_bcr_xing_r;
   reg [3:0] bcr_expect_r;  // phase of an in-time BCR, fixed by the first one
   reg [3:0] xing_count_r;
-  reg tim_tick16_r;
+  reg tim_tick_r;  // every second crossing, for the link clock watchdogs
 
   // The counter leaves any value at or above ORBIT_LEN - 1 for zero, so a
   // shortened orbit never lets it run up to 4095.
@@ -94,7 +93,7 @@ module smp_timing #(
       tim_bcr_xing_r <= 1'b0;
       bcr_expect_r <= 4'd0;
       xing_count_r <= 4'd0;
-      tim_tick16_r <= 1'b0;
+      tim_tick_r <= 1'b0;
     end else begin
       if (bcr_first) begin
         tim_bc_r <= cfg_bc_load;
@@ -111,7 +110,7 @@ module smp_timing #(
         bc_load_pend_r <= 1'b1;
       end
 
-      tim_tick16_r <= tim_last_r & (xing_count_r == 4'hE);
+      tim_tick_r <= tim_last_r & ~xing_count_r[0];
     end
   end
 
@@ -132,35 +131,29 @@ module smp_timing #(
   // ALIGNMENT PULSES
   // A request is issued at a strobe edge only when it was pending in the cycle
   // 10 before it, because the links load their read pointer from
-  // tim_align_start in that cycle.
-  reg [  SMP_NL-1:0] align_pend_r;
-  reg [  SMP_NL-1:0] align_pulse_r;
-  reg [3*SMP_NL-1:0] align_left_r;  // crossings of busy time left, 4 down to 1
+  // tim_align_start in that cycle. Each link tracks its own busy time after
+  // the pulse from its read pointer.
+  reg [SMP_NL-1:0] align_pend_r;
+  reg [SMP_NL-1:0] align_pulse_r;
 
   genvar l;
   generate
     for (l = 0; l < SMP_NL; l = l + 1) begin : g_align
       wire issue = tim_last_r & align_pend_r[l];
-      wire [2:0] left = align_left_r[3*l+:3];
 
       always @(posedge clk_sys or negedge rst_sys_n) begin
         if (!rst_sys_n) begin
-          align_pend_r[l] <= 1'b0;
+          align_pend_r[l]  <= 1'b0;
           align_pulse_r[l] <= 1'b0;
-          align_left_r[3*l+:3] <= 3'd0;
         end else begin
           align_pend_r[l] <= issue ? tim_align_req[l] : align_pend_r[l] | tim_align_req[l];
 
           if (issue) align_pulse_r[l] <= 1'b1;
           else if (tim_phase_r == PHASE_PULSE_END) align_pulse_r[l] <= 1'b0;
-
-          if (issue) align_left_r[3*l+:3] <= BUSY_CROSSINGS;
-          else if (tim_last_r && left != 3'd0) align_left_r[3*l+:3] <= left - 3'd1;
         end
       end
 
       assign tim_align_start[l] = issue;
-      assign tim_align_busy[l]  = align_pend_r[l] | (left != 3'd0);
     end
   endgenerate
 
@@ -185,7 +178,8 @@ module smp_timing #(
   assign tim_last = tim_last_r;
   assign tim_bc = tim_bc_r;
   assign tim_bcr_xing = tim_bcr_xing_r;
-  assign tim_tick16 = tim_tick16_r;
+  assign tim_tick = tim_tick_r;
+  assign tim_align_pend = align_pend_r;
   assign tim_align_pulse = align_pulse_r;
   assign tim_bcr_phase_err = tim_bcr_phase_err_r;
   assign tim_bcr_orbit_err = tim_bcr_orbit_err_r;

@@ -1,4 +1,4 @@
-// Assertions on the timing unit: phase and strobe period, pulse stretch and alignment busy.
+// Assertions on the timing unit: phase and strobe period, pulse stretch and pending requests.
 module smp_timing_chk #(
     parameter int NUM_BARREL = 8,
     parameter int NUM_ENDCAP = 16
@@ -16,10 +16,10 @@ module smp_timing_chk #(
     input logic tim_last,
     input logic [11:0] tim_bc,
     input logic tim_bcr_xing,
-    input logic tim_tick16,
+    input logic tim_tick,
     input logic [NUM_BARREL+NUM_ENDCAP-1:0] tim_align_pulse,
     input logic [NUM_BARREL+NUM_ENDCAP-1:0] tim_align_start,
-    input logic [NUM_BARREL+NUM_ENDCAP-1:0] tim_align_busy,
+    input logic [NUM_BARREL+NUM_ENDCAP-1:0] tim_align_pend,
     input logic tim_bcr_phase_err,
     input logic tim_bcr_orbit_err,
     input logic tim_ecr,
@@ -28,7 +28,6 @@ module smp_timing_chk #(
 
   localparam int NL = NUM_BARREL + NUM_ENDCAP;
   localparam int XING = 11;
-  localparam int BUSY_CYCLES = 4 * XING;
   localparam int ISSUE_LIMIT = 2 * XING;  // cycles from a request to its pulse while running
 
   // PHASE AND STROBE
@@ -42,14 +41,14 @@ module smp_timing_chk #(
     end else begin
       if (tim_strobe) since_strobe <= 1;
       else if (since_strobe >= 0) since_strobe <= since_strobe + 1;
-      if (tim_tick16) since_tick <= 1;
+      if (tim_tick) since_tick <= 1;
       else if (since_tick >= 0) since_tick <= since_tick + 1;
     end
   end
 
   a_stopped :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
-    !tim_run |-> tim_phase == 4'd0 && !tim_strobe && !tim_last && !tim_bcr_xing && !tim_tick16
+    !tim_run |-> tim_phase == 4'd0 && !tim_strobe && !tim_last && !tim_bcr_xing && !tim_tick
                  && tim_align_pulse == '0 && tim_align_start == '0);
 
   a_run_holds :
@@ -102,11 +101,11 @@ module smp_timing_chk #(
   ));
 
   a_tick_in_strobe :
-  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) tim_tick16 |-> tim_strobe);
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) tim_tick |-> tim_strobe);
 
   a_tick_period :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
-    since_tick >= 0 |-> tim_tick16 == (since_tick == 16 * XING));
+    since_tick >= 0 |-> tim_tick == (since_tick == 2 * XING));
 
   // BCR CHECKS AND PASS-THROUGH
   a_phase_err_cause :
@@ -137,31 +136,19 @@ module smp_timing_chk #(
       ttc_l1a
   ));
 
-  // PER-LINK PULSE AND BUSY
+  // PER-LINK PULSE AND REQUEST
   for (genvar l = 0; l < NL; l++) begin : g_link
-    logic pulse_q;
-    int   since_pulse;  // cycles since the pulse rose, -1 before the first one
-    int   owed;  // running cycles a request has waited for its pulse, -1 when none
+    int owed;  // running cycles a request has waited for its pulse, -1 when none
 
     always_ff @(posedge clk_sys or negedge rst_sys_n) begin
       if (!rst_sys_n) begin
-        pulse_q <= 1'b0;
-        since_pulse <= -1;
         owed <= -1;
       end else begin
-        pulse_q <= tim_align_pulse[l];
-        if (tim_align_pulse[l] && !pulse_q) since_pulse <= 1;
-        else if (since_pulse >= 0 && since_pulse < 1000) since_pulse <= since_pulse + 1;
-
         if (tim_align_start[l]) owed <= tim_align_req[l] ? 0 : -1;
         else if (tim_align_req[l] && owed < 0) owed <= 0;
         else if (owed >= 0 && tim_run) owed <= owed + 1;
       end
     end
-
-    a_pulse_busy :
-    assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
-      tim_align_pulse[l] |-> tim_align_busy[l]);
 
     a_pulse_window :
     assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
@@ -180,27 +167,25 @@ module smp_timing_chk #(
 
     a_start_pulse :
     assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
-      tim_align_start[l] |-> tim_last && tim_align_busy[l] ##1 tim_align_pulse[l]);
+      tim_align_start[l] |-> tim_last && tim_align_pend[l] ##1 tim_align_pulse[l]);
 
-    a_busy_after_req :
+    a_pend_after_req :
     assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
-      tim_align_req[l] |=> tim_align_busy[l]);
+      tim_align_req[l] |=> tim_align_pend[l]);
 
-    a_busy_rise :
+    a_pend_rise :
     assert property (@(posedge clk_sys) disable iff (!rst_sys_n) $rose(
-        tim_align_busy[l]
+        tim_align_pend[l]
     ) |-> $past(
         tim_align_req[l]
     ));
 
-    a_busy_window :
-    assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
-      since_pulse >= 0 && since_pulse < BUSY_CYCLES |-> tim_align_busy[l]);
-
-    a_busy_fall :
+    a_pend_fall :
     assert property (@(posedge clk_sys) disable iff (!rst_sys_n) $fell(
-        tim_align_busy[l]
-    ) |-> tim_strobe && since_pulse == BUSY_CYCLES);
+        tim_align_pend[l]
+    ) |-> $past(
+        tim_align_start[l]
+    ));
 
     a_request_served :
     assert property (@(posedge clk_sys) disable iff (!rst_sys_n) owed <= ISSUE_LIMIT);

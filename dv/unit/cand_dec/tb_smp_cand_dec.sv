@@ -23,6 +23,7 @@ module tb_smp_cand_dec #(
   logic [NL-1:0] lnk_ok = '0;
   logic [NL-1:0] lnk_frame_good = '0;
   logic [NCAND-1:0] ovl_veto = '0;
+  wire [NL-1:0] dec_admit_q;
   wire [KPS*REC_W-1:0] dec_slice_rec_q;
   wire [NL-1:0] dec_used_q;
 
@@ -44,6 +45,7 @@ module tb_smp_cand_dec #(
       .lnk_ok         (lnk_ok),
       .lnk_frame_good (lnk_frame_good),
       .ovl_veto       (ovl_veto),
+      .dec_admit_q    (dec_admit_q),
       .dec_slice_rec_q(dec_slice_rec_q),
       .dec_used_q     (dec_used_q)
   );
@@ -157,26 +159,36 @@ module tb_smp_cand_dec #(
     end
   endtask
 
-  // One crossing. Slots and link status change at the strobe edge,
-  // frame_good at the end of cycle 0. The veto is only defined in cycles 1
-  // to 4, so other cycles get noise.
+  // One crossing, starting with cycle 10 of the one before. Admission is
+  // presented in that cycle 10 only and is noise in every other cycle, so a
+  // use of lnk_ok outside the end-of-cycle-10 sample shows. Slots change at
+  // the strobe edge, frame_good at the end of cycle 0. The veto is only
+  // defined in cycles 1 to 4, so other cycles get noise.
   task automatic crossing();
+    step();
+    tim_phase = 4'd10;
+    lnk_ok = xing_ok;
+    #10;
+    if (prev_used_valid) check_used(prev_used, 10);
     step();
     tim_phase = 4'd0;
     for (int c = 0; c < NCAND; c++) begin
       if (c < 2 * NUM_BARREL) lnk_rd_cand_b[16*c+:16] = cand_word[c];
       else lnk_rd_cand_e[16*(c-2*NUM_BARREL)+:16] = cand_word[c];
     end
-    lnk_ok = xing_ok;
+    lnk_ok = mostly_set();
     ovl_veto = random_cands();
     #10;
+    if (dec_admit_q !== xing_ok) fail($sformatf("admission %h, expected %h", dec_admit_q, xing_ok));
     if (prev_used_valid) check_used(prev_used, 0);
-    for (int phase = 1; phase < 11; phase++) begin
+    for (int phase = 1; phase < 10; phase++) begin
       step();
       tim_phase = phase[3:0];
+      lnk_ok = mostly_set();
       if (phase == 1) lnk_frame_good = xing_good;
       ovl_veto = (phase <= 4) ? xing_veto : random_cands();
       #10;
+      if (dec_admit_q !== xing_ok) fail($sformatf("cycle %0d: admission changed", phase));
       if (phase >= 2 && phase <= 5) check_slice(phase - 2);
       if (phase == 1 && prev_used_valid) check_used(prev_used, 1);
       if (phase >= 2) check_used(xing_ok & xing_good, phase);

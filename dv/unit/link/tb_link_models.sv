@@ -264,10 +264,10 @@ module tb_timing #(
     output logic tim_last,
     output logic [11:0] tim_bc,
     output logic tim_bcr_xing,
-    output logic tim_tick16,
+    output logic tim_tick,
     output logic [NLINK-1:0] tim_align_pulse,
     output logic [NLINK-1:0] tim_align_start,
-    output logic [NLINK-1:0] tim_align_busy
+    output logic [NLINK-1:0] tim_align_pend
 );
   import tb_link_pkg::*;
 
@@ -289,7 +289,7 @@ module tb_timing #(
   int issues[NLINK];
   logic [NLINK-1:0] pulse_q;
   logic [NLINK-1:0] start_q;
-  logic [NLINK-1:0] busy_q;
+  logic [NLINK-1:0] pend_q;
 
   function automatic longint strobe_time(longint x);
     return first_strobe + x * XING_FS;
@@ -374,15 +374,15 @@ module tb_timing #(
     tim_last <= #(PULSE_DELAY_FS / 1000) run && phase == 10;
     tim_bc <= #(PULSE_DELAY_FS / 1000) 12'(xing % orbit);
     tim_bcr_xing <= #(PULSE_DELAY_FS / 1000) run && bcr_now;
-    tim_tick16 <= #(PULSE_DELAY_FS / 1000) run && phase == 0 && (xing % 16 == 0);
+    tim_tick <= #(PULSE_DELAY_FS / 1000) run && phase == 0 && (xing % 2 == 1);
     for (int l = 0; l < NLINK; l++) begin
       pulse_q[l] = pulse[l];
       start_q[l] = run && phase == 10 && pending[l];
-      busy_q[l]  = pending[l] || age[l] <= 3;
+      pend_q[l]  = pending[l];
     end
     tim_align_pulse <= #(PULSE_DELAY_FS / 1000) pulse_q;
     tim_align_start <= #(PULSE_DELAY_FS / 1000) start_q;
-    tim_align_busy  <= #(PULSE_DELAY_FS / 1000) busy_q;
+    tim_align_pend  <= #(PULSE_DELAY_FS / 1000) pend_q;
   end
 
 endmodule

@@ -22,6 +22,9 @@ module tb_smp_link;
   localparam int ST_RESET = 0;
   localparam int ST_LOCK = 1;
   localparam int ST_RUN = 2;
+  localparam int ST_ALIGN_BUSY = 4;
+  localparam int ST_ALIVE = 5;
+  localparam int ST_UP = 7;
   localparam int ST_SNAP_PEND = 8;
 
   // CLOCKS, RESETS AND CONFIGURATION
@@ -47,10 +50,10 @@ module tb_smp_link;
   wire tim_last;
   wire [11:0] tim_bc;
   wire tim_bcr_xing;
-  wire tim_tick16;
+  wire tim_tick;
   wire [NLINK-1:0] tim_align_pulse;
   wire [NLINK-1:0] tim_align_start;
-  wire [NLINK-1:0] tim_align_busy;
+  wire [NLINK-1:0] tim_align_pend;
   wire [NLINK-1:0] lnk_align_req;
 
   wire [NLINK-1:0] lnk_clk;
@@ -65,6 +68,7 @@ module tb_smp_link;
   wire [NLINK-1:0] lnk_up;
   wire [8:0] lnk_status[NLINK];
   wire [3:0] lnk_sticky[NLINK];
+  wire [2:0] lnk_err_evt[NLINK];  // for the calibration engine
   wire [15:0] lnk_count[NLINK];
   wire [13:0] lnk_bcid[NLINK];
 
@@ -81,10 +85,10 @@ module tb_smp_link;
       .tim_last       (tim_last),
       .tim_bc         (tim_bc),
       .tim_bcr_xing   (tim_bcr_xing),
-      .tim_tick16     (tim_tick16),
+      .tim_tick     (tim_tick),
       .tim_align_pulse(tim_align_pulse),
       .tim_align_start(tim_align_start),
-      .tim_align_busy (tim_align_busy)
+      .tim_align_pend (tim_align_pend)
   );
 
   tb_link_tx #(
@@ -125,10 +129,10 @@ module tb_smp_link;
       .tim_last       (tim_last),
       .tim_bc         (tim_bc),
       .tim_bcr_xing   (tim_bcr_xing),
-      .tim_tick16     (tim_tick16),
+      .tim_tick     (tim_tick),
       .tim_align_pulse(tim_align_pulse[0]),
       .tim_align_start(tim_align_start[0]),
-      .tim_align_busy (tim_align_busy[0]),
+      .tim_align_pend (tim_align_pend[0]),
       .cfg_wr_delay   (cfg_wr_delay[0]),
       .cfg_rd_offset  (cfg_rd_offset[0]),
       .cfg_bcid_ofs   (cfg_bcid_ofs[0]),
@@ -141,6 +145,7 @@ module tb_smp_link;
       .lnk_align_req  (lnk_align_req[0]),
       .lnk_rd_cand    (rd_cand_b),
       .lnk_frame_good (lnk_frame_good[0]),
+      .lnk_err_evt    (lnk_err_evt[0]),
       .lnk_up         (lnk_up[0]),
       .lnk_status     (lnk_status[0]),
       .lnk_sticky     (lnk_sticky[0]),
@@ -165,10 +170,10 @@ module tb_smp_link;
       .tim_last       (tim_last),
       .tim_bc         (tim_bc),
       .tim_bcr_xing   (tim_bcr_xing),
-      .tim_tick16     (tim_tick16),
+      .tim_tick     (tim_tick),
       .tim_align_pulse(tim_align_pulse[1]),
       .tim_align_start(tim_align_start[1]),
-      .tim_align_busy (tim_align_busy[1]),
+      .tim_align_pend (tim_align_pend[1]),
       .cfg_wr_delay   (cfg_wr_delay[1]),
       .cfg_rd_offset  (cfg_rd_offset[1]),
       .cfg_bcid_ofs   (cfg_bcid_ofs[1]),
@@ -181,6 +186,7 @@ module tb_smp_link;
       .lnk_align_req  (lnk_align_req[1]),
       .lnk_rd_cand    (rd_cand_e),
       .lnk_frame_good (lnk_frame_good[1]),
+      .lnk_err_evt    (lnk_err_evt[1]),
       .lnk_up         (lnk_up[1]),
       .lnk_status     (lnk_status[1]),
       .lnk_sticky     (lnk_sticky[1]),
@@ -607,6 +613,8 @@ module tb_smp_link;
     if (lnk_bcid[l] !== {1'b1, 1'b0, 12'(((x - age[l]) % ORBIT))})
       error($sformatf("link %0d: BCID latch %h on a damaged frame", l, lnk_bcid[l]));
     // Frames across the orbit wrap, where BCID + offset reaches bc + ORBIT_LEN.
+    // The flags of crossing x land at the end of its cycle 2.
+    wait_until(cycle_end(x, 2));
     clear_sticky(l, 4'hF);
     check_reads(l, u_tim.xing + 2, u_tim.xing + ORBIT + 4, bad);
     if (bad != 0 || lnk_sticky[l] !== 4'b0000)
@@ -814,8 +822,8 @@ module tb_smp_link;
     align_link(l);
     x0 = u_tim.xing + 3;
     for (int i = 0; i < 4; i++) set_fault(l, x0 - age[l] + i, FAULT_BAD_CRC);
-    // Clear in cycle 0 of x0 + 1, the cycle that sets CRC_ERR again.
-    wait_until(u_tim.strobe_time(x0 + 1) + 64'd300_000);
+    // Clear in cycle 2 of x0 + 1, the cycle that sets CRC_ERR again.
+    wait_until(cycle_end(x0 + 1, 1) + 64'd300_000);
     reg_sticky_clr[l] = 4'b0001;
     @(posedge clk_sys);
     #300;
@@ -834,6 +842,84 @@ module tb_smp_link;
     wait_xing(x0 + 8);
     if (lnk_sticky[l] !== 4'b0000)
       error($sformatf("link %0d: sticky %b after the faults", l, lnk_sticky[l]));
+  endtask
+
+  // RESET VALUES
+  // LNK_STATUS and LNK_BCID in the first cycles after each reset alone, with
+  // the link clock running and stopped. After rst_sys_n the link is out of
+  // the trigger and nothing is latched, and a stopped clock never makes it
+  // alive. After lnk_rst_n the latched BCID stays.
+  task automatic expect_quiet(int l, int cycles, logic [13:0] bcid, string what);
+    for (int i = 0; i < cycles; i++) begin
+      if (lnk_status[l][ST_UP] || lnk_status[l][ST_ALIVE] || lnk_status[l][ST_ALIGN_BUSY] ||
+          lnk_status[l][ST_SNAP_PEND])
+        error($sformatf("link %0d %s, cycle %0d: LNK_STATUS %h", l, what, i, lnk_status[l]));
+      if (lnk_bcid[l] !== bcid)
+        error($sformatf("link %0d %s, cycle %0d: LNK_BCID %h, expected %h", l, what, i, lnk_bcid[l],
+                        bcid));
+      @(posedge clk_sys);
+      #300;
+    end
+  endtask
+
+  task automatic sys_reset_pulse();
+    @(posedge clk_sys);
+    #300;
+    rst_sys_n = 1'b0;
+    wait_sys(3);
+    @(posedge clk_sys);
+    #300;
+    rst_sys_n = 1'b1;
+  endtask
+
+  task automatic test_reset_values(int l);
+    logic [13:0] latched;
+    align_link(l);
+    wait_xing(u_tim.xing + 2 * ORBIT + 2);
+    latched = lnk_bcid[l];
+    if (!latched[13]) error($sformatf("link %0d: no BCID latched before the reset test", l));
+
+    // System reset, clock running: ALIVE only after a pointer toggle
+    sys_reset_pulse();
+    expect_quiet(l, 2, 14'h0000, "system reset, clock running");
+    wait_sys(40);
+    if (!lnk_status[l][ST_ALIVE]) error($sformatf("link %0d: not alive after the system reset", l));
+
+    // System reset, clock stopped
+    set_stopped(l, 1'b1);
+    wait_sys(4);
+    sys_reset_pulse();
+    expect_quiet(l, 11 * 6, 14'h0000, "system reset, clock stopped");
+
+    // Link reset, clock stopped: the reset is asserted without a clock
+    lnk_rst_n[l] = 1'b0;
+    wait_sys(4);
+    lnk_rst_n[l] = 1'b1;
+    expect_quiet(l, 11 * 2, 14'h0000, "link reset, clock stopped");
+    if (!lnk_status[l][ST_RESET]) error($sformatf("link %0d: RESET clear without a link clock", l));
+    set_stopped(l, 1'b0);
+    u_tim.start_req = 1'b1;
+    wait (u_tim.run);
+    wait_lock(l, 10);
+
+    // Link reset, clock running: the latched BCID stays
+    align_link(l);
+    wait_xing(u_tim.xing + 2 * ORBIT + 2);
+    latched = lnk_bcid[l];
+    @(posedge clk_sys);
+    #300;
+    lnk_rst_n[l] = 1'b0;
+    wait_sys(6);
+    if (lnk_status[l][ST_UP] || !lnk_status[l][ST_RESET])
+      error($sformatf("link %0d: LNK_STATUS %h in link reset", l, lnk_status[l]));
+    @(posedge clk_sys);
+    lnk_rst_n[l] <= 1'b1;
+    @(posedge clk_sys);
+    #300;
+    if (lnk_status[l][ST_UP] || lnk_status[l][ST_RUN] || lnk_bcid[l] !== latched)
+      error($sformatf("link %0d: LNK_STATUS %h LNK_BCID %h after the link reset", l, lnk_status[l],
+                      lnk_bcid[l]));
+    wait_lock(l, 10);
   endtask
 
   // MAIN
@@ -885,6 +971,8 @@ module tb_smp_link;
       test_first_cycle(l);
       $display("[%0t] link %0d: sticky W1C", $realtime, l);
       test_w1c(l);
+      $display("[%0t] link %0d: reset values", $realtime, l);
+      test_reset_values(l);
     end
 
     if (errors != 0) fail($sformatf("%0d errors", errors));

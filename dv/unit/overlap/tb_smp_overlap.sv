@@ -24,7 +24,7 @@ module tb_smp_overlap #(
   logic tim_run = 1'b0;
   logic [32*NUM_BARREL-1:0] lnk_rd_cand_b = '0;
   logic [64*NUM_ENDCAP-1:0] lnk_rd_cand_e = '0;
-  logic [NL-1:0] lnk_ok = '0;
+  logic [NL-1:0] dec_admit_q = '0;
   logic [NL-1:0] lnk_frame_good = '0;
   wire [NCAND-1:0] ovl_veto;
   logic rbus_ovl_wr = 1'b0;
@@ -48,7 +48,7 @@ module tb_smp_overlap #(
       .tim_run       (tim_run),
       .lnk_rd_cand_b (lnk_rd_cand_b),
       .lnk_rd_cand_e (lnk_rd_cand_e),
-      .lnk_ok        (lnk_ok),
+      .dec_admit_q        (dec_admit_q),
       .lnk_frame_good(lnk_frame_good),
       .ovl_veto      (ovl_veto),
       .rbus_ovl_wr   (rbus_ovl_wr),
@@ -202,7 +202,7 @@ module tb_smp_overlap #(
       if (c < 2 * NUM_BARREL) lnk_rd_cand_b[16*c+:16] = cand_word[c];
       else lnk_rd_cand_e[16*(c-2*NUM_BARREL)+:16] = cand_word[c];
     end
-    lnk_ok = xing_ok;
+    dec_admit_q = xing_ok;
     table_used = table_now;
     for (int phase = 0; phase < 11; phase++) begin
       if (phase > 0) begin

@@ -51,10 +51,10 @@ module tb_smp_sync_buf;
   wire tim_last;
   wire [11:0] tim_bc;
   wire tim_bcr_xing;
-  wire tim_tick16;
+  wire tim_tick;
   wire [NLINK-1:0] tim_align_pulse;
   wire [NLINK-1:0] tim_align_start;
-  wire [NLINK-1:0] tim_align_busy;
+  wire [NLINK-1:0] tim_align_pend;
   wire [NLINK-1:0] lnk_align_req;
 
   wire [NLINK-1:0] lnk_clk;
@@ -69,6 +69,7 @@ module tb_smp_sync_buf;
   wire [NLINK-1:0] lnk_up;
   wire [8:0] lnk_status[NLINK];
   wire [3:0] lnk_sticky[NLINK];
+  wire [2:0] lnk_err_evt[NLINK];  // for the calibration engine
   wire [15:0] lnk_count[NLINK];
   wire [13:0] lnk_bcid[NLINK];
 
@@ -85,10 +86,10 @@ module tb_smp_sync_buf;
       .tim_last       (tim_last),
       .tim_bc         (tim_bc),
       .tim_bcr_xing   (tim_bcr_xing),
-      .tim_tick16     (tim_tick16),
+      .tim_tick     (tim_tick),
       .tim_align_pulse(tim_align_pulse),
       .tim_align_start(tim_align_start),
-      .tim_align_busy (tim_align_busy)
+      .tim_align_pend (tim_align_pend)
   );
 
   tb_link_tx #(
@@ -129,10 +130,10 @@ module tb_smp_sync_buf;
       .tim_last       (tim_last),
       .tim_bc         (tim_bc),
       .tim_bcr_xing   (tim_bcr_xing),
-      .tim_tick16     (tim_tick16),
+      .tim_tick     (tim_tick),
       .tim_align_pulse(tim_align_pulse[0]),
       .tim_align_start(tim_align_start[0]),
-      .tim_align_busy (tim_align_busy[0]),
+      .tim_align_pend (tim_align_pend[0]),
       .cfg_wr_delay   (cfg_wr_delay[0]),
       .cfg_rd_offset  (cfg_rd_offset[0]),
       .cfg_bcid_ofs   (cfg_bcid_ofs[0]),
@@ -145,6 +146,7 @@ module tb_smp_sync_buf;
       .lnk_align_req  (lnk_align_req[0]),
       .lnk_rd_cand    (rd_cand_b),
       .lnk_frame_good (lnk_frame_good[0]),
+      .lnk_err_evt    (lnk_err_evt[0]),
       .lnk_up         (lnk_up[0]),
       .lnk_status     (lnk_status[0]),
       .lnk_sticky     (lnk_sticky[0]),
@@ -169,10 +171,10 @@ module tb_smp_sync_buf;
       .tim_last       (tim_last),
       .tim_bc         (tim_bc),
       .tim_bcr_xing   (tim_bcr_xing),
-      .tim_tick16     (tim_tick16),
+      .tim_tick     (tim_tick),
       .tim_align_pulse(tim_align_pulse[1]),
       .tim_align_start(tim_align_start[1]),
-      .tim_align_busy (tim_align_busy[1]),
+      .tim_align_pend (tim_align_pend[1]),
       .cfg_wr_delay   (cfg_wr_delay[1]),
       .cfg_rd_offset  (cfg_rd_offset[1]),
       .cfg_bcid_ofs   (cfg_bcid_ofs[1]),
@@ -185,6 +187,7 @@ module tb_smp_sync_buf;
       .lnk_align_req  (lnk_align_req[1]),
       .lnk_rd_cand    (rd_cand_e),
       .lnk_frame_good (lnk_frame_good[1]),
+      .lnk_err_evt    (lnk_err_evt[1]),
       .lnk_up         (lnk_up[1]),
       .lnk_status     (lnk_status[1]),
       .lnk_sticky     (lnk_sticky[1]),
@@ -944,9 +947,11 @@ module tb_smp_sync_buf;
     cfg_auto = '0;
   endtask
 
-  // The link clock stops. The watchdog takes the link out within 32
-  // crossings (plus the synchronizer delay), and no stale frame passes
-  // frame_good while the bunch counter comes round to them again.
+  // The link clock stops. The watchdog takes the link out within four
+  // crossings of its last pointer toggle (plus the synchronizer delay), and
+  // no stale frame passes frame_good while the bunch counter comes round to
+  // them again at the shortest orbit. A pulse issued while the clock is
+  // stopped must not bring the link back when the clock returns.
   task automatic test_stopped_clock();
     longint p;
     longint stop_time;
@@ -977,16 +982,41 @@ module tb_smp_sync_buf;
     end
     if (drop_time < 0) error("stopped clock: link never dropped");
     else begin
-      // Allowed: 32 crossings after the last pointer toggle reaches the
-      // system domain, at most three system cycles after the last edge.
-      longint limit = 32 * XING_FS + 3 * (TSYS_NUM / 11 + 1);
+      // Allowed: two tick intervals after the last pointer toggle, which
+      // comes at most one crossing before the last edge, plus the
+      // synchronizer and the watchdog register.
+      longint limit = 5 * XING_FS + 4 * (TSYS_NUM / 11 + 1);
       $display("stopped clock: link left the trigger %0.2f crossings after its last edge",
                real'(drop_time - stop_time) / XING_FS);
       if (drop_time - stop_time > limit) error("stopped clock: dropped too late");
     end
     if (lnk_status[0][5]) error("stopped clock: ALIVE still set");
     if (!lnk_sticky[0][3]) error("stopped clock: LINK_DOWN not set");
-    set_stopped(0, 1'b0);
+
+    // Pulse while stopped, clock back once the pulse has ended
+    begin
+      int issues_before = u_tim.issues[0];
+      @(posedge clk_sys);
+      #300;
+      sw_align_req[0] = 1'b1;
+      @(posedge clk_sys);
+      #300;
+      sw_align_req[0] = 1'b0;
+      wait (u_tim.issues[0] != issues_before);
+      wait_sys(11);
+      if (lnk_status[0][5]) error("stopped clock: ALIVE set by a pulse");
+      set_stopped(0, 1'b0);
+      for (int i = 0; i < 11 * 24; i++) begin
+        @(posedge clk_sys);
+        #100;
+        if (lnk_up[0]) error("stopped clock: link up again without a pulse after its clock returned");
+        if (lnk_frame_good[0]) error("stopped clock: frame_good without realignment");
+      end
+    end
+    align(2'b01, p);
+    predict(0);
+    wait_up(0, 12);
+    check_steady(0, "realign after the clock returned");
     set_orbit(3564);
   endtask
 
@@ -1004,8 +1034,14 @@ module tb_smp_sync_buf;
     @(posedge clk_sys);
     #300;
     sw_align_req = '0;
-    if (tim_align_busy != '1) error("first cycle: request after the system reset not pending");
+    if (tim_align_pend != '1) error("first cycle: request after the system reset not pending");
     if (lnk_up != '0) error("first cycle: link up after a system reset");
+    // Reset values: no pointer toggle can have been seen yet
+    for (int l = 0; l < NLINK; l++) begin
+      if (lnk_status[l][5] || lnk_status[l][7] || lnk_status[l][8])
+        error($sformatf("first cycle: link %0d LNK_STATUS %h after the system reset", l,
+                        lnk_status[l]));
+    end
     wait_sys(30);
     u_tim.start_req = 1'b1;
     wait (u_tim.issues[0] != 0 || u_tim.run);

@@ -33,10 +33,10 @@ module tb_smp_timing #(
   logic tim_last;
   logic [11:0] tim_bc;
   logic tim_bcr_xing;
-  logic tim_tick16;
+  logic tim_tick;
   logic [NL-1:0] tim_align_pulse;
   logic [NL-1:0] tim_align_start;
-  logic [NL-1:0] tim_align_busy;
+  logic [NL-1:0] tim_align_pend;
   logic tim_bcr_phase_err;
   logic tim_bcr_orbit_err;
   logic tim_ecr;
@@ -66,10 +66,10 @@ module tb_smp_timing #(
       .tim_last         (tim_last),
       .tim_bc           (tim_bc),
       .tim_bcr_xing     (tim_bcr_xing),
-      .tim_tick16       (tim_tick16),
+      .tim_tick       (tim_tick),
       .tim_align_pulse  (tim_align_pulse),
       .tim_align_start  (tim_align_start),
-      .tim_align_busy   (tim_align_busy),
+      .tim_align_pend   (tim_align_pend),
       .tim_bcr_phase_err(tim_bcr_phase_err),
       .tim_bcr_orbit_err(tim_bcr_orbit_err),
       .tim_ecr          (tim_ecr),
@@ -93,10 +93,10 @@ module tb_smp_timing #(
       .tim_last         (tim_last),
       .tim_bc           (tim_bc),
       .tim_bcr_xing     (tim_bcr_xing),
-      .tim_tick16       (tim_tick16),
+      .tim_tick       (tim_tick),
       .tim_align_pulse  (tim_align_pulse),
       .tim_align_start  (tim_align_start),
-      .tim_align_busy   (tim_align_busy),
+      .tim_align_pend   (tim_align_pend),
       .tim_bcr_phase_err(tim_bcr_phase_err),
       .tim_bcr_orbit_err(tim_bcr_orbit_err),
       .tim_ecr          (tim_ecr),
@@ -202,12 +202,12 @@ module tb_smp_timing #(
     end
     e_bc = e_run ? model_bc(c) : 0;
     e_xing_bcr = e_run && e_xing >= 0 && e_xing == m_load_xing;
-    e_tick = e_run && e_phase == 0 && e_xing >= 0 && mod(e_xing, 16) == 15;
+    e_tick = e_run && e_phase == 0 && e_xing >= 0 && mod(e_xing, 2) == 1;
     for (int l = 0; l < NL; l++) begin
       bit pending = m_first_req[l] >= 0 && m_first_req[l] <= c - 1;
       e_start[l] = e_run && e_phase == XING - 1 && pending;
       e_pulse[l] = m_issue[l] >= 0 && c >= m_issue[l] && c < m_issue[l] + PULSE_CYCLES;
-      e_busy[l]  = pending || (m_issue[l] >= 0 && c >= m_issue[l] && c < m_issue[l] + BUSY_CYCLES);
+      e_busy[l]  = pending;
     end
   endtask
 
@@ -239,10 +239,10 @@ module tb_smp_timing #(
 
   task automatic check_outputs(bit in_reset);
     if (in_reset) begin
-      if ({tim_run, tim_phase, tim_strobe, tim_last, tim_bc, tim_bcr_xing, tim_tick16,
+      if ({tim_run, tim_phase, tim_strobe, tim_last, tim_bc, tim_bcr_xing, tim_tick,
            tim_bcr_phase_err, tim_bcr_orbit_err, tim_ecr, tim_l1a} != '0)
         mismatch("scalar outputs in reset", "active", "zero");
-      if (tim_align_pulse != '0 || tim_align_start != '0 || tim_align_busy != '0)
+      if (tim_align_pulse != '0 || tim_align_start != '0 || tim_align_pend != '0)
         mismatch("link outputs in reset", "active", "zero");
       return;
     end
@@ -252,7 +252,7 @@ module tb_smp_timing #(
     `CHECK("tim_last", tim_last, e_run && e_phase == XING - 1)
     if (e_run) `CHECK("tim_bc", tim_bc, 12'(e_bc))
     `CHECK("tim_bcr_xing", tim_bcr_xing, e_xing_bcr)
-    `CHECK("tim_tick16", tim_tick16, e_tick)
+    `CHECK("tim_tick", tim_tick, e_tick)
     `CHECK("tim_bcr_phase_err", tim_bcr_phase_err, m_phase_err_due)
     `CHECK("tim_bcr_orbit_err", tim_bcr_orbit_err, m_orbit_err_due)
     `CHECK("tim_ecr", tim_ecr, m_ecr_due)
@@ -260,7 +260,7 @@ module tb_smp_timing #(
     for (int l = 0; l < NL; l++) begin
       `CHECK($sformatf("tim_align_pulse[%0d]", l), tim_align_pulse[l], e_pulse[l])
       `CHECK($sformatf("tim_align_start[%0d]", l), tim_align_start[l], e_start[l])
-      `CHECK($sformatf("tim_align_busy[%0d]", l), tim_align_busy[l], e_busy[l])
+      `CHECK($sformatf("tim_align_pend[%0d]", l), tim_align_pend[l], e_busy[l])
     end
   endtask
 
@@ -354,7 +354,7 @@ module tb_smp_timing #(
       count_events();
       model_update(cyc, s_bcr, s_ecr, s_l1a, s_req);
     end
-    prev_busy = tim_align_busy;
+    prev_busy = tim_align_pend;
     prev_bc = tim_bc;
 
     s_bcr = 1'b0;
@@ -366,7 +366,7 @@ module tb_smp_timing #(
 
   task automatic count_events();
     if (tim_strobe) n_strobe++;
-    if (tim_tick16) n_tick++;
+    if (tim_tick) n_tick++;
     if (tim_bcr_phase_err) n_phase_err++;
     if (tim_bcr_orbit_err) n_orbit_err++;
     if (tim_ecr) n_ecr++;
@@ -374,7 +374,7 @@ module tb_smp_timing #(
     if (tim_strobe && tim_bc == 12'd0 && prev_bc == 12'(m_orbit - 1)) n_wrap++;
     for (int l = 0; l < NL; l++) begin
       if (tim_align_start[l]) n_pulse++;
-      if (prev_busy[l] && !tim_align_busy[l]) n_busy_fall++;
+      if (prev_busy[l] && !tim_align_pend[l]) n_busy_fall++;
     end
   endtask
 
