@@ -26,8 +26,9 @@ module smp_out_fmt #(
   localparam integer REC_W = SMP_REC_W;
   localparam integer XING = SMP_CYC_PER_XING;
   localparam integer TX_START = SMP_TX_START;
-  localparam integer ARM_CYCLE = (TX_START - 1) % XING;  // cycle before the first frame
-  localparam integer ARM_STROBES = (TX_START - 1) / XING + 1;  // strobes seen by then
+  localparam integer LOAD_START = TX_START - 1;  // word 0 enters the output register
+  localparam integer ARM_CYCLE = (LOAD_START - 1) % XING;  // cycle before the first load
+  localparam integer ARM_STROBES = (LOAD_START - 1) / XING + 1;  // strobes seen by then
   localparam integer STROBE_W = $clog2(ARM_STROBES + 1);
   localparam [3:0] ARM_PHASE = ARM_CYCLE[3:0];
   localparam [STROBE_W-1:0] STROBE_MAX = ARM_STROBES[STROBE_W-1:0];
@@ -42,12 +43,12 @@ module smp_out_fmt #(
 
   // INPUT WINDOWS
   // The multiplicities hold up to cycle 16 after the strobe and the used
-  // links up to cycle 12. Where the frame needs them later, they are copied
-  // in that last cycle.
+  // links up to cycle 12. Where a word is loaded later, they are copied in
+  // that last cycle.
   localparam integer MULT_LAST = 16;
   localparam integer USED_LAST = 12;
-  localparam MULT_HOLD = (TX_START + TX1_MULT_WORD) > MULT_LAST;
-  localparam USED_HOLD = (TX_START + TX1_USED_WORD + 1) > USED_LAST;
+  localparam MULT_HOLD = (LOAD_START + TX1_MULT_WORD) > MULT_LAST;
+  localparam USED_HOLD = (LOAD_START + TX1_USED_WORD + 1) > USED_LAST;
   localparam integer MULT_LOAD_CYCLE = MULT_LAST % XING;
   localparam integer USED_LOAD_CYCLE = USED_LAST % XING;
   localparam [3:0] MULT_LOAD_PHASE = MULT_LOAD_CYCLE[3:0];
@@ -55,8 +56,8 @@ module smp_out_fmt #(
 
   // The BCID is copied at the end of its crossing and kept for two more.
   localparam [3:0] BCID_LOAD_PHASE = SMP_PHASE_LAST[3:0];
-  localparam integer TX1_BCID_AGE = (TX_START + TX1_MULT_WORD) / XING;
-  localparam integer TX0_BCID_AGE = (TX_START + TX0_INFO_WORD) / XING;
+  localparam integer TX1_BCID_AGE = (LOAD_START + TX1_MULT_WORD) / XING;
+  localparam integer TX0_BCID_AGE = (LOAD_START + TX0_INFO_WORD) / XING;
 
   localparam integer CRC_IN_W = 8 + SMP_TX_W;
 
@@ -129,29 +130,13 @@ module smp_out_fmt #(
     end
   endfunction
 
-  // SORTED CANDIDATE FIELD
-  function [SMP_TX_CAND_W-1:0] cand_field;
-    input [REC_W-1:0] rec;
-    reg [SMP_PT_W-1:0] pt;
-    reg [SMP_TX_IDX_W-1:0] index;
-    begin
-      pt = rec[SMP_REC_PT_LSB+:SMP_PT_W];
-      index = {SMP_TX_IDX_W{1'b0}};
-      index[SMP_IDX_W-1:0] = ~rec[SMP_REC_IDXN_LSB+:SMP_IDX_W];
-      cand_field = {SMP_TX_CAND_W{1'b0}};
-      if (|pt) begin
-        cand_field[SMP_ROI_LSB+:SMP_ROI_W] = rec[SMP_REC_ROI_LSB+:SMP_ROI_W];
-        cand_field[SMP_PT_LSB+:SMP_PT_W] = pt;
-        cand_field[SMP_CFLAGS_LSB+:SMP_CFLAGS_W] = rec[SMP_REC_FLAGS_LSB+:SMP_CFLAGS_W];
-        cand_field[SMP_TX_IDX_LSB+:SMP_TX_IDX_W] = index;
-      end
-    end
-  endfunction
+  `include "smp_cand_field.vh"
 
   // FRAME START
-  // The first frame starts TX_START cycles after the first strobe. From then
-  // on the word number follows the phase alone, so nothing but the strobe
-  // count can move a frame.
+  // Word 0 of the first frame is loaded LOAD_START cycles after the first
+  // strobe and leaves the output register one cycle later. From then on the
+  // word number follows the phase alone, so nothing but the strobe count can
+  // move a frame.
   reg [STROBE_W-1:0] fmt_strobes_q;  // saturating
   reg fmt_on_q;
   wire [STROBE_W:0] fmt_strobes = {1'b0, fmt_strobes_q} + {{STROBE_W{1'b0}}, tim_strobe};
@@ -168,12 +153,12 @@ module smp_out_fmt #(
     end
   end
 
-  wire [SMP_TX_WORDS-1:0] fmt_word;  // one-hot word number, zero while idle
+  wire [SMP_TX_WORDS-1:0] fmt_word;  // one-hot word being loaded, zero while idle
 
   genvar word;
   generate
     for (word = 0; word < SMP_TX_WORDS; word = word + 1) begin : g_word
-      localparam integer CYCLE = (TX_START + word) % XING;
+      localparam integer CYCLE = (LOAD_START + word) % XING;
       assign fmt_word[word] = fmt_on_q && tim_run && (tim_phase == CYCLE[3:0]);
     end
   endgenerate
@@ -249,8 +234,8 @@ module smp_out_fmt #(
     fmt_tx0_word = {SMP_TX_W{1'b0}};
     for (w = 0; w < SMP_NUM_OUT / 2; w = w + 1) begin
       fmt_tx0_word = fmt_tx0_word |
-          ({SMP_TX_W{fmt_word[w]}} & {cand_field(srt_top_rec_q[REC_W*(2*w+1)+:REC_W]),
-                                      cand_field(srt_top_rec_q[REC_W*2*w+:REC_W])});
+          ({SMP_TX_W{fmt_word[w]}} & {smp_cand_field(srt_top_rec_q[REC_W*(2*w+1)+:REC_W]),
+                                      smp_cand_field(srt_top_rec_q[REC_W*2*w+:REC_W])});
     end
     fmt_tx0_word = fmt_tx0_word | ({SMP_TX_W{fmt_word[TX0_INFO_WORD]}} &
         {{(SMP_TX_W - INFO_COUNT_LSB - 5) {1'b0}}, fmt_count, fmt_tx0_bcid});
@@ -265,16 +250,34 @@ module smp_out_fmt #(
   end
 
   // FRAME CRC
-  // Each word is folded in as it leaves, so the CRC is complete when word 10
-  // is due. Word 0 starts from the initial value.
+  // Each word is folded in as it is loaded, so the CRC is complete when word
+  // 10 is loaded. Word 0 starts from the initial value.
   always @(posedge clk_sys) begin
     fmt_crc0_q <= crc8_next(fmt_word[0] ? SMP_CRC_INIT : fmt_crc0_q, fmt_tx0_word);
     fmt_crc1_q <= crc8_next(fmt_word[0] ? SMP_CRC_INIT : fmt_crc1_q, fmt_tx1_word);
   end
 
-  assign tx0_data = fmt_tx0_word;
-  assign tx1_data = fmt_tx1_word;
-  assign tx0_sof  = fmt_word[0];
-  assign tx1_sof  = fmt_word[0];
+  // OUTPUT REGISTERS
+  // The TX ports come straight from these flops, with nothing after them.
+  reg [SMP_TX_W-1:0] fmt_tx0_q;
+  reg [SMP_TX_W-1:0] fmt_tx1_q;
+  reg fmt_sof_q;
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      fmt_tx0_q <= {SMP_TX_W{1'b0}};
+      fmt_tx1_q <= {SMP_TX_W{1'b0}};
+      fmt_sof_q <= 1'b0;
+    end else begin
+      fmt_tx0_q <= fmt_tx0_word;
+      fmt_tx1_q <= fmt_tx1_word;
+      fmt_sof_q <= fmt_word[0];
+    end
+  end
+
+  assign tx0_data = fmt_tx0_q;
+  assign tx1_data = fmt_tx1_q;
+  assign tx0_sof  = fmt_sof_q;
+  assign tx1_sof  = fmt_sof_q;
 
 endmodule

@@ -19,15 +19,27 @@ set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
 set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 
 # INPUTS AND OUTPUTS
-# Each link port is timed on its own recovered clock, everything else on clk_sys.
+# Every port other than a clock gets a minimum and a maximum delay, as a
+# fraction of the period of the clock it is timed on. Registers on the board
+# launch and capture every port. 30% of the period goes to their clock to
+# output or setup time and the trace. An input changes no sooner than 5% of
+# the period after the edge, and an output must hold that long after it.
 set io_max_fraction 0.30
 set io_min_fraction 0.05
 
-proc smp_io_delays { ports clock period } {
+proc smp_input_delays { ports clock period } {
   set_input_delay -max [expr {$::io_max_fraction * $period}] -clock $clock $ports
   set_input_delay -min [expr {$::io_min_fraction * $period}] -clock $clock $ports
 }
 
+proc smp_output_delays { ports clock period } {
+  set_output_delay -max [expr {$::io_max_fraction * $period}] -clock $clock $ports
+  set_output_delay -min [expr {-$::io_min_fraction * $period}] -clock $clock $ports
+}
+
+# Link words, flags and resets come from the PHY registers of each link's
+# recovered clock, so each link is timed on its own lnk_clk.
+set link_inputs {lnk_rst_n lnk_data lnk_charisk lnk_code_err lnk_disp_err}
 for {set l 0} {$l < $num_links} {incr l} {
   set ports [get_ports "lnk_rst_n\[$l\]"]
   for {set b [expr {16 * $l}]} {$b < 16 * ($l + 1)} {incr b} {
@@ -38,18 +50,64 @@ for {set l 0} {$l < $num_links} {incr l} {
       lappend ports [get_ports "$name\[$b\]"]
     }
   }
-  smp_io_delays $ports [get_clocks lnk_clk_$l] $link_period
+  smp_input_delays $ports [get_clocks lnk_clk_$l] $link_period
 }
 
-set sys_inputs {}
-foreach port [all_inputs -no_clocks] {
-  if {![string match lnk_* [get_name $port]]} {
-    lappend sys_inputs $port
+# Every other group is timed on clk_sys and named by port, a bus by its name.
+proc smp_sys_inputs { names } {
+  foreach name $names {
+    smp_input_delays [get_ports $name] [get_clocks clk_sys] $::sys_period
   }
 }
-smp_io_delays $sys_inputs [get_clocks clk_sys] $sys_period
-set_output_delay -max [expr {$io_max_fraction * $sys_period}] -clock clk_sys [all_outputs]
-set_output_delay -min [expr {-$io_min_fraction * $sys_period}] -clock clk_sys [all_outputs]
+
+proc smp_sys_outputs { names } {
+  foreach name $names {
+    smp_output_delays [get_ports $name] [get_clocks clk_sys] $::sys_period
+  }
+}
+
+# The system reset is released by a clk_sys register of the board.
+set reset_inputs {rst_sys_n}
+smp_sys_inputs $reset_inputs
+
+# TTC pulses come from the clk_sys registers of the TTC receiver.
+set ttc_inputs {ttc_bcr ttc_ecr ttc_l1a}
+smp_sys_inputs $ttc_inputs
+
+# The APB master runs on clk_sys.
+set apb_inputs {apb_paddr apb_psel apb_penable apb_pwrite apb_pwdata apb_pstrb apb_pprot}
+smp_sys_inputs $apb_inputs
+
+# The readout consumer drives TREADY from a clk_sys register.
+set readout_inputs {ro_tready}
+smp_sys_inputs $readout_inputs
+
+# The transmitter PHYs sample both TX ports on clk_sys, straight from the
+# output registers of smp_out_fmt.
+set tx_outputs {tx0_data tx0_sof tx1_data tx1_sof}
+smp_sys_outputs $tx_outputs
+
+# Read data, responses and the interrupt go back to the APB master on clk_sys.
+set apb_outputs {apb_prdata apb_pready apb_pslverr irq}
+smp_sys_outputs $apb_outputs
+
+# The AXI4-Stream consumer and the trigger throttle capture on clk_sys.
+set readout_outputs {ro_tdata ro_tvalid ro_tlast busy}
+smp_sys_outputs $readout_outputs
+
+# A port left out of the groups above would go untimed, so it stops the run.
+proc smp_check_grouped { kind ports names } {
+  foreach port $ports {
+    set name [regsub {\[[0-9]+\]$} [get_name $port] ""]
+    if {[lsearch -exact $names $name] < 0} {
+      error "smp.sdc: $kind port [get_name $port] is in no delay group"
+    }
+  }
+}
+
+smp_check_grouped input [all_inputs -no_clocks] \
+  [concat $link_inputs $reset_inputs $ttc_inputs $apb_inputs $readout_inputs]
+smp_check_grouped output [all_outputs] [concat $tx_outputs $apb_outputs $readout_outputs]
 
 # Reset assertion is asynchronous and release passes smp_rst_sync in each domain.
 set_false_path -from [get_ports {rst_sys_n lnk_rst_n*}]

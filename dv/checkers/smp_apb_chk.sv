@@ -1,6 +1,7 @@
 // Assertions on the APB4 port of the register file: phases, stable transfer and wait states.
 module smp_apb_chk #(
-    parameter int ADDR_W = 16
+    parameter int ADDR_W = 16,
+    parameter int RELEASE_EDGES = 0  // reset synchronizer stages between rst_sys_n and the slave
 ) (
     input logic clk_sys,
     input logic rst_sys_n,
@@ -14,6 +15,25 @@ module smp_apb_chk #(
     input logic apb_pslverr
 );
 
+  // RESET SEEN BY THE SLAVE
+  // Bound on the ports of the top, the register file leaves reset
+  // RELEASE_EDGES clock edges after rst_sys_n rises. The checker counts
+  // those edges itself rather than looking at the synchronizer.
+  logic slave_rst_n;
+
+  if (RELEASE_EDGES == 0) begin : g_direct
+    assign slave_rst_n = rst_sys_n;
+  end else begin : g_release
+    logic [RELEASE_EDGES-1:0] release_q;
+
+    always_ff @(posedge clk_sys or negedge rst_sys_n) begin
+      if (!rst_sys_n) release_q <= '0;
+      else release_q <= RELEASE_EDGES'({release_q, 1'b1});
+    end
+
+    assign slave_rst_n = release_q[RELEASE_EDGES-1];
+  end
+
   // TRANSFER TRACKING
   // setup_seen marks a transfer whose setup phase was sampled out of reset.
   // Only such a transfer has the fixed wait states. One that began in reset
@@ -22,7 +42,7 @@ module smp_apb_chk #(
   int   waits;
 
   always_ff @(posedge clk_sys or negedge rst_sys_n) begin
-    if (!rst_sys_n) begin
+    if (!rst_sys_n || !slave_rst_n) begin
       setup_seen <= 1'b0;
       waits <= 0;
     end else if (apb_psel && !apb_penable) begin
@@ -40,18 +60,18 @@ module smp_apb_chk #(
 
   // SLAVE OUTPUTS
   a_ready_in_access :
-  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+  assert property (@(posedge clk_sys) disable iff (!slave_rst_n)
     apb_pready |-> apb_psel && apb_penable);
 
   a_error_with_ready :
-  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+  assert property (@(posedge clk_sys) disable iff (!slave_rst_n)
     apb_pslverr |-> apb_pready && apb_psel && apb_penable);
 
   a_error_on_write :
-  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) apb_pslverr |-> apb_pwrite);
+  assert property (@(posedge clk_sys) disable iff (!slave_rst_n) apb_pslverr |-> apb_pwrite);
 
   a_ready_low_in_reset :
-  assert property (@(posedge clk_sys) !rst_sys_n |-> !apb_pready && !apb_pslverr);
+  assert property (@(posedge clk_sys) !slave_rst_n |-> !apb_pready && !apb_pslverr);
 
   always @(negedge rst_sys_n) begin
     #1;
@@ -59,15 +79,15 @@ module smp_apb_chk #(
   end
 
   a_write_no_wait :
-  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+  assert property (@(posedge clk_sys) disable iff (!slave_rst_n)
     apb_psel && apb_penable && apb_pwrite && setup_seen |-> apb_pready);
 
   a_read_one_wait :
-  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+  assert property (@(posedge clk_sys) disable iff (!slave_rst_n)
     apb_psel && apb_penable && !apb_pwrite && setup_seen |-> apb_pready == (waits == 1));
 
   a_no_hang :
-  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+  assert property (@(posedge clk_sys) disable iff (!slave_rst_n)
     apb_psel && apb_penable |-> waits <= 2);
 
   // MASTER SIDE

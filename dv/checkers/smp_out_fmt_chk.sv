@@ -1,5 +1,5 @@
 module smp_out_fmt_chk #(
-    parameter int TX_START = 21,  // cycle of word 0 after the strobe
+    parameter int TX_START = 22,  // cycle of word 0 after the strobe
     parameter int NL = 104,
     parameter int NCAND = 352
 ) (

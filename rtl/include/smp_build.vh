@@ -24,7 +24,9 @@ localparam integer SMP_KEY_W = 4 + SMP_IDX_W;  // compared bits, the top of the 
 
 // TRIGGER PATH CYCLES, counted from the strobe
 localparam integer SMP_SLICE_LEVELS = (SMP_KPS > 44) ? 22 : (SMP_KPS > 22) ? 17 : 12;
-localparam integer SMP_TX_START = 2 + 3 + (SMP_SLICE_LEVELS + 1) / 2 + 5;
+// The sorter result is held from cycle SMP_TX_START - 1. The output formatter
+// registers every TX word once more, so the ports are driven from flops.
+localparam integer SMP_TX_START = 2 + 3 + (SMP_SLICE_LEVELS + 1) / 2 + 6;
 
 // OVERLAP BOUNDARIES: barrel ring, endcap ring, barrel to endcap
 localparam integer SMP_NBOUND = NUM_BARREL + 2 * NUM_ENDCAP;

@@ -9,7 +9,8 @@ module tb_smp_out_fmt #(
   localparam int NCAND = 2 * NUM_BARREL + 4 * NUM_ENDCAP;
   localparam int IDX_W = (NCAND > 256) ? 9 : (NCAND > 128) ? 8 : (NCAND > 64) ? 7 : 6;
   localparam int REC_W = 16 + IDX_W;
-  localparam int TX_START = (NUM_BARREL == 32) ? 21 : 16;
+  localparam int TX_START = (NUM_BARREL == 32) ? 22 : 17;
+  localparam int SORT_DONE = TX_START - 1;  // first cycle of the sorter result
   localparam int XING = 11;
   localparam int MAX_XINGS = 256;
   localparam int MAX_CYCLES = 20000;
@@ -205,7 +206,7 @@ module tb_smp_out_fmt #(
     tim_phase = 4'(t % XING);
     tim_strobe = (t % XING) == 0;
     tim_bc = xing_bc[t/XING];
-    srt_top_rec_q = (t >= TX_START) ? xing_recs[(t-TX_START)/XING] : {16{REC_W'($urandom)}};
+    srt_top_rec_q = (t >= SORT_DONE) ? xing_recs[(t-SORT_DONE)/XING] : {16{REC_W'($urandom)}};
     mlt_count_q = (t >= 6) ? xing_mult[(t-6)/XING] : 45'({$urandom, $urandom});
     dec_used_q = (t >= 2) ? xing_used[(t-2)/XING] : NL'({$urandom, $urandom, $urandom, $urandom});
   endtask
@@ -237,6 +238,7 @@ module tb_smp_out_fmt #(
   // Stopped for some cycles, then running. A reset may cut the run short at
   // a given cycle.
   task automatic run(input int idle_cycles, input int run_cycles, input int reset_at = -1);
+    logic [129:0] held;
     tim_run = 1'b0;
     tim_strobe = 1'b0;
     tim_phase = 4'd0;
@@ -248,8 +250,13 @@ module tb_smp_out_fmt #(
       #200;
     end
     for (int t = 0; t < run_cycles; t++) begin
+      // The ports come from flops, so new inputs must not reach them before the next edge.
+      held = {tx0_data, tx0_sof, tx1_data, tx1_sof};
       drive_cycle(t);
       #100;
+      if ({tx0_data, tx0_sof, tx1_data, tx1_sof} !== held) begin
+        fail($sformatf("cycle %0d: outputs changed between clock edges", t));
+      end
       if (t == reset_at) begin
         rst_n = 1'b0;
         #10;

@@ -14,7 +14,8 @@ module smp_sort_tb #(
   localparam int KPS = SMP_KPS;
   localparam int REC_W = SMP_REC_W;
   localparam int XING = SMP_CYC_PER_XING;
-  localparam int HOLD_LAST = SMP_TX_START + XING - 1;  // last cycle a result is held
+  localparam int RESULT_CYCLE = SMP_TX_START - 1;  // the output formatter adds the last cycle
+  localparam int HOLD_LAST = RESULT_CYCLE + XING - 1;  // last cycle a result is held
   localparam int MAX_RESETS = 2;
   localparam longint WATCHDOG = 64'(NX) * XING + 2000;
 
@@ -94,7 +95,7 @@ module smp_sort_tb #(
         if (first_seen[x] < 0) first_seen[x] = int'(age);
         last_seen[x] = int'(age);
       end
-      if (!xing_abort[x] && age >= longint'(SMP_TX_START) && age <= longint'(HOLD_LAST)) begin
+      if (!xing_abort[x] && age >= longint'(RESULT_CYCLE) && age <= longint'(HOLD_LAST)) begin
         checks++;
         if (srt_top_rec_q != exp_top[x]) begin
           errors++;
@@ -165,7 +166,7 @@ module smp_sort_tb #(
     cur_xing = 0;
     xing_start[0] = -2;
     next_xing = 1;
-    $display("sort tb: KPS %0d, REC_W %0d, TX_START %0d, %0d crossings", KPS, REC_W, SMP_TX_START,
+    $display("sort tb: KPS %0d, REC_W %0d, result cycle %0d, %0d crossings", KPS, REC_W, RESULT_CYCLE,
              NX);
 
     while (next_xing < NX || cycle <= xing_start[NX-1] + longint'(HOLD_LAST) + 1) begin
@@ -249,8 +250,8 @@ module smp_sort_tb #(
              checker_cycles);
     if (errors != 0) fail($sformatf("%0d output mismatches", errors));
     if (measured == 0 || checks < (NX - aborted) * XING) fail("too few checks");
-    if (lat_min != SMP_TX_START || lat_max != SMP_TX_START)
-      fail($sformatf("latency %0d..%0d, specified %0d", lat_min, lat_max, SMP_TX_START));
+    if (lat_min != RESULT_CYCLE || lat_max != RESULT_CYCLE)
+      fail($sformatf("latency %0d..%0d, specified %0d", lat_min, lat_max, RESULT_CYCLE));
     if (hold_min != HOLD_LAST || hold_max != HOLD_LAST)
       fail($sformatf("hold ends %0d..%0d, specified %0d", hold_min, hold_max, HOLD_LAST));
     if (checker_cycles == 0) fail("checker never armed");
