@@ -1,4 +1,4 @@
-// Single-port RAM with registered read, built from fakeram7_256x256 macros above 4096 bits.
+// Single-port RAM with registered read, built from fakeram7 macros above 4096 bits.
 module smp_ram_sp #(
     parameter DEPTH = 256,
     parameter WIDTH = 256,
@@ -13,9 +13,9 @@ module smp_ram_sp #(
 );
 
   localparam integer FLOP_MAX_BITS = 4096;  // larger memories must be macros
-  localparam integer MACRO_DEPTH = 256;
+  localparam integer MACRO_DEPTH = (DEPTH <= 64) ? 64 : 256;
   localparam integer MACRO_W = 256;
-  localparam integer MACRO_AW = 8;
+  localparam integer MACRO_AW = (DEPTH <= 64) ? 6 : 8;
   localparam integer COLUMNS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam integer PAD_W = COLUMNS * MACRO_W - WIDTH;
 
@@ -30,7 +30,7 @@ module smp_ram_sp #(
       wire [COLUMNS*MACRO_W-1:0] macro_rdata;
       genvar c;
 
-      if (DEPTH > MACRO_DEPTH) begin : g_depth_error
+      if (DEPTH > 256) begin : g_depth_error
         $error("smp_ram_sp: DEPTH over 256 is not supported by fakeram7_256x256");
       end
 
@@ -46,14 +46,25 @@ module smp_ram_sp #(
       end
 
       for (c = 0; c < COLUMNS; c = c + 1) begin : g_col
-        fakeram7_256x256 u_macro (
-            .clk    (clk),
-            .addr_in(macro_addr),
-            .we_in  (we),
-            .ce_in  (ce),
-            .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
-            .rd_out (macro_rdata[c*MACRO_W+:MACRO_W])
-        );
+        if (MACRO_DEPTH == 64) begin : g_64
+          fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .addr_in(macro_addr),
+              .we_in  (we),
+              .ce_in  (ce),
+              .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
+              .rd_out (macro_rdata[c*MACRO_W+:MACRO_W])
+          );
+        end else begin : g_256
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .addr_in(macro_addr),
+              .we_in  (we),
+              .ce_in  (ce),
+              .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
+              .rd_out (macro_rdata[c*MACRO_W+:MACRO_W])
+          );
+        end
       end
 
       assign rdata = macro_rdata[WIDTH-1:0];

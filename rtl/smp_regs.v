@@ -54,7 +54,30 @@ module smp_regs #(
     output rbus_ovl_wr,
     output [9:0] rbus_ovl_addr,
     output [16:0] rbus_ovl_wdata,
-    input [16:0] rbus_ovl_rdata
+    input [16:0] rbus_ovl_rdata,
+
+    // Unit register bus, shared address, data and byte mask
+    output [9:0] rbus_addr,
+    output [31:0] rbus_wdata,
+    output [31:0] rbus_wmask,
+    output rbus_cal_wr,
+    input [31:0] rbus_cal_rdata,
+    input rbus_cal_refuse,
+    input cal_irq,
+    output rbus_l1_wr,
+    input [31:0] rbus_l1_rdata,
+    input rbus_l1_refuse,
+    input l1_irq,
+
+    // Calibration results into the per-link configuration
+    input cal_cfg_wr,
+    input [6:0] cal_cfg_link,
+    input [3:0] cal_cfg_en,  // MASK, WR_DELAY, RD_OFFSET, BCID_OFS
+    input cal_cfg_mask,
+    input [2:0] cal_cfg_wr_delay,
+    input [2:0] cal_cfg_rd_offset,
+    input [11:0] cal_cfg_bcid_ofs,
+    input [NUM_BARREL+NUM_ENDCAP-1:0] cal_active
 );
 
   `include "smp_defs.vh"
@@ -81,6 +104,14 @@ module smp_regs #(
   // Address regions, from the upper address bits
   localparam [3:0] REGION_LINK = SMP_LINK_BASE[15:12];
   localparam [3:0] REGION_OVL = SMP_OVL_BASE[15:12];
+  localparam [3:0] REGION_CAL = SMP_CAL_BASE[15:12];
+  localparam [3:0] REGION_L1 = SMP_L1_BASE[15:12];
+
+  // Fields of a calibration result write
+  localparam integer CAL_EN_MASK = 0;
+  localparam integer CAL_EN_DELAY = 1;
+  localparam integer CAL_EN_OFFSET = 2;
+  localparam integer CAL_EN_BCID_OFS = 3;
 
   // Registers inside a region, word addresses
   localparam [4:0] A_ID = SMP_REG_ID[6:2];
@@ -119,11 +150,15 @@ module smp_regs #(
   reg sel_glb_r;
   reg sel_lnk_r;
   reg sel_ovl_r;
+  reg sel_cal_r;
+  reg sel_l1_r;
   reg [31:0] apb_prdata_r;
 
   wire addr_glb = apb_paddr[15:7] == 9'd0;
   wire addr_lnk = apb_paddr[15:12] == REGION_LINK && {1'b0, apb_paddr[11:5]} < LINK_LIMIT;
   wire addr_ovl = apb_paddr[15:12] == REGION_OVL && {1'b0, apb_paddr[11:2]} < OVL_LIMIT;
+  wire addr_cal = apb_paddr[15:12] == REGION_CAL;
+  wire addr_l1 = apb_paddr[15:12] == REGION_L1;
 
   wire apb_access = apb_psel & apb_penable & apb_taken_r;
   wire apb_wr = apb_access & apb_write_r;
@@ -141,6 +176,8 @@ module smp_regs #(
       sel_glb_r <= 1'b0;
       sel_lnk_r <= 1'b0;
       sel_ovl_r <= 1'b0;
+      sel_cal_r <= 1'b0;
+      sel_l1_r <= 1'b0;
     end else begin
       apb_taken_r <= apb_psel & ~apb_done;
       apb_rd_ready_r <= apb_rd_first;
@@ -152,6 +189,8 @@ module smp_regs #(
         sel_glb_r   <= addr_glb;
         sel_lnk_r   <= addr_lnk;
         sel_ovl_r   <= addr_ovl;
+        sel_cal_r   <= addr_cal;
+        sel_l1_r    <= addr_l1;
       end
     end
   end
@@ -207,7 +246,9 @@ module smp_regs #(
           lnk_mask_r[l]
         };
         assign status_all[STATUS_W*l+:STATUS_W] = {
-          status[STATUS_W-1:SMP_LNK_ST_ADMITTED+1], lnk_admit_r[l], status[SMP_LNK_ST_ADMITTED-1:0]
+          status[STATUS_W-1:SMP_LNK_ST_ADMITTED+1],
+          lnk_admit_r[l] & ~cal_active[l],
+          status[SMP_LNK_ST_ADMITTED-1:0]
         };
         assign sticky_all[SMP_LNK_STK_W*l+:SMP_LNK_STK_W] = lnk_sticky[SMP_LNK_STK_W*l+:SMP_LNK_STK_W];
         assign count_all[COUNT_W*l+:COUNT_W] = lnk_count[COUNT_W*l+:COUNT_W];
@@ -233,6 +274,8 @@ module smp_regs #(
   end
 
   wire [SMP_IRQ_W-1:0] irq_status = {
+    l1_irq,
+    cal_irq,
     sticky_any[SMP_LNK_STK_DOWN],
     sticky_any[SMP_LNK_STK_RX],
     sticky_any[SMP_LNK_STK_BCID],
@@ -310,7 +353,17 @@ module smp_regs #(
 
   // READ DATA
   wire [31:0] ovl_word = {{(32 - SMP_OVL_ENTRY_W) {1'b0}}, rbus_ovl_rdata};
-  wire [31:0] rdata = sel_glb_r ? glb_word : sel_lnk_r ? lnk_word : sel_ovl_r ? ovl_word : 32'd0;
+  reg  [31:0] rdata;
+  always @(*) begin
+    case (1'b1)
+      sel_glb_r: rdata = glb_word;
+      sel_lnk_r: rdata = lnk_word;
+      sel_ovl_r: rdata = ovl_word;
+      sel_cal_r: rdata = rbus_cal_rdata;
+      sel_l1_r:  rdata = rbus_l1_rdata;
+      default:   rdata = 32'd0;
+    endcase
+  end
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) apb_prdata_r <= 32'd0;
@@ -363,7 +416,8 @@ module smp_regs #(
 
   wire refuse = (wr_tim_cfg && refuse_tim_cfg) || (wr_orbit_len && refuse_orbit_len) ||
       ((wr_bc_load || wr_trig_age) && refuse_below_orbit) || (wr_link_cfg && refuse_link_cfg) ||
-      (wr_lnk_cfg && refuse_lnk_cfg);
+      (wr_lnk_cfg && refuse_lnk_cfg) || (sel_cal_r && rbus_cal_refuse) ||
+      (sel_l1_r && rbus_l1_refuse);
 
   // GLOBAL REGISTER UPDATE
   wire [1:0] sticky_set = {tim_bcr_orbit_err, tim_bcr_phase_err};
@@ -411,6 +465,9 @@ module smp_regs #(
   generate
     for (l = 0; l < SMP_NL; l = l + 1) begin : g_cfg
       wire hit = lnk_idx == l;
+      wire apb_cfg = cfg_write_r && hit;
+      // An APB write of the same link in the same cycle wins over the engine.
+      wire cal_hit = cal_cfg_wr && (cal_cfg_link == l) && !apb_cfg;
 
       always @(posedge clk_sys or negedge rst_sys_n) begin
         if (!rst_sys_n) begin
@@ -421,12 +478,17 @@ module smp_regs #(
           lnk_bcid_ofs_r[12*l+:12] <= SMP_LNK_CFG_RESET[SMP_LNK_CFG_BCID_OFS_LSB+:12];
           lnk_admit_r[l] <= 1'b1;
         end else begin
-          if (cfg_write_r && hit) begin
+          if (apb_cfg) begin
             lnk_mask_r[l] <= new_cfg[0];
             lnk_auto_r[l] <= new_cfg[1];
             lnk_wr_delay_r[3*l+:3] <= new_cfg[4:2];
             lnk_rd_offset_r[3*l+:3] <= new_cfg[7:5];
             lnk_bcid_ofs_r[12*l+:12] <= new_cfg[19:8];
+          end else if (cal_hit) begin
+            if (cal_cfg_en[CAL_EN_MASK]) lnk_mask_r[l] <= cal_cfg_mask;
+            if (cal_cfg_en[CAL_EN_DELAY]) lnk_wr_delay_r[3*l+:3] <= cal_cfg_wr_delay;
+            if (cal_cfg_en[CAL_EN_OFFSET]) lnk_rd_offset_r[3*l+:3] <= cal_cfg_rd_offset;
+            if (cal_cfg_en[CAL_EN_BCID_OFS]) lnk_bcid_ofs_r[12*l+:12] <= cal_cfg_bcid_ofs;
           end
           lnk_admit_r[l] <= !lnk_mask_r[l] && lnk_bcid_ofs_r[12*l+:12] == trig_age_r;
         end
@@ -444,6 +506,15 @@ module smp_regs #(
   assign rbus_ovl_wr = apb_wr & sel_ovl_r;
   assign rbus_ovl_addr = apb_addr_r;
   assign rbus_ovl_wdata = ovl_merged[SMP_OVL_ENTRY_W-1:0];
+
+  // UNIT REGISTER BUS
+  // Units merge the byte mask with their own old values and refuse in the
+  // access cycle. A refused write is not applied by the unit.
+  assign rbus_addr = apb_addr_r;
+  assign rbus_wdata = apb_wdata_r;
+  assign rbus_wmask = strb_mask;
+  assign rbus_cal_wr = apb_wr & sel_cal_r;
+  assign rbus_l1_wr = apb_wr & sel_l1_r;
 
   // OUTPUTS
   assign apb_prdata = apb_prdata_r;

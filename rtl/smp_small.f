@@ -1,8 +1,12 @@
 +incdir+rtl/include
 +incdir+rtl
+rtl/smp_calib.v
 rtl/smp_cand_dec.v
 rtl/smp_crc8.v
 rtl/smp_frame_mon.v
+rtl/smp_l1.v
+rtl/smp_l1_rec.v
+rtl/smp_l1_ro.v
 rtl/smp_link.v
 rtl/smp_link_rx.v
 rtl/smp_mult.v

@@ -78,6 +78,30 @@ module smp_top #(
   wire [          SMP_RBUS_AW-1:0] rbus_ovl_addr;
   wire [      SMP_OVL_ENTRY_W-1:0] rbus_ovl_wdata;
   wire [      SMP_OVL_ENTRY_W-1:0] rbus_ovl_rdata;
+  wire [          SMP_RBUS_AW-1:0] rbus_addr;
+  wire [                     31:0] rbus_wdata;
+  wire [                     31:0] rbus_wmask;
+  wire                             rbus_cal_wr;
+  wire [                     31:0] rbus_cal_rdata;
+  wire                             rbus_cal_refuse;
+  wire                             rbus_l1_wr;
+  wire [                     31:0] rbus_l1_rdata;
+  wire                             rbus_l1_refuse;
+
+  // CALIBRATION
+  wire                             cal_irq;
+  wire                             cal_cfg_wr;
+  wire [                      6:0] cal_cfg_link;
+  wire [                      3:0] cal_cfg_en;
+  wire                             cal_cfg_mask;
+  wire [                      2:0] cal_cfg_wr_delay;
+  wire [                      2:0] cal_cfg_rd_offset;
+  wire [                     11:0] cal_cfg_bcid_ofs;
+  wire [               SMP_NL-1:0] cal_align_req;
+  wire [               SMP_NL-1:0] cal_active;
+
+  // LEVEL-1 PIPELINE
+  wire                             l1_irq;
 
   // TIMING
   wire                             tim_run;
@@ -86,10 +110,10 @@ module smp_top #(
   wire                             tim_last;
   wire [                     11:0] tim_bc;
   wire                             tim_bcr_xing;
-  wire                             tim_tick16;
+  wire                             tim_tick;
   wire [               SMP_NL-1:0] tim_align_pulse;
   wire [               SMP_NL-1:0] tim_align_start;
-  wire [               SMP_NL-1:0] tim_align_busy;
+  wire [               SMP_NL-1:0] tim_align_pend;
   wire                             tim_bcr_phase_err;
   wire                             tim_bcr_orbit_err;
   wire                             tim_ecr;
@@ -98,6 +122,7 @@ module smp_top #(
   // LINKS
   wire [               SMP_NL-1:0] lnk_align_req;
   wire [               SMP_NL-1:0] lnk_frame_good;
+  wire [             3*SMP_NL-1:0] lnk_err_evt;
   wire [               SMP_NL-1:0] lnk_up;
   wire [             9*SMP_NL-1:0] lnk_status;
   wire [             4*SMP_NL-1:0] lnk_sticky;
@@ -106,6 +131,7 @@ module smp_top #(
   wire [        32*NUM_BARREL-1:0] lnk_rd_cand_b;
   wire [        64*NUM_ENDCAP-1:0] lnk_rd_cand_e;
   wire [               SMP_NL-1:0] lnk_ok;
+  wire [               SMP_NL-1:0] dec_admit_q;
 
   // TRIGGER PATH
   wire [            SMP_NCAND-1:0] ovl_veto;
@@ -160,7 +186,26 @@ module smp_top #(
       .rbus_ovl_wr      (rbus_ovl_wr),
       .rbus_ovl_addr    (rbus_ovl_addr),
       .rbus_ovl_wdata   (rbus_ovl_wdata),
-      .rbus_ovl_rdata   (rbus_ovl_rdata)
+      .rbus_ovl_rdata   (rbus_ovl_rdata),
+      .rbus_addr        (rbus_addr),
+      .rbus_wdata       (rbus_wdata),
+      .rbus_wmask       (rbus_wmask),
+      .rbus_cal_wr      (rbus_cal_wr),
+      .rbus_cal_rdata   (rbus_cal_rdata),
+      .rbus_cal_refuse  (rbus_cal_refuse),
+      .cal_irq          (cal_irq),
+      .rbus_l1_wr       (rbus_l1_wr),
+      .rbus_l1_rdata    (rbus_l1_rdata),
+      .rbus_l1_refuse   (rbus_l1_refuse),
+      .l1_irq           (l1_irq),
+      .cal_cfg_wr       (cal_cfg_wr),
+      .cal_cfg_link     (cal_cfg_link),
+      .cal_cfg_en       (cal_cfg_en),
+      .cal_cfg_mask     (cal_cfg_mask),
+      .cal_cfg_wr_delay (cal_cfg_wr_delay),
+      .cal_cfg_rd_offset(cal_cfg_rd_offset),
+      .cal_cfg_bcid_ofs (cal_cfg_bcid_ofs),
+      .cal_active       (cal_active)
   );
 
   // TIMING UNIT
@@ -176,17 +221,17 @@ module smp_top #(
       .cfg_phase_adj    (cfg_phase_adj),
       .cfg_orbit_len    (cfg_orbit_len),
       .cfg_bc_load      (cfg_bc_load),
-      .tim_align_req    (reg_align_req | lnk_align_req),
+      .tim_align_req    (reg_align_req | cal_align_req | (lnk_align_req & ~cal_active)),
       .tim_run          (tim_run),
       .tim_phase        (tim_phase),
       .tim_strobe       (tim_strobe),
       .tim_last         (tim_last),
       .tim_bc           (tim_bc),
       .tim_bcr_xing     (tim_bcr_xing),
-      .tim_tick16        (tim_tick16),
+      .tim_tick         (tim_tick),
       .tim_align_pulse  (tim_align_pulse),
       .tim_align_start  (tim_align_start),
-      .tim_align_busy   (tim_align_busy),
+      .tim_align_pend   (tim_align_pend),
       .tim_bcr_phase_err(tim_bcr_phase_err),
       .tim_bcr_orbit_err(tim_bcr_orbit_err),
       .tim_ecr          (tim_ecr),
@@ -218,10 +263,10 @@ module smp_top #(
           .tim_phase      (tim_phase),
           .tim_bc         (tim_bc),
           .tim_bcr_xing   (tim_bcr_xing),
-          .tim_tick16      (tim_tick16),
+          .tim_tick       (tim_tick),
           .tim_align_pulse(tim_align_pulse[link]),
           .tim_align_start(tim_align_start[link]),
-          .tim_align_busy (tim_align_busy[link]),
+          .tim_align_pend (tim_align_pend[link]),
           .cfg_wr_delay   (cfg_wr_delay[3*link+:3]),
           .cfg_rd_offset  (cfg_rd_offset[3*link+:3]),
           .cfg_bcid_ofs   (cfg_bcid_ofs[12*link+:12]),
@@ -234,6 +279,7 @@ module smp_top #(
           .lnk_align_req  (lnk_align_req[link]),
           .lnk_rd_cand    (rd_cand),
           .lnk_frame_good (lnk_frame_good[link]),
+          .lnk_err_evt    (lnk_err_evt[3*link+:3]),
           .lnk_up         (lnk_up[link]),
           .lnk_status     (lnk_status[9*link+:9]),
           .lnk_sticky     (lnk_sticky[4*link+:4]),
@@ -249,7 +295,47 @@ module smp_top #(
     end
   endgenerate
 
-  assign lnk_ok = lnk_up & cfg_admit;
+  // The decoder samples admission once per crossing. A link under calibration
+  // is never admitted.
+  assign lnk_ok = lnk_up & cfg_admit & ~cal_active;
+
+  // CALIBRATION ENGINE
+  smp_calib #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP)
+  ) u_calib (
+      .clk_sys          (clk_sys),
+      .rst_sys_n        (sys_rst_n),
+      .tim_run          (tim_run),
+      .tim_strobe       (tim_strobe),
+      .tim_last         (tim_last),
+      .tim_phase        (tim_phase),
+      .tim_bc           (tim_bc),
+      .tim_bcr_xing     (tim_bcr_xing),
+      .tim_bcr_phase_err(tim_bcr_phase_err),
+      .cfg_orbit_len    (cfg_orbit_len),
+      .cfg_bc_load      (cfg_bc_load),
+      .cfg_trig_age     (cfg_trig_age),
+      .lnk_status       (lnk_status),
+      .lnk_bcid         (lnk_bcid),
+      .lnk_err_evt      (lnk_err_evt),
+      .rbus_addr        (rbus_addr),
+      .rbus_wdata       (rbus_wdata),
+      .rbus_wmask       (rbus_wmask),
+      .rbus_cal_wr      (rbus_cal_wr),
+      .rbus_cal_rdata   (rbus_cal_rdata),
+      .rbus_cal_refuse  (rbus_cal_refuse),
+      .cal_irq          (cal_irq),
+      .cal_cfg_wr       (cal_cfg_wr),
+      .cal_cfg_link     (cal_cfg_link),
+      .cal_cfg_en       (cal_cfg_en),
+      .cal_cfg_mask     (cal_cfg_mask),
+      .cal_cfg_wr_delay (cal_cfg_wr_delay),
+      .cal_cfg_rd_offset(cal_cfg_rd_offset),
+      .cal_cfg_bcid_ofs (cal_cfg_bcid_ofs),
+      .cal_align_req    (cal_align_req),
+      .cal_active       (cal_active)
+  );
 
   // OVERLAP REMOVAL
   smp_overlap #(
@@ -263,7 +349,7 @@ module smp_top #(
       .tim_run       (tim_run),
       .lnk_rd_cand_b (lnk_rd_cand_b),
       .lnk_rd_cand_e (lnk_rd_cand_e),
-      .lnk_ok        (lnk_ok),
+      .dec_admit_q   (dec_admit_q),
       .lnk_frame_good(lnk_frame_good),
       .ovl_veto      (ovl_veto),
       .rbus_ovl_wr   (rbus_ovl_wr),
@@ -286,6 +372,7 @@ module smp_top #(
       .lnk_ok         (lnk_ok),
       .lnk_frame_good (lnk_frame_good),
       .ovl_veto       (ovl_veto),
+      .dec_admit_q    (dec_admit_q),
       .dec_slice_rec_q(dec_slice_rec_q),
       .dec_used_q     (dec_used_q)
   );
@@ -339,11 +426,37 @@ module smp_top #(
       .tx1_sof      (tx1_sof)
   );
 
-  // READOUT
-  // The level-1 pipeline is not built, so the stream stays idle and never asks for a hold.
-  assign ro_tdata  = 64'd0;
-  assign ro_tvalid = 1'b0;
-  assign ro_tlast  = 1'b0;
-  assign busy      = 1'b0;
+  // LEVEL-1 PIPELINE AND READOUT
+  smp_l1 #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP)
+  ) u_l1 (
+      .clk_sys       (clk_sys),
+      .rst_sys_n     (sys_rst_n),
+      .tim_run       (tim_run),
+      .tim_strobe    (tim_strobe),
+      .tim_last      (tim_last),
+      .tim_phase     (tim_phase),
+      .tim_bc        (tim_bc),
+      .tim_l1a       (tim_l1a),
+      .tim_ecr       (tim_ecr),
+      .cfg_orbit_len (cfg_orbit_len),
+      .cfg_trig_age  (cfg_trig_age),
+      .srt_top_rec_q (srt_top_rec_q),
+      .mlt_count_q   (mlt_count_q),
+      .dec_used_q    (dec_used_q),
+      .rbus_addr     (rbus_addr),
+      .rbus_wdata    (rbus_wdata),
+      .rbus_wmask    (rbus_wmask),
+      .rbus_l1_wr    (rbus_l1_wr),
+      .rbus_l1_rdata (rbus_l1_rdata),
+      .rbus_l1_refuse(rbus_l1_refuse),
+      .l1_irq        (l1_irq),
+      .ro_tdata      (ro_tdata),
+      .ro_tvalid     (ro_tvalid),
+      .ro_tready     (ro_tready),
+      .ro_tlast      (ro_tlast),
+      .busy          (busy)
+  );
 
 endmodule

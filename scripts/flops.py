@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import glob
 import json
 import os
 import re
@@ -69,9 +70,11 @@ def main():
     params = " ".join("-G " + p for p in args.param)
     blackboxes = "".join(" --blackboxed-module " + m
                          for m in unrelated_modules(args.filelist, args.top, args.modules))
+    models = sorted(glob.glob("dv/models/fakeram7_*.v"))
+    macros = "".join(" --blackboxed-module " + os.path.basename(m)[:-2] for m in models)
     script = (
         f"read_slang -f {args.filelist} --top {args.top} {params} --keep-hierarchy "
-        f"--blackboxed-module fakeram7_256x256{blackboxes} dv/models/fakeram7_256x256.v; "
+        f"{macros}{blackboxes} {' '.join(models)}; "
         f"hierarchy -check -top {args.top}; "
         f"synth -top {args.top} -run begin:fine; memory_map; opt -fast; "
         f"write_json {netlist}"

@@ -29,6 +29,25 @@ localparam [15:0] SMP_LNK_STICKY = 16'h000C;
 localparam [15:0] SMP_LNK_COUNT = 16'h0010;
 localparam [15:0] SMP_LNK_BCID = 16'h0014;
 
+// CALIBRATION ENGINE
+localparam [15:0] SMP_CAL_BASE = 16'h2000;
+localparam [15:0] SMP_CAL_CFG = 16'h2000;
+localparam [15:0] SMP_CAL_CMD = 16'h2004;
+localparam [15:0] SMP_CAL_STATUS = 16'h2008;
+localparam [15:0] SMP_CAL_STICKY = 16'h200C;
+localparam [15:0] SMP_CAL_SEL = 16'h2010;  // four words
+localparam [15:0] SMP_CAL_LAST = 16'h2020;
+localparam [15:0] SMP_CAL_AGES = 16'h2024;
+localparam [15:0] SMP_CAL_RESULT = 16'h2100;  // one word per link
+
+// LEVEL-1 PIPELINE AND READOUT
+localparam [15:0] SMP_L1_BASE = 16'h3000;
+localparam [15:0] SMP_L1_CFG = 16'h3000;
+localparam [15:0] SMP_L1_STATUS = 16'h3004;
+localparam [15:0] SMP_L1_EVCNT = 16'h3008;
+localparam [15:0] SMP_L1_OVF = 16'h300C;
+localparam [15:0] SMP_L1_STICKY = 16'h3010;
+
 // OVERLAP TABLE, at SMP_OVL_BASE + 4 * (boundary * OVL_PAIRS + entry)
 localparam [15:0] SMP_OVL_BASE = 16'h4000;
 
@@ -50,7 +69,9 @@ localparam integer SMP_IRQ_CRC_ERR = 2;
 localparam integer SMP_IRQ_BCID_ERR = 3;
 localparam integer SMP_IRQ_RX_ERR = 4;
 localparam integer SMP_IRQ_LINK_DOWN = 5;
-localparam integer SMP_IRQ_W = 6;
+localparam integer SMP_IRQ_CAL_DONE = 6;
+localparam integer SMP_IRQ_L1_OVERFLOW = 7;
+localparam integer SMP_IRQ_W = 8;
 
 // LNK_CFG
 localparam integer SMP_LNK_CFG_MASK = 0;
@@ -88,3 +109,45 @@ localparam integer SMP_LNK_BCID_VALID = 16;
 localparam integer SMP_OVL_ROI_A_LSB = 0;
 localparam integer SMP_OVL_ROI_B_LSB = 8;
 localparam integer SMP_OVL_EN = 16;
+// CAL_CFG
+localparam integer SMP_CAL_CFG_MODE = 0;  // 0 minimum latency, 1 target
+localparam integer SMP_CAL_CFG_OBSERVE_LSB = 8;
+localparam integer SMP_CAL_CFG_RETRIES_LSB = 16;
+localparam [31:0] SMP_CAL_CFG_RESET = 32'h0003_1000;
+// CAL_CMD
+localparam integer SMP_CAL_CMD_START = 0;
+// CAL_STATUS
+localparam integer SMP_CAL_STATUS_BUSY = 0;
+localparam integer SMP_CAL_STATUS_LINK_LSB = 8;
+localparam integer SMP_CAL_STATUS_STEP_LSB = 16;
+// CAL_STICKY
+localparam integer SMP_CAL_STICKY_DONE = 0;
+localparam integer SMP_CAL_STICKY_FAILED = 1;
+// CAL_LAST
+localparam integer SMP_CAL_LAST_LINK_LSB = 0;
+localparam integer SMP_CAL_LAST_RESULT_LSB = 8;
+localparam integer SMP_CAL_LAST_BORDER_LSB = 12;
+localparam integer SMP_CAL_LAST_WINDOW_LSB = 16;
+// CAL_AGES
+localparam integer SMP_CAL_AGES_MIN_LSB = 0;
+localparam integer SMP_CAL_AGES_OLD_LSB = 16;
+// CAL_RESULT codes
+localparam [2:0] SMP_CAL_NONE = 3'd0;
+localparam [2:0] SMP_CAL_DONE = 3'd1;
+localparam [2:0] SMP_CAL_NO_BORDER = 3'd2;
+localparam [2:0] SMP_CAL_NO_WINDOW = 3'd3;
+localparam [2:0] SMP_CAL_TARGET_OUTSIDE = 3'd4;
+localparam [2:0] SMP_CAL_LINK_ERRORS = 3'd5;
+localparam [2:0] SMP_CAL_TIMEOUT = 3'd6;
+localparam [2:0] SMP_CAL_PENDING = 3'd7;
+// L1_CFG
+localparam integer SMP_L1_CFG_LATENCY_LSB = 0;
+localparam integer SMP_L1_CFG_WINDOW_LSB = 8;
+localparam integer SMP_L1_CFG_BUSY_THR_LSB = 12;
+localparam [31:0] SMP_L1_CFG_RESET = 32'h0000_6164;
+// L1_STATUS
+localparam integer SMP_L1_STATUS_EVENTS_LSB = 0;
+localparam integer SMP_L1_STATUS_BUSY = 4;
+localparam integer SMP_L1_STATUS_FILLED = 5;
+// L1_STICKY
+localparam integer SMP_L1_STICKY_OVERFLOW = 0;

@@ -13,10 +13,5 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*: 'SMP_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/smp_ram_sp.v" -match "*macro_rdata*"
 
 // TOP LEVEL
-// The level-1 pipeline and readout are not built, so the stream ready input
-// and the ECR and L1A pulses of the timing unit have no load yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/smp_top.v" -match "*'ro_tready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/smp_top.v" -match "*'tim_ecr'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/smp_top.v" -match "*'tim_l1a'*"
 // The sector mask reaches the trigger path folded into cfg_admit.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/smp_top.v" -match "*'cfg_mask'*"

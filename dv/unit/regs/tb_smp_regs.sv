@@ -9,7 +9,7 @@ module tb_smp_regs #(
   localparam int OVL_PAIRS = 2;
   localparam int NBOUND = NUM_BARREL + 2 * NUM_ENDCAP;
   localparam int OVL_ENTRIES = NBOUND * OVL_PAIRS;
-  localparam int TX_START = (NUM_BARREL == 32) ? 21 : 16;
+  localparam int TX_START = (NUM_BARREL == 32) ? 22 : 17;
   localparam realtime HALF_PERIOD = 1136.5;  // 440 MHz
   localparam realtime RELEASE_AT = 50;
   localparam realtime DRIVE_AT = 300;
@@ -93,6 +93,12 @@ module tb_smp_regs #(
   logic [9:0] rbus_ovl_addr;
   logic [16:0] rbus_ovl_wdata;
   logic [16:0] rbus_ovl_rdata;
+  logic [9:0] rbus_addr;
+  logic [31:0] rbus_wdata;
+  logic [31:0] rbus_wmask;
+  logic rbus_cal_wr;
+  logic rbus_l1_wr;
+  wire unused_rbus = ^{rbus_addr, rbus_wdata, rbus_wmask, rbus_cal_wr, rbus_l1_wr};
 
   initial begin
     clk_sys = 1'b0;
@@ -144,7 +150,26 @@ module tb_smp_regs #(
       .rbus_ovl_wr      (rbus_ovl_wr),
       .rbus_ovl_addr    (rbus_ovl_addr),
       .rbus_ovl_wdata   (rbus_ovl_wdata),
-      .rbus_ovl_rdata   (rbus_ovl_rdata)
+      .rbus_ovl_rdata   (rbus_ovl_rdata),
+      .rbus_addr        (rbus_addr),
+      .rbus_wdata       (rbus_wdata),
+      .rbus_wmask       (rbus_wmask),
+      .rbus_cal_wr      (rbus_cal_wr),
+      .rbus_cal_rdata   (32'd0),
+      .rbus_cal_refuse  (1'b0),
+      .cal_irq          (1'b0),
+      .rbus_l1_wr       (rbus_l1_wr),
+      .rbus_l1_rdata    (32'd0),
+      .rbus_l1_refuse   (1'b0),
+      .l1_irq           (1'b0),
+      .cal_cfg_wr       (1'b0),
+      .cal_cfg_link     (7'd0),
+      .cal_cfg_en       (4'd0),
+      .cal_cfg_mask     (1'b0),
+      .cal_cfg_wr_delay (3'd0),
+      .cal_cfg_rd_offset(3'd0),
+      .cal_cfg_bcid_ofs (12'd0),
+      .cal_active       ('0)
   );
 
   bind smp_regs smp_apb_chk u_apb_chk (
@@ -200,7 +225,7 @@ module tb_smp_regs #(
   logic [11:0] m_bc_load;
   logic [11:0] m_trig_age;
   logic [3:0] m_lock_loss;
-  logic [5:0] m_irq_mask;
+  logic [7:0] m_irq_mask;
   logic [1:0] m_sticky;
   logic [31:0] m_lnk_cfg[NL];
   // LNK_CFG as the configuration ports show it, two monitor steps behind the
@@ -217,7 +242,7 @@ module tb_smp_regs #(
     m_bc_load = 12'd0;
     m_trig_age = 12'd0;
     m_lock_loss = 4'd4;
-    m_irq_mask = 6'd0;
+    m_irq_mask = 8'd0;
     m_sticky = 2'd0;
     m_irq = 1'b0;
     for (int l = 0; l < NL; l++) begin
@@ -243,10 +268,10 @@ module tb_smp_regs #(
     return status;
   endfunction
 
-  function automatic logic [5:0] irq_status();
+  function automatic logic [7:0] irq_status();
     logic [3:0] any = '0;
     for (int l = 0; l < NL; l++) any |= lnk_sticky[4*l+:4];
-    return {any, m_sticky};
+    return {2'b00, any, m_sticky};
   endfunction
 
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
@@ -271,8 +296,8 @@ module tb_smp_regs #(
         R_LINK_CFG: return {28'd0, m_lock_loss};
         R_TIM_STATUS: return {4'd0, tim_bc, 15'd0, tim_run};
         R_STICKY: return {30'd0, m_sticky};
-        R_IRQ_MASK: return {26'd0, m_irq_mask};
-        R_IRQ_STATUS: return {26'd0, irq_status()};
+        R_IRQ_MASK: return {24'd0, m_irq_mask};
+        R_IRQ_STATUS: return {24'd0, irq_status()};
         default: ;
       endcase
       if (word >= R_LINK_UP && word < R_LINK_UP + 16'h10) begin
@@ -355,7 +380,7 @@ module tb_smp_regs #(
           if (data[1]) x_snap = '1;
         end
         R_STICKY: if (strb[0]) x_sticky_clear = data[1:0];
-        R_IRQ_MASK: m_irq_mask = merged[5:0];
+        R_IRQ_MASK: m_irq_mask = merged[7:0];
         default: ;
       endcase
     end else if (word >= LINK_BASE && word < 16'h2000) begin

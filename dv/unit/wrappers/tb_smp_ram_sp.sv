@@ -29,7 +29,7 @@ module tb_smp_ram_sp;
 
   // PORTS
   // Instance a is two full macro columns, b is two columns with pad bits,
-  // c stays in flops.
+  // c stays in flops, d is two columns of the 64-word macro.
   logic ce = 1'b0;
   logic we = 1'b0;
   logic [7:0] addr = '0;
@@ -37,6 +37,7 @@ module tb_smp_ram_sp;
   logic [511:0] rdata_a;
   logic [299:0] rdata_b;
   logic [31:0] rdata_c;
+  logic [319:0] rdata_d;
 
   smp_ram_sp #(
       .DEPTH(128),
@@ -77,18 +78,34 @@ module tb_smp_ram_sp;
       .rdata(rdata_c)
   );
 
+  smp_ram_sp #(
+      .DEPTH(48),
+      .WIDTH(320),
+      .AW   (6)
+  ) u_ram_d (
+      .clk  (clk),
+      .ce   (ce),
+      .we   (we),
+      .addr (addr[5:0]),
+      .wdata(wdata[319:0]),
+      .rdata(rdata_d)
+  );
+
   // Hierarchical references fail the build if the expected structure is missing.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire macro_a_last = u_ram_a.g_macro.g_col[1].u_macro.clk;
-  wire macro_b_last = u_ram_b.g_macro.g_col[1].u_macro.clk;
+  wire macro_a_last = u_ram_a.g_macro.g_col[1].g_256.u_macro.clk;
+  wire macro_b_last = u_ram_b.g_macro.g_col[1].g_256.u_macro.clk;
   wire flops_c = u_ram_c.g_flop.ram_rdata_r[0];
+  wire macro_d_last = u_ram_d.g_macro.g_col[1].g_64.u_macro.clk;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SHADOW MEMORIES
   logic [511:0] shadow_a[128];
   logic [299:0] shadow_b[256];
   logic [31:0] shadow_c[16];
+  logic [319:0] shadow_d[64];
   logic [255:0] known_b = '0;
+  logic [63:0] known_d = '0;
 
   function automatic logic [511:0] random_word();
     logic [511:0] word;
@@ -104,6 +121,10 @@ module tb_smp_ram_sp;
     if (known_b[read_addr] && rdata_b !== shadow_b[read_addr]) begin
       errors++;
       if (errors < 5) $display("b[%0d]: read %h", read_addr, rdata_b);
+    end
+    if (known_d[read_addr[5:0]] && rdata_d !== shadow_d[read_addr[5:0]]) begin
+      errors++;
+      if (errors < 5) $display("d[%0d]: read %h", read_addr[5:0], rdata_d);
     end
     if (rdata_c !== shadow_c[read_addr[3:0]]) begin
       errors++;
@@ -130,6 +151,8 @@ module tb_smp_ram_sp;
       shadow_b[i] = wdata[299:0];
       known_b[i] = 1'b1;
       shadow_c[i%16] = wdata[31:0];
+      shadow_d[i%64] = wdata[319:0];
+      known_d[i%64] = 1'b1;
     end
 
     // RANDOM TRAFFIC
@@ -151,6 +174,8 @@ module tb_smp_ram_sp;
         shadow_b[addr] = wdata[299:0];
         known_b[addr] = 1'b1;
         shadow_c[addr[3:0]] = wdata[31:0];
+        shadow_d[addr[5:0]] = wdata[319:0];
+        known_d[addr[5:0]] = 1'b1;
       end
     end
     @(negedge clk);

@@ -1,0 +1,183 @@
+// Checker of smp_l1: stream handshake, descriptor pointers, copy schedule, event order and busy.
+/* verilator lint_off SYNCASYNCNET */
+/* verilator lint_off PROCASSINIT */
+module smp_l1_chk #(
+    parameter int NUM_LINKS = 24
+) (
+    input logic clk_sys,
+    input logic rst_sys_n,
+    input logic [3:0] tim_phase,
+    input logic tim_strobe,
+    input logic tim_l1a,
+    input logic tim_ecr,
+    input logic busy,
+    input logic [63:0] ro_tdata,
+    input logic ro_tvalid,
+    input logic ro_tready,
+    input logic ro_tlast,
+    input logic [3:0] l1_stored_q,
+    input logic [3:0] l1_wr_ptr_q,
+    input logic [3:0] l1_copy_ptr_q,
+    input logic [3:0] l1_rd_ptr_q,
+    input logic l1_accept,
+    input logic l1_refuse,
+    input logic l1_busy_q,
+    input logic l1_copy_q,
+    input logic l1_pm_rd,
+    input logic l1_dm_wr,
+    input logic l1_ro_pop
+);
+
+  localparam int RB = (NUM_LINKS > 64) ? 11 : 10;  // beats per record
+
+  wire [3:0] in_fifo = l1_wr_ptr_q - l1_rd_ptr_q;
+  wire [3:0] uncopied = l1_wr_ptr_q - l1_copy_ptr_q;
+  wire [3:0] copied = l1_copy_ptr_q - l1_rd_ptr_q;
+
+  // STREAM HANDSHAKE
+  a_valid_held :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      ro_tvalid && !ro_tready |=> ro_tvalid);
+
+  a_data_held :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      ro_tvalid && !ro_tready |=> $stable(ro_tdata) && $stable(ro_tlast));
+
+  // The first edge in reset may still see the initial state.
+  logic chk_started = 1'b0;
+
+  always @(posedge clk_sys) chk_started <= 1'b1;
+
+  a_valid_reset :
+  assert property (@(posedge clk_sys) chk_started && !rst_sys_n && $past(
+      !rst_sys_n
+  ) |-> !ro_tvalid);
+
+  // DESCRIPTOR FIFO
+  // Events leave the FIFO before they stop counting as stored, so the FIFO
+  // never holds more than the stored count.
+  a_fifo_bound :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) in_fifo <= 4'd8);
+
+  a_fifo_stored :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) in_fifo <= l1_stored_q);
+
+  a_stored_bound :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) l1_stored_q <= 4'd8);
+
+  a_push_room :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) l1_accept |-> in_fifo < 4'd8);
+
+  a_copy_order :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      uncopied <= 4'd2 && copied <= in_fifo);
+
+  a_pop_copied :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) l1_ro_pop |-> copied != 4'd0);
+
+  // COPY SCHEDULE
+  a_copy_in_crossing :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) tim_strobe |-> !l1_copy_q);
+
+  a_copy_reads :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      l1_pm_rd |-> tim_phase >= 4'd2 && tim_phase <= 4'd7);
+
+  a_copy_writes :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      l1_dm_wr |-> tim_phase >= 4'd3 && tim_phase <= 4'd8);
+
+  // BUSY BEFORE FULL
+  a_refuse_busy :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) l1_refuse |-> $past(l1_busy_q));
+
+  a_refuse_full :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      l1_refuse |-> l1_stored_q == 4'd8);
+
+  // EVENT REFERENCE
+  // Stored events and event numbers kept from the port rules alone, the
+  // same reference as the readout proof with full event numbers.
+  logic ref_on;
+  logic ref_seen;
+  logic [3:0] ref_stored;
+  logic ref_last_xfer;
+  logic [23:0] ref_evn;
+  logic [23:0] ref_events[0:7];
+  logic [3:0] ref_push;
+  logic [3:0] ref_pop;
+  logic ref_in_event;
+  logic [5:0] ref_beats;
+  logic [5:0] ref_event_beats;
+
+  wire ref_arrive = tim_l1a && ref_on && !ref_seen;
+  wire ref_refuse = ref_arrive && ref_stored == 4'd8;
+  wire ref_accept = ref_arrive && ref_stored != 4'd8;
+  wire ref_xfer = ro_tvalid && ro_tready;
+  wire ref_header = ref_xfer && !ref_in_event;
+  wire [23:0] ref_evn_base = tim_ecr ? 24'd0 : ref_evn;
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      ref_on <= 1'b0;
+      ref_seen <= 1'b0;
+      ref_stored <= 4'd0;
+      ref_last_xfer <= 1'b0;
+      ref_evn <= 24'd0;
+      ref_push <= 4'd0;
+      ref_pop <= 4'd0;
+      ref_in_event <= 1'b0;
+      ref_beats <= 6'd0;
+      ref_event_beats <= 6'd0;
+    end else begin
+      if (tim_strobe) ref_on <= 1'b1;
+      if (tim_strobe) ref_seen <= 1'b0;
+      else if (tim_l1a && ref_on) ref_seen <= 1'b1;
+      ref_stored <= ref_stored + {3'd0, ref_accept} - {3'd0, ref_last_xfer};
+      ref_last_xfer <= ref_xfer && ro_tlast;
+      ref_evn <= ref_evn_base + {23'd0, ref_arrive};
+      if (ref_accept) begin
+        ref_events[ref_push[2:0]] <= ref_evn_base;
+        ref_push <= ref_push + 4'd1;
+      end
+      if (ref_header) begin
+        ref_pop <= ref_pop + 4'd1;
+        ref_event_beats <= 6'd1 + 6'(ro_tdata[37:36]) * 6'(RB);
+      end
+      if (ref_xfer) begin
+        ref_in_event <= !ro_tlast;
+        ref_beats <= ro_tlast ? 6'd0 : ref_beats + 6'd1;
+      end
+    end
+  end
+
+  // READOUT ORDER, LOSS AND BUSY
+  a_busy_before_full :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) ref_refuse |-> $past(busy));
+
+  a_no_spurious :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) ref_header |-> ref_pop != ref_push);
+
+  a_order :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      ref_header |-> ro_tdata[23:0] == ref_events[ref_pop[2:0]]);
+
+  a_window :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      ref_header |-> ro_tdata[37:36] != 2'd0);
+
+  a_last_beat :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      ref_xfer && ref_in_event |-> ro_tlast == (ref_beats + 6'd1 == ref_event_beats));
+
+  a_header_not_last :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) ref_header |-> !ro_tlast);
+
+  a_shadow_bound :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      ref_stored <= 4'd8 && 4'(ref_push - ref_pop) <= ref_stored);
+
+  a_stored_match :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) l1_stored_q == ref_stored);
+
+endmodule

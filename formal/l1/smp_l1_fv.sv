@@ -1,0 +1,297 @@
+// Proof harness of smp_l1: event order, no loss or duplication, and busy before a refusal.
+module smp_l1_fv #(
+    parameter int NUM_BARREL = 8,
+    parameter int NUM_ENDCAP = 16
+) (
+    input logic clk_sys,
+    input logic tim_l1a,
+    input logic tim_ecr,
+    input logic ro_tready,
+    input logic [3:0] start_phase,
+    input logic [31:0] rbus_wdata,
+    input logic [31:0] rbus_wmask,
+    input logic rbus_l1_wr
+);
+
+  localparam int RB = (NUM_BARREL + NUM_ENDCAP > 64) ? 11 : 10;  // beats per record
+  localparam logic [1:0] KIND_HEADER = 2'd0;
+
+  // RESET AND TIMING
+  // Reset in the first cycle, then a running timing unit whose first strobe
+  // comes at a free phase. The start phase is sampled once.
+  logic rst_sys_n = 1'b0;
+  logic tim_run = 1'b0;
+  logic [3:0] tim_phase = 4'd0;
+
+  always @(posedge clk_sys) begin
+    rst_sys_n <= 1'b1;
+    if (rst_sys_n) begin
+      if (!tim_run) begin
+        tim_run <= 1'b1;
+        tim_phase <= (start_phase > 4'd10) ? 4'd10 : start_phase;
+      end else begin
+        tim_phase <= (tim_phase == 4'd10) ? 4'd0 : tim_phase + 4'd1;
+      end
+    end
+  end
+
+  wire tim_strobe = tim_run && tim_phase == 4'd0;
+  wire tim_last = tim_run && tim_phase == 4'd10;
+  wire [63:0] ro_tdata;
+  wire ro_tvalid;
+  wire ro_tlast;
+  wire busy;
+  wire [31:0] rbus_l1_rdata;
+  wire rbus_l1_refuse;
+  wire l1_irq;
+
+  // Record inputs are constant because the record stub ignores them. Only
+  // L1_CFG is written, the other registers do not reach the readout.
+  smp_l1 #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP),
+      .XING_AW(3)
+  ) u_dut (
+      .clk_sys(clk_sys),
+      .rst_sys_n(rst_sys_n),
+      .tim_run(tim_run),
+      .tim_strobe(tim_strobe),
+      .tim_last(tim_last),
+      .tim_phase(tim_phase),
+      .tim_bc(12'd0),
+      .tim_l1a(tim_l1a && rst_sys_n),
+      .tim_ecr(tim_ecr && rst_sys_n),
+      .cfg_orbit_len(12'd3564),
+      .cfg_trig_age(12'd0),
+      .srt_top_rec_q('0),
+      .mlt_count_q('0),
+      .dec_used_q('0),
+      .rbus_addr(10'd0),
+      .rbus_wdata(rbus_wdata),
+      .rbus_wmask(rbus_wmask),
+      .rbus_l1_wr(rbus_l1_wr && rst_sys_n),
+      .rbus_l1_rdata(rbus_l1_rdata),
+      .rbus_l1_refuse(rbus_l1_refuse),
+      .l1_irq(l1_irq),
+      .ro_tdata(ro_tdata),
+      .ro_tvalid(ro_tvalid),
+      .ro_tready(ro_tready),
+      .ro_tlast(ro_tlast),
+      .busy(busy)
+  );
+
+  // REFERENCE
+  // Stored events and accepted event numbers kept from the rules alone. The
+  // shadow holds the low four bits of the event number of each accepted
+  // event, indexed by a count of accepts.
+  logic on;
+  logic seen;
+  logic [3:0] stored;
+  logic last_xfer;
+  logic busy_before;
+  logic [3:0] evn;
+  logic [3:0] shadow[0:7];
+  logic [3:0] sh_wr;
+  logic [3:0] sh_rd;
+  logic in_event;
+  logic [5:0] beats;
+  logic [5:0] event_beats;
+
+  wire arrive = rst_sys_n && tim_l1a && on && !seen;
+  wire refuse = arrive && stored == 4'd8;
+  wire accept = arrive && stored != 4'd8;
+  wire xfer = rst_sys_n && ro_tvalid && ro_tready;
+  wire header = xfer && !in_event;
+  wire [3:0] evn_base = tim_ecr ? 4'd0 : evn;
+
+  always @(posedge clk_sys) begin
+    if (!rst_sys_n) begin
+      on <= 1'b0;
+      seen <= 1'b0;
+      stored <= 4'd0;
+      last_xfer <= 1'b0;
+      busy_before <= 1'b1;
+      evn <= 4'd0;
+      sh_wr <= 4'd0;
+      sh_rd <= 4'd0;
+      in_event <= 1'b0;
+      beats <= 6'd0;
+      event_beats <= 6'd0;
+    end else begin
+      if (tim_strobe) on <= 1'b1;
+      if (tim_strobe) seen <= 1'b0;
+      else if (tim_l1a && on) seen <= 1'b1;
+      stored <= stored + {3'd0, accept} - {3'd0, last_xfer};
+      last_xfer <= xfer && ro_tlast;
+      busy_before <= busy;
+      evn <= evn_base + {3'd0, arrive};
+      if (accept) begin
+        shadow[sh_wr[2:0]] <= evn_base;
+        sh_wr <= sh_wr + 4'd1;
+      end
+      if (header) begin
+        sh_rd <= sh_rd + 4'd1;
+        event_beats <= 6'd1 + 6'(ro_tdata[37:36]) * 6'(RB);
+      end
+      if (xfer) begin
+        in_event <= !ro_tlast;
+        beats <= ro_tlast ? 6'd0 : beats + 6'd1;
+      end
+    end
+  end
+
+  // PROPERTIES
+  always @(posedge clk_sys) begin
+    if (rst_sys_n) begin
+      // no refusal unless busy was high in the cycle before
+      a_busy_before_full : assert (!refuse || busy_before);
+
+      // headers leave in L1A order, one per accepted event
+      a_no_spurious : assert (!header || sh_rd != sh_wr);
+      a_order : assert (!header || ro_tdata[3:0] == shadow[sh_rd[2:0]]);
+      a_window : assert (!header || ro_tdata[37:36] != 2'd0);
+
+      // the last beat is exactly the end of the window
+      a_last_beat : assert (!(xfer && in_event) || (ro_tlast == (beats + 6'd1 == event_beats)));
+      a_header_not_last : assert (!header || !ro_tlast);
+
+      // nothing stored is dropped
+      a_stored_bound : assert (stored <= 4'd8);
+      a_shadow_bound : assert (4'(sh_wr - sh_rd) <= stored);
+      a_stored_match : assert (u_dut.l1_stored_q == stored);
+    end
+  end
+
+  // REACHABILITY
+  // A refusal needs nine crossings of L1As, so its cover holds the stream
+  // and the register bus still to keep the search short.
+`ifdef COVER_FULL
+  always @(posedge clk_sys) begin
+    assume (!ro_tready && !rbus_l1_wr);
+    if (rst_sys_n) begin
+      c_refuse : cover (refuse);
+    end
+  end
+`else
+  always @(posedge clk_sys) begin
+    if (rst_sys_n) begin
+      c_header : cover (header && ro_tdata[37:36] == 2'd2);
+      c_last : cover (xfer && ro_tlast && sh_rd == 4'd2);
+    end
+  end
+`endif
+
+  // DUT STATE
+  wire [3:0] wr_ptr = u_dut.l1_wr_ptr_q;
+  wire [3:0] copy_ptr = u_dut.l1_copy_ptr_q;
+  wire [3:0] rd_ptr = u_dut.l1_rd_ptr_q;
+  wire [3:0] in_fifo = wr_ptr - rd_ptr;
+  wire [1:0] head_win = u_dut.l1_desc_q[rd_ptr[2:0]][37:36];
+  wire [3:0] head_evn = u_dut.l1_desc_q[rd_ptr[2:0]][3:0];
+  wire [1:0] copy_win = u_dut.l1_desc_q[copy_ptr[2:0]][37:36];
+
+  wire out_valid = u_dut.u_ro.ro_out_valid_q;
+  wire out_last = u_dut.u_ro.ro_out_last_q;
+  wire [63:0] out_data = u_dut.u_ro.ro_out_data_q;
+  wire skid_valid = u_dut.u_ro.ro_skid_valid_q;
+  wire skid_last = u_dut.u_ro.ro_skid_last_q;
+  wire [63:0] skid_data = u_dut.u_ro.ro_skid_data_q;
+  wire fly = u_dut.u_ro.ro_fly_q;
+  wire fly_last = u_dut.u_ro.ro_fly_last_q;
+  wire fly_header = u_dut.u_ro.ro_fly_kind_q == KIND_HEADER;
+  wire issue_header = u_dut.u_ro.ro_header_q;
+  wire [5:0] issue_pos = 6'd1 + 6'(u_dut.u_ro.ro_rec_q) * 6'(RB) + 6'(u_dut.u_ro.ro_beat_q);
+
+  // Beats held in the output stage, oldest first: out, skid, then the one
+  // in flight. An event has more beats than the stage holds, so at most one
+  // event boundary lies inside it.
+  wire [1:0] held = 2'(out_valid) + 2'(skid_valid) + 2'(fly);
+  wire out_header = out_valid && !in_event;
+  wire skid_header = skid_valid && out_last;
+  wire out_pos_last = skid_valid ? skid_last : fly && fly_last;
+  wire [5:0] out_pos = in_event ? beats : 6'd0;
+  wire [5:0] out_event_beats = in_event ? event_beats : 6'd1 + 6'(out_data[37:36]) * 6'(RB);
+  wire [5:0] head_event_beats = 6'd1 + 6'(head_win) * 6'(RB);
+  wire [2:0] held_lasts = 3'(out_valid && out_last) + 3'(skid_valid && skid_last) +
+      3'(fly && fly_last);
+  wire [2:0] held_headers = 3'(out_header) + 3'(skid_header) + 3'(fly && fly_header);
+  wire youngest_last = fly ? fly_last : skid_valid ? skid_last : out_valid && out_last;
+  wire [1:0] after_boundary = (out_valid && out_last) ? held - 2'd1 : held;
+
+  // INVARIANTS
+  // Relations between the reference, the descriptor FIFO, the copy state and
+  // the output stage that make the properties inductive.
+  always @(posedge clk_sys) begin
+    if (rst_sys_n) begin
+      // timing and configuration
+      i_phase : assert (tim_phase <= 4'd10 && (tim_run || tim_phase == 4'd0));
+      i_on : assert (on == u_dut.l1_on_q && (tim_run || !on));
+      i_seen : assert (seen == u_dut.l1_seen_q && (seen || !u_dut.l1_copy_next_q));
+      i_cfg : assert (u_dut.l1_thr_q != 3'd0 && u_dut.l1_win_q != 2'd0 &&
+                      u_dut.l1_act_win_q != 2'd0);
+
+      // counts
+      i_evn : assert (evn == u_dut.l1_evn_q[3:0]);
+      i_last_xfer : assert (last_xfer == u_dut.l1_last_xfer_q);
+      i_busy : assert (stored < 4'd7 || u_dut.l1_busy_q);
+      i_busy_before : assert (stored != 4'd8 || busy_before);
+      i_stored : assert (stored == in_fifo + 4'(held_lasts) + 4'(last_xfer));
+
+      // descriptor FIFO and copy
+      i_push : assert (sh_wr == wr_ptr && in_fifo <= 4'd8);
+      i_copy_count : assert (4'(wr_ptr - copy_ptr) == 4'(u_dut.l1_copy_q) +
+                             4'(u_dut.l1_copy_next_q) && 4'(wr_ptr - copy_ptr) <= in_fifo);
+      i_copy_phase : assert (!u_dut.l1_copy_q ||
+                             (tim_phase >= 4'd1 && tim_phase <= 4'd2 * copy_win + 4'd2));
+      i_head_copied : assert (issue_header || rd_ptr != copy_ptr);
+
+      // output stage
+      i_stage : assert (!(skid_valid && fly) && (out_valid || !skid_valid));
+      i_fly_header : assert (!(fly && fly_header) || !fly_last);
+
+      // headers
+      i_headers : assert (4'(sh_rd + 4'(held_headers)) == 4'(rd_ptr + 4'(!issue_header)));
+      i_read_range : assert (4'(sh_rd - rd_ptr) <= in_fifo);
+      i_out_header : assert (!out_header || (!out_last && out_data[3:0] == head_evn &&
+                                             out_data[37:36] == head_win));
+      i_skid_header : assert (!skid_header || (!skid_last && skid_data[3:0] == head_evn &&
+                                               skid_data[37:36] == head_win));
+
+      // beats
+      i_event : assert (!in_event ? beats == 6'd0 : (beats != 6'd0 && beats < event_beats &&
+                                      (held_lasts != 3'd0 || event_beats == head_event_beats)));
+      i_event_len : assert (!in_event || event_beats == 6'(1 + RB) ||
+                            event_beats == 6'(1 + 2 * RB) || event_beats == 6'(1 + 3 * RB));
+      i_out_last : assert (!out_valid || out_last == (in_event && beats + 6'd1 == event_beats));
+      i_skid_last : assert (!skid_valid || out_last ||
+                            skid_last == (out_pos + 6'd2 == out_event_beats));
+      i_fly_after_out : assert (!(fly && out_valid) ||
+                                (out_last ? fly_header :
+                                 (!fly_header && fly_last == (out_pos + 6'd2 == out_event_beats))));
+      i_fly_alone : assert (!(fly && !out_valid) ||
+                            (fly_header ? !in_event :
+                             (in_event && fly_last == (beats + 6'd1 == event_beats))));
+      i_issue_idle : assert (!issue_header || youngest_last || (held == 2'd0 && !in_event));
+      i_issue_pos : assert (issue_header || (!youngest_last &&
+                                             u_dut.u_ro.ro_rec_q < head_win &&
+                                             u_dut.u_ro.ro_beat_q < 4'(RB) &&
+                                             issue_pos == 6'(after_boundary) +
+                                             ((held_lasts == 3'd0) ? out_pos : 6'd0)));
+    end
+  end
+
+  // Every descriptor in the FIFO has a legal window and carries the event
+  // number of the reference.
+  genvar slot;
+  for (slot = 0; slot < 8; slot++) begin : g_slot
+    wire live = {1'b0, 3'(slot - rd_ptr[2:0])} < in_fifo;
+
+    always @(posedge clk_sys) begin
+      if (rst_sys_n) begin
+        i_desc : assert (!live || (u_dut.l1_desc_q[slot][37:36] != 2'd0 &&
+                                   u_dut.l1_desc_q[slot][3:0] == shadow[slot]));
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,62 @@
+# LEVEL-1 PIPELINE UNIT TEST AND PROOF
+# Only variables of this fragment are used, so make -f mk/l1.mk works too.
+BUILD ?= build
+L1_BUILD := $(BUILD)/l1
+L1_VERILATOR ?= verilator
+L1_SBY ?= sby
+L1_SEED ?= 1
+L1_BUILDS := small large
+L1_PARAMS_large := -GNUM_BARREL=32 -GNUM_ENDCAP=72
+L1_PARAMS_small := -GNUM_BARREL=8 -GNUM_ENDCAP=16
+L1_RTL := rtl/smp_l1.v rtl/smp_l1_rec.v rtl/smp_l1_ro.v rtl/smp_ram_sp.v
+L1_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v
+L1_SOURCES := dv/unit/l1/tb_smp_l1.sv dv/checkers/smp_l1_chk.sv \
+              $(L1_RTL) $(L1_MODELS)
+L1_DEPS := $(L1_SOURCES) $(wildcard rtl/include/*.vh) rtl/lint/verilator.vlt
+L1_VLT_FLAGS := $(VLT_MUTANT_FLAGS) $(VLT_COVER_FLAGS) --binary --timing -Wall --assert -j $(or $(VLT_JOBS),0) $(VLT_OPT_FLAGS) \
+                --x-assign unique --x-initial unique -Wno-UNUSEDPARAM \
+                +incdir+rtl/include rtl/lint/verilator.vlt
+L1_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(L1_SEED)
+
+.PHONY: test-l1 test-l1-build formal-l1
+
+test-l1-build: $(foreach b,$(L1_BUILDS),$(L1_BUILD)/$(b)/Vtb_smp_l1)
+
+$(foreach b,$(L1_BUILDS),$(L1_BUILD)/$(b)/Vtb_smp_l1): $(L1_BUILD)/%/Vtb_smp_l1: $(L1_DEPS)
+	@mkdir -p $(@D)
+	$(L1_VERILATOR) $(L1_VLT_FLAGS) $(L1_PARAMS_$*) -GSEED=$(L1_SEED) --top-module tb_smp_l1 \
+	  -Mdir $(@D) -o Vtb_smp_l1 $(L1_SOURCES) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+test-l1: test-l1-build
+	@status=0; \
+	for b in $(L1_BUILDS); do \
+	  ./$(L1_BUILD)/$$b/Vtb_smp_l1 $(L1_RUN_FLAGS) $(call COVER_FILE,test-l1.$$b) || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS: test-l1"; \
+	else echo "FAIL: test-l1 a testbench run failed, see above"; exit 1; fi
+
+TEST_TARGETS += test-l1
+
+# Proof of event order, no loss or duplication and busy before a refusal by
+# k-induction, and the covers that show the events it speaks of do happen.
+L1_FORMAL_TASKS := prove large stream full
+
+formal-l1:
+	@rm -rf $(BUILD)/formal-l1
+	@mkdir -p $(BUILD)/formal-l1
+	@status=0; \
+	for t in $(L1_FORMAL_TASKS); do \
+	  if $(L1_SBY) -f -d $(BUILD)/formal-l1/$$t formal/l1/smp_l1.sby $$t > $(BUILD)/formal-l1/$$t.log 2>&1 && \
+	    grep -q "DONE (PASS" $(BUILD)/formal-l1/$$t.log; then \
+	    case $$t in prove|large) echo "formal-l1 $$t: proven by k-induction at depth 4";; \
+	      *) echo "formal-l1 $$t: every cover reached";; esac; \
+	  else \
+	    tail -n 20 $(BUILD)/formal-l1/$$t.log; \
+	    echo "formal-l1 $$t: not proven, see $(BUILD)/formal-l1/$$t.log"; \
+	    status=1; \
+	  fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS: formal-l1"; \
+	else echo "FAIL: formal-l1 a task did not pass"; exit 1; fi
+
+FORMAL_TARGETS += formal-l1

@@ -1,0 +1,387 @@
+// Level-1 pipeline, derandomizer, busy and AXI4-Stream readout.
+module smp_l1 #(
+    parameter integer NUM_BARREL = 8,
+    parameter integer NUM_ENDCAP = 16,
+    parameter integer XING_AW = 7  // pipeline depth of 2**XING_AW crossings
+) (
+    clk_sys,
+    rst_sys_n,
+    tim_run,
+    tim_strobe,
+    tim_last,
+    tim_phase,
+    tim_bc,
+    tim_l1a,
+    tim_ecr,
+    cfg_orbit_len,
+    cfg_trig_age,
+    srt_top_rec_q,
+    mlt_count_q,
+    dec_used_q,
+    rbus_addr,
+    rbus_wdata,
+    rbus_wmask,
+    rbus_l1_wr,
+    rbus_l1_rdata,
+    rbus_l1_refuse,
+    l1_irq,
+    ro_tdata,
+    ro_tvalid,
+    ro_tready,
+    ro_tlast,
+    busy
+);
+
+  `include "smp_defs.vh"
+  `include "smp_build.vh"
+  `include "smp_regmap.vh"
+
+  localparam integer REC_W = SMP_REC_W;
+  localparam integer PAIR_W = 2 * REC_W;
+  localparam integer INFO_W = SMP_BCID_W + SMP_MULT_VEC_W;
+  localparam integer PAIRS = SMP_NUM_OUT / 2;
+
+  // MEMORY WORD
+  // A record is two words. One macro column is enough when half the pairs
+  // fit a word together with the BCID and multiplicities.
+  localparam integer MEM_W = ((PAIR_W * PAIRS / 2 + INFO_W <= 256) &&
+                              (PAIR_W * PAIRS / 2 + SMP_NL <= 256)) ? 256 : 512;
+  localparam integer PAIRS0_FIT = (MEM_W - INFO_W) / PAIR_W;
+  localparam integer PAIRS0 = (PAIRS0_FIT > PAIRS) ? PAIRS : PAIRS0_FIT;
+
+  // EVENTS
+  localparam integer EVN_W = 24;
+  localparam integer SLOTS = 8;
+  localparam [3:0] SLOTS_FULL = 4'd8;
+  localparam integer DESC_W = EVN_W + SMP_BCID_W + 2 + 7 + 1 + 2;
+
+  // REGISTERS, word addresses inside the region
+  localparam [15:0] REG_CFG = SMP_L1_CFG - SMP_L1_BASE;
+  localparam [15:0] REG_STATUS = SMP_L1_STATUS - SMP_L1_BASE;
+  localparam [15:0] REG_EVCNT = SMP_L1_EVCNT - SMP_L1_BASE;
+  localparam [15:0] REG_OVF = SMP_L1_OVF - SMP_L1_BASE;
+  localparam [15:0] REG_STICKY = SMP_L1_STICKY - SMP_L1_BASE;
+  localparam [6:0] RESET_LATENCY = SMP_L1_CFG_RESET[SMP_L1_CFG_LATENCY_LSB+:7];
+  localparam [1:0] RESET_WINDOW = SMP_L1_CFG_RESET[SMP_L1_CFG_WINDOW_LSB+:2];
+  localparam [2:0] RESET_BUSY_THR = SMP_L1_CFG_RESET[SMP_L1_CFG_BUSY_THR_LSB+:3];
+
+  input clk_sys;
+  input rst_sys_n;
+  input tim_run;
+  input tim_strobe;
+  input tim_last;
+  input [3:0] tim_phase;
+  input [SMP_BCID_W-1:0] tim_bc;
+  input tim_l1a;
+  input tim_ecr;
+  input [SMP_BCID_W-1:0] cfg_orbit_len;
+  input [SMP_BCID_W-1:0] cfg_trig_age;
+  input [SMP_NUM_OUT*REC_W-1:0] srt_top_rec_q;
+  input [SMP_MULT_VEC_W-1:0] mlt_count_q;
+  input [SMP_NL-1:0] dec_used_q;
+  input [SMP_RBUS_AW-1:0] rbus_addr;
+  input [31:0] rbus_wdata;
+  input [31:0] rbus_wmask;
+  input rbus_l1_wr;
+  output [31:0] rbus_l1_rdata;
+  output rbus_l1_refuse;
+  output l1_irq;
+  output [SMP_TX_W-1:0] ro_tdata;
+  output ro_tvalid;
+  input ro_tready;
+  output ro_tlast;
+  output busy;
+
+  // CROSSING COUNT
+  // Crossing 0 starts at the first strobe. FILLED is set at the strobe edge
+  // of crossing 2**XING_AW + 2, when every address holds a record.
+  reg l1_on_q;
+  reg [XING_AW-1:0] l1_xing_q;  // crossing number modulo the depth
+  reg l1_wrapped_q;  // crossing number reached the depth
+  reg l1_filled_q;
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      l1_on_q <= 1'b0;
+      l1_xing_q <= {XING_AW{1'b0}};
+      l1_wrapped_q <= 1'b0;
+      l1_filled_q <= 1'b0;
+    end else begin
+      if (tim_strobe) l1_on_q <= 1'b1;
+      if (tim_last && l1_on_q) begin
+        l1_xing_q <= l1_xing_q + {{(XING_AW - 1) {1'b0}}, 1'b1};
+        if (&l1_xing_q) l1_wrapped_q <= 1'b1;
+        if (l1_wrapped_q && (l1_xing_q == {{(XING_AW - 1) {1'b0}}, 1'b1})) l1_filled_q <= 1'b1;
+      end
+    end
+  end
+
+  // The TTC pulses arrive one cycle after the port sample, so the bunch
+  // counter is delayed to match, and a pulse seen in cycle 0 belongs to the
+  // previous crossing.
+  reg [SMP_BCID_W-1:0] l1_bc_q;
+
+  always @(posedge clk_sys) begin
+    l1_bc_q <= tim_bc;
+  end
+
+  // CONFIGURATION
+  reg [6:0] l1_lat_q;
+  reg [1:0] l1_win_q;
+  reg [2:0] l1_thr_q;
+  reg [6:0] l1_act_lat_q;  // values for L1As of the current crossing
+  reg [1:0] l1_act_win_q;
+
+  wire [31:0] l1_cfg_word = {17'd0, l1_thr_q, 2'd0, l1_win_q, 1'b0, l1_lat_q};
+  wire [6:0] l1_new_lat = (l1_lat_q & ~rbus_wmask[SMP_L1_CFG_LATENCY_LSB+:7]) |
+      (rbus_wdata[SMP_L1_CFG_LATENCY_LSB+:7] & rbus_wmask[SMP_L1_CFG_LATENCY_LSB+:7]);
+  wire [1:0] l1_new_win = (l1_win_q & ~rbus_wmask[SMP_L1_CFG_WINDOW_LSB+:2]) |
+      (rbus_wdata[SMP_L1_CFG_WINDOW_LSB+:2] & rbus_wmask[SMP_L1_CFG_WINDOW_LSB+:2]);
+  wire [2:0] l1_new_thr = (l1_thr_q & ~rbus_wmask[SMP_L1_CFG_BUSY_THR_LSB+:3]) |
+      (rbus_wdata[SMP_L1_CFG_BUSY_THR_LSB+:3] & rbus_wmask[SMP_L1_CFG_BUSY_THR_LSB+:3]);
+  wire l1_cfg_bad = (l1_new_win == 2'd0) || ({5'd0, l1_new_win} >= l1_new_lat) ||
+      (l1_new_thr == 3'd0);
+
+  wire l1_wr_cfg = rbus_l1_wr && (rbus_addr == REG_CFG[SMP_RBUS_AW+1:2]);
+  wire l1_wr_ovf = rbus_l1_wr && (rbus_addr == REG_OVF[SMP_RBUS_AW+1:2]) && (|rbus_wmask);
+  wire l1_wr_sticky = rbus_l1_wr && (rbus_addr == REG_STICKY[SMP_RBUS_AW+1:2]);
+  wire l1_clr_overflow = l1_wr_sticky && rbus_wdata[SMP_L1_STICKY_OVERFLOW] &&
+      rbus_wmask[SMP_L1_STICKY_OVERFLOW];
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      l1_lat_q <= RESET_LATENCY;
+      l1_win_q <= RESET_WINDOW;
+      l1_thr_q <= RESET_BUSY_THR;
+      l1_act_lat_q <= RESET_LATENCY;
+      l1_act_win_q <= RESET_WINDOW;
+    end else begin
+      if (l1_wr_cfg && !l1_cfg_bad) begin
+        l1_lat_q <= l1_new_lat;
+        l1_win_q <= l1_new_win;
+        l1_thr_q <= l1_new_thr;
+      end
+      if (tim_strobe) begin
+        l1_act_lat_q <= l1_lat_q;
+        l1_act_win_q <= l1_win_q;
+      end
+    end
+  end
+
+  // LEVEL-1 ACCEPT
+  // Only the first L1A of a crossing is taken.
+  reg l1_seen_q;  // an L1A of the current crossing was taken
+  reg [3:0] l1_stored_q;  // stored events of the previous cycle
+  reg l1_last_xfer_q;
+  reg [EVN_W-1:0] l1_evn_q;
+  reg l1_lost_q;
+  reg [15:0] l1_ovf_q;
+  reg l1_ovf_wr_q;
+  reg l1_sticky_q;
+  reg l1_busy_q;
+
+  wire l1_arrive = tim_l1a && l1_on_q && !l1_seen_q;
+  wire l1_full = (l1_stored_q == SLOTS_FULL);
+  wire l1_refuse = l1_arrive && l1_full;
+  wire l1_accept = l1_arrive && !l1_full;
+  wire [3:0] l1_stored_next = l1_stored_q + {3'd0, l1_accept} - {3'd0, l1_last_xfer_q};
+  wire [EVN_W-1:0] l1_evn_base = tim_ecr ? {EVN_W{1'b0}} : l1_evn_q;
+  wire [EVN_W-1:0] l1_evn_next = l1_evn_base + {{(EVN_W - 1) {1'b0}}, l1_arrive};
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      l1_seen_q <= 1'b0;
+      l1_stored_q <= 4'd0;
+      l1_evn_q <= {EVN_W{1'b0}};
+      l1_lost_q <= 1'b0;
+      l1_ovf_q <= 16'd0;
+      l1_ovf_wr_q <= 1'b0;
+      l1_sticky_q <= 1'b0;
+      l1_busy_q <= 1'b1;
+    end else begin
+      if (tim_strobe) l1_seen_q <= 1'b0;
+      else if (tim_l1a && l1_on_q) l1_seen_q <= 1'b1;
+      l1_stored_q <= l1_stored_next;
+      l1_evn_q <= l1_evn_next;
+      if (l1_refuse) l1_lost_q <= 1'b1;
+      else if (l1_accept) l1_lost_q <= 1'b0;
+
+      // The refusal is seen one cycle after its port sample, so an L1_OVF
+      // write in the previous cycle met it and drops it from the count.
+      l1_ovf_wr_q <= l1_wr_ovf;
+      if (l1_wr_ovf) l1_ovf_q <= 16'd0;
+      else if (l1_refuse && !l1_ovf_wr_q && !(&l1_ovf_q)) l1_ovf_q <= l1_ovf_q + 16'd1;
+
+      // For the same reason a clear in this cycle came after the refusal.
+      l1_sticky_q <= (l1_sticky_q || l1_refuse) && !l1_clr_overflow;
+
+      l1_busy_q   <= (l1_stored_next >= {1'b0, l1_thr_q}) || !l1_filled_q;
+    end
+  end
+
+  // UNWRITTEN RECORDS
+  // Records before crossing 0 lead the window, so a count of them is enough.
+  wire [XING_AW-1:0] l1_l1a_xing = tim_strobe ? l1_xing_q - {{(XING_AW - 1) {1'b0}}, 1'b1} :
+      l1_xing_q;
+  wire [7:0] l1_young = {1'b0, l1_act_lat_q} - {{(8 - XING_AW) {1'b0}}, l1_l1a_xing};
+  wire l1_reaches_unwritten = !l1_wrapped_q && !l1_young[7] && (l1_young != 8'd0);
+  wire [1:0] l1_unwritten = !l1_reaches_unwritten ? 2'd0 :
+      (l1_young >= {6'd0, l1_act_win_q}) ? l1_act_win_q : l1_young[1:0];
+
+  // DESCRIPTOR FIFO
+  // Pointers carry a wrap bit. Events are pushed on accept, copied in order
+  // and popped when their last beat is issued.
+  reg [DESC_W-1:0] l1_desc_q[0:SLOTS-1];
+  reg [3:0] l1_wr_ptr_q;
+  reg [3:0] l1_copy_ptr_q;
+  reg [3:0] l1_rd_ptr_q;
+  wire l1_ro_pop;
+
+  always @(posedge clk_sys) begin
+    if (l1_accept) begin
+      l1_desc_q[l1_wr_ptr_q[2:0]] <= {
+        l1_unwritten, l1_lost_q, l1_act_lat_q, l1_act_win_q, l1_bc_q, l1_evn_base
+      };
+    end
+  end
+
+  wire [8:0] l1_copy_desc = l1_desc_q[l1_copy_ptr_q[2:0]][EVN_W+SMP_BCID_W+:9];
+  wire [DESC_W-1:0] l1_head_desc = l1_desc_q[l1_rd_ptr_q[2:0]];
+  wire [1:0] l1_copy_win = l1_copy_desc[1:0];
+  wire [6:0] l1_copy_lat = l1_copy_desc[8:2];
+  wire [1:0] l1_head_win = l1_head_desc[EVN_W+SMP_BCID_W+:2];
+  wire [6:0] l1_head_lat = l1_head_desc[EVN_W+SMP_BCID_W+2+:7];
+  wire l1_head_lost = l1_head_desc[EVN_W+SMP_BCID_W+9];
+  wire [1:0] l1_head_unwritten = l1_head_desc[EVN_W+SMP_BCID_W+10+:2];
+  wire l1_head_ready = (l1_rd_ptr_q != l1_copy_ptr_q);
+
+  wire [SMP_TX_W-1:0] l1_head_beat = {
+    14'd0,
+    (l1_head_unwritten != 2'd0),
+    l1_head_lost,
+    1'b0,
+    l1_head_lat,
+    2'd0,
+    l1_head_win,
+    l1_head_desc[EVN_W+:SMP_BCID_W],
+    l1_head_desc[EVN_W-1:0]
+  };
+
+  // COPY
+  // The window of an L1A in crossing t is read in cycles 2 to 2W + 1 of
+  // crossing t + 1 and written to its slot one cycle later.
+  reg l1_copy_next_q;  // accepted L1A of this crossing
+  reg l1_copy_q;  // copy runs in this crossing
+  reg [XING_AW-1:0] l1_copy_rec_q;
+
+  wire [3:0] l1_copy_end = {1'b0, l1_copy_win, 1'b0} + 4'd2;
+  wire l1_pm_rd = l1_copy_q && (tim_phase >= 4'd2) && (tim_phase < l1_copy_end);
+  wire l1_dm_wr = l1_copy_q && (tim_phase >= 4'd3) && (tim_phase <= l1_copy_end);
+  wire [2:0] l1_dm_step = tim_phase[2:0] - 3'd3;
+  wire [5:0] l1_dm_wr_addr = {l1_copy_ptr_q[2:0], l1_dm_step[2:1], l1_dm_step[0]};
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      l1_copy_next_q <= 1'b0;
+      l1_copy_q <= 1'b0;
+      l1_copy_rec_q <= {XING_AW{1'b0}};
+      l1_wr_ptr_q <= 4'd0;
+      l1_copy_ptr_q <= 4'd0;
+      l1_rd_ptr_q <= 4'd0;
+    end else begin
+      if (tim_strobe) begin
+        l1_copy_q <= l1_copy_next_q || l1_accept;
+        l1_copy_next_q <= 1'b0;
+      end else begin
+        if (l1_accept) l1_copy_next_q <= 1'b1;
+        if (l1_dm_wr && (tim_phase == l1_copy_end)) begin
+          l1_copy_q <= 1'b0;
+          l1_copy_ptr_q <= l1_copy_ptr_q + 4'd1;
+        end
+      end
+      if (tim_phase == 4'd1) l1_copy_rec_q <= l1_xing_q + ~l1_copy_lat[XING_AW-1:0];
+      else if (l1_pm_rd && tim_phase[0])
+        l1_copy_rec_q <= l1_copy_rec_q + {{(XING_AW - 1) {1'b0}}, 1'b1};
+      if (l1_accept) l1_wr_ptr_q <= l1_wr_ptr_q + 4'd1;
+      if (l1_ro_pop) l1_rd_ptr_q <= l1_rd_ptr_q + 4'd1;
+    end
+  end
+
+  // PIPELINE
+  wire [MEM_W-1:0] l1_pm_rdata;
+
+  smp_l1_rec #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP),
+      .XING_AW   (XING_AW),
+      .MEM_W     (MEM_W),
+      .PAIRS0    (PAIRS0)
+  ) u_rec (
+      .clk_sys      (clk_sys),
+      .tim_run      (tim_run),
+      .tim_phase    (tim_phase),
+      .tim_bc       (tim_bc),
+      .cfg_trig_age (cfg_trig_age),
+      .cfg_orbit_len(cfg_orbit_len),
+      .srt_top_rec_q(srt_top_rec_q),
+      .mlt_count_q  (mlt_count_q),
+      .dec_used_q   (dec_used_q),
+      .l1_on_q      (l1_on_q),
+      .l1_xing_q    (l1_xing_q),
+      .l1_pm_rd     (l1_pm_rd),
+      .l1_pm_rd_addr({l1_copy_rec_q, tim_phase[0]}),
+      .l1_pm_rdata  (l1_pm_rdata)
+  );
+
+  // READOUT
+  wire l1_ro_last_xfer;
+
+  smp_l1_ro #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP),
+      .MEM_W     (MEM_W),
+      .PAIRS0    (PAIRS0)
+  ) u_ro (
+      .clk_sys          (clk_sys),
+      .rst_sys_n        (rst_sys_n),
+      .l1_dm_wr         (l1_dm_wr),
+      .l1_dm_wr_addr    (l1_dm_wr_addr),
+      .l1_dm_wdata      (l1_pm_rdata),
+      .l1_head_ready    (l1_head_ready),
+      .l1_head_slot     (l1_rd_ptr_q[2:0]),
+      .l1_head_win      (l1_head_win),
+      .l1_head_unwritten(l1_head_unwritten),
+      .l1_head_beat     (l1_head_beat),
+      .l1_ro_pop        (l1_ro_pop),
+      .l1_ro_last_xfer  (l1_ro_last_xfer),
+      .ro_tdata         (ro_tdata),
+      .ro_tvalid        (ro_tvalid),
+      .ro_tready        (ro_tready),
+      .ro_tlast         (ro_tlast)
+  );
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) l1_last_xfer_q <= 1'b0;
+    else l1_last_xfer_q <= l1_ro_last_xfer;
+  end
+
+  // REGISTER READ
+  reg [31:0] l1_rdata;
+
+  always @* begin
+    case (rbus_addr)
+      REG_CFG[SMP_RBUS_AW+1:2]: l1_rdata = l1_cfg_word;
+      REG_STATUS[SMP_RBUS_AW+1:2]: l1_rdata = {26'd0, l1_filled_q, l1_busy_q, l1_stored_next};
+      REG_EVCNT[SMP_RBUS_AW+1:2]: l1_rdata = {{(32 - EVN_W) {1'b0}}, l1_evn_next};
+      REG_OVF[SMP_RBUS_AW+1:2]: l1_rdata = {16'd0, l1_ovf_q};
+      REG_STICKY[SMP_RBUS_AW+1:2]: l1_rdata = {31'd0, l1_sticky_q};
+      default: l1_rdata = 32'd0;
+    endcase
+  end
+
+  assign rbus_l1_rdata = l1_rdata;
+  assign rbus_l1_refuse = l1_wr_cfg && l1_cfg_bad;
+  assign l1_irq = l1_sticky_q;
+  assign busy = l1_busy_q;
+
+endmodule
