@@ -2,20 +2,25 @@
 # One testbench binary per build, shared by every test of that build. A run
 # writes stim.log, tx.log and sim.log under build/verif/<target>/, then the
 # reference model checks the TX frames. Usable alone with make -f mk/top.mk.
-TOP_OUT := build/verif
+BUILD ?= build
+TOP_OUT := $(BUILD)/verif
 TOP_VERILATOR ?= verilator
 TOP_PYTHON ?= python3
 TOP_VLT_EXTRA ?=
 # The generated C++ is compiled at -O1, its start-up code at -O0. This builds the large
 # testbench in about a third of the time of the default -Os and it runs no slower.
-TOP_VLT_FLAGS := --binary --timing -Wall --assert -j 0 --x-assign unique --x-initial unique \
+TOP_VLT_FLAGS := --binary --timing -Wall --assert --x-assign unique --x-initial unique \
                  -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1' \
-                 $(VLT_MUTANT_FLAGS) $(TOP_VLT_EXTRA) +incdir+rtl/include +incdir+dv/top rtl/lint/verilator.vlt
-TOP_TB := dv/top/smp_tb_pkg.sv dv/top/smp_tb_if.sv dv/top/smp_tb_env_pkg.sv dv/top/smp_tb_link.sv \
-          dv/top/smp_tb_txmon.sv dv/top/tb_smp_top.sv
+                 $(VLT_MUTANT_FLAGS) $(VLT_COVER_FLAGS) $(TOP_VLT_EXTRA) +incdir+rtl/include +incdir+dv/top rtl/lint/verilator.vlt
+TOP_TB := dv/top/tb_smp_top.vlt dv/top/smp_tb_pkg.sv dv/top/smp_tb_if.sv dv/top/smp_tb_env_pkg.sv dv/top/smp_tb_link.sv \
+          dv/top/smp_tb_txmon.sv dv/top/smp_tb_romon.sv dv/top/tb_smp_top.sv
 TOP_TB_DEPS := $(TOP_TB) $(wildcard dv/top/*.svh) $(wildcard dv/checkers/smp_*_chk.sv) \
                $(wildcard rtl/*.v rtl/include/*.vh rtl/*.f) $(wildcard dv/models/*.v)
 TOP_PARAMS_small := -GNUM_BARREL=8 -GNUM_ENDCAP=16
+# The large testbench is the longest build of make test, so it may take more
+# Verilator jobs than the others.
+TOP_JOBS_small = $(or $(VLT_JOBS),0)
+TOP_JOBS_large = $(or $(VLT_JOBS_LONG),$(VLT_JOBS),0)
 TOP_PARAMS_large := -GNUM_BARREL=32 -GNUM_ENDCAP=72
 TOP_MODEL := dv/model/smp_check.py
 TOP_MODEL_DEPS := $(wildcard dv/model/*.py)
@@ -25,11 +30,11 @@ TOP_MODEL_DEPS := $(wildcard dv/model/*.py)
 $(TOP_OUT)/%/Vtb_smp_top: $(TOP_TB_DEPS)
 	@mkdir -p $(TOP_OUT)
 	@flock $(TOP_OUT)/$*.lock $(MAKE) -f mk/top.mk $(TOP_OUT)/$*/built.stamp \
-	  TOP_VLT_EXTRA='$(TOP_VLT_EXTRA)' VLT_MUTANT_FLAGS='$(VLT_MUTANT_FLAGS)'
+	  TOP_VLT_EXTRA='$(TOP_VLT_EXTRA)' VLT_MUTANT_FLAGS='$(VLT_MUTANT_FLAGS)' VLT_COVER_FLAGS='$(VLT_COVER_FLAGS)'
 
 $(TOP_OUT)/%/built.stamp: $(TOP_TB_DEPS)
 	@mkdir -p $(@D)
-	$(TOP_VERILATOR) $(TOP_VLT_FLAGS) $(TOP_PARAMS_$*) --top-module tb_smp_top -Mdir $(@D) \
+	$(TOP_VERILATOR) $(TOP_VLT_FLAGS) -j $(TOP_JOBS_$*) $(TOP_PARAMS_$*) --top-module tb_smp_top -Mdir $(@D) \
 	  -o Vtb_smp_top $(TOP_TB) -f rtl/smp_$*.f $(wildcard dv/models/*.v) \
 	  $(wildcard dv/checkers/smp_*_chk.sv) > $(@D)/build.log 2>&1 || \
 	  { tail -n 40 $(@D)/build.log; exit 1; }
@@ -45,7 +50,7 @@ $(1): $(1)-build $(TOP_MODEL_DEPS)
 	@rm -rf $(TOP_OUT)/$(1)
 	@mkdir -p $(TOP_OUT)/$(1)
 	@$(TOP_OUT)/$(2)/Vtb_smp_top +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
-	  +test=$(4) +watchdog=$(5) +logdir=$(TOP_OUT)/$(1) $(7) > $(TOP_OUT)/$(1)/sim.log 2>&1 || true
+	  +test=$(4) +watchdog=$(5) +logdir=$(TOP_OUT)/$(1) $(7) $(call COVER_FILE,$(1)) > $(TOP_OUT)/$(1)/sim.log 2>&1 || true
 	@grep -E '^(ERROR|SIM-|cal:|map:|sweep:|oldest:|corner:|admit:|stopclk:|calerr:|%Error|%Warning)' \
 	  $(TOP_OUT)/$(1)/sim.log || true
 	@$(TOP_PYTHON) $(TOP_MODEL) $(TOP_OUT)/$(1) --name $(1) $(6)
@@ -72,3 +77,8 @@ test-top-model:
 TEST_TARGETS += test-top-model test-top-e2e test-top-e2e-large test-top-sweep test-top-phyreset \
                 test-top-corner test-top-errors test-top-resets test-top-stopclk test-top-admit \
                 test-top-calerr
+# The large testbench takes the longest to build.
+TEST_FIRST += test-top-e2e-large
+
+# Fragments read before this one queue their TOP_TEST calls in TOP_LATE_RULES.
+$(foreach rules,$(TOP_LATE_RULES),$(eval $(value $(rules))))

@@ -10,11 +10,13 @@ from collections import defaultdict
 from smp_model import (Build, T_SYS_FS, TX_START_LIMIT, TX_WORDS, XING_FS, CYC_PER_XING,
                        crc8, word_bytes, sys_edge_fs, tx_frames)
 from smp_regs import RegModel
+from smp_l1_model import check_readout, l1_register
 
 MAX_FRAME_AGE_FS = 8 * XING_FS
-BUSY_CROSSINGS = 4
-# A link reset or an alignment request changes UP from the cycle in which it is seen, so the
-# crossing whose cycles 0 to 5 it meets may use the link in part. Reset synchronizer: 3 cycles.
+# A link reset, a stopped clock or an alignment request changes UP from the cycle in which it is
+# seen, so the crossings around it may use the link or not. Admission is sampled once per
+# crossing, so a link that is used is used whole and the TX frames are checked exactly.
+# Reset synchronizer: 3 cycles.
 TRANSITION_BEFORE_CYCLES = 3
 TRANSITION_AFTER_CYCLES = 6
 SLOT_IN_USE_CYCLES = 5
@@ -36,10 +38,9 @@ class Frame:
 
 
 class Strobe:
-    __slots__ = ("edge", "bc", "snap", "check", "dontcare", "label", "phases", "cut", "busy", "transition",
-                 "refill")
+    __slots__ = ("edge", "bc", "snap", "check", "dontcare", "label", "phases", "cut", "busy", "transition")
 
-    def __init__(self, edge, bc, snap, check, dontcare, label, phases, busy, refill):
+    def __init__(self, edge, bc, snap, check, dontcare, label, phases, busy):
         self.edge = edge
         self.bc = bc
         self.snap = snap
@@ -49,7 +50,6 @@ class Strobe:
         self.phases = phases
         self.cut = False
         self.busy = busy
-        self.refill = refill
         self.transition = set()
 
 
@@ -83,6 +83,7 @@ class Checker:
         self.error_count = defaultdict(int)
         self.cover = defaultdict(int)
         self.notes = []
+        self.readout = False
 
     # REPORTING
     def error(self, kind, text):
@@ -112,7 +113,7 @@ class Checker:
                     self.frames_by_bunch[(frame.link, frame.bunch)] = frame
                 elif kind == "end":
                     self.end_edge = int(fields[2])
-                elif kind in ("apb", "bcr", "rsys", "chk", "dc", "point", "phase", "lrst", "lstop", "pulse"):
+                elif kind in ("apb", "bcr", "rsys", "chk", "dc", "point", "phase", "lrst", "lstop", "pulse", "calcfg"):
                     self.events.append((int(fields[1]), seq, kind, fields))
                     seq += 1
                 else:
@@ -155,7 +156,7 @@ class Checker:
         release_edge = None
         next_strobe = None
         bc = 0
-        bcr_pending = False
+        bcr_load_edge = None
         check = False
         dontcare = frozenset()
         label = ""
@@ -164,25 +165,24 @@ class Checker:
         pulses = []
 
         def emit_until(limit_fs):
-            nonlocal next_strobe, bc, bcr_pending
+            nonlocal next_strobe, bc, bcr_load_edge
             while running and sys_edge_fs(next_strobe) <= limit_fs:
-                if bcr_pending:
+                if bcr_load_edge is not None and next_strobe >= bcr_load_edge:
                     bc = snap.bc_load
-                    bcr_pending = False
+                    bcr_load_edge = None
                 else:
                     bc = 0 if bc + 1 == snap.orbit else (bc + 1) & 0xFFF
+                # Alignment is busy until the read pointer advances onto slot 0 in crossing
+                # 2 + (6 - RD_OFFSET) mod 8, the first such advance at least two crossings
+                # after the pulse, and admission is sampled at the strobe edge, so the link
+                # is first used in the crossing after that.
                 busy = set()
-                refill = set()
                 for first, links in pulses:
                     crossing = (next_strobe - first) // CYC_PER_XING
-                    if 0 <= crossing < BUSY_CROSSINGS:
-                        busy |= links
-                    # slot 0, the first one written after the pulse, is read in crossing 8 - RD_OFFSET
                     for link in links:
-                        if BUSY_CROSSINGS <= crossing < ((8 - snap.rd_offset[link]) % 8 or 8):
-                            refill.add(link)
-                self.strobes[next_strobe] = Strobe(next_strobe, bc, snap, check, dontcare, label, phases, busy,
-                                                   refill)
+                        if 0 <= crossing <= 2 + (6 - snap.rd_offset[link]) % 8:
+                            busy.add(link)
+                self.strobes[next_strobe] = Strobe(next_strobe, bc, snap, check, dontcare, label, phases, busy)
                 epoch["strobes"].append(next_strobe)
                 next_strobe += CYC_PER_XING
 
@@ -191,6 +191,8 @@ class Checker:
             if kind == "apb":
                 edge, rw, addr, data, strb, slverr = (int(fields[2]), fields[3], int(fields[4], 16),
                                                       int(fields[5], 16), int(fields[6], 16), int(fields[7]))
+                if l1_register(addr):
+                    continue
                 if rw == "w":
                     before = snap
                     expect = regs.write(addr, data, strb)
@@ -199,7 +201,7 @@ class Checker:
                             regs.apply_busy_write(expect[1], expect[2])
                         else:
                             self.cover["wr_delay_refused_busy"] += 1
-                    elif expect != slverr:
+                    elif expect is not None and expect != slverr:
                         self.error("register", f"write {addr:#06x} data {data:#010x} strb {strb:x} "
                                    f"at edge {edge}: PSLVERR {slverr}, expected {expect}")
                     snap = Snapshot(regs)
@@ -209,7 +211,7 @@ class Checker:
                     if slverr:
                         self.error("register", f"read {addr:#06x} at edge {edge} has PSLVERR")
                     expect = regs.read(addr)
-                    if expect is not None and expect != data:
+                    if expect is not None and (expect ^ data) & regs.care(addr):
                         self.error("register", f"read {addr:#06x} at edge {edge}: {data:#010x}, "
                                    f"expected {expect:#010x}")
             elif kind == "bcr":
@@ -219,18 +221,21 @@ class Checker:
                 if release_edge is not None and edge + 1 <= release_edge + RESET_RELEASE_EDGES:
                     self.error("tb", f"BCR at edge {edge} too close to the reset release")
                     continue
+                # The BCR is driven after edge and sampled at edge + 1, so it loads BC_LOAD at the
+                # first strobe edge from edge + 1 on. The strobe at edge itself, which the log
+                # orders after the BCR when 10 - PHASE_ADJ is 0, keeps its count.
                 if not running:
                     running = True
                     next_strobe = edge + 1 + snap.phase_adj
-                    bcr_pending = True
                     epoch = {"start": next_strobe, "end_fs": None, "strobes": []}
                     self.epochs.append(epoch)
-                else:
-                    bcr_pending = True
+                if bcr_load_edge is None:
+                    bcr_load_edge = edge + 1
             elif kind == "rsys":
                 if fields[2] == "0":
                     in_reset = True
                     running = False
+                    bcr_load_edge = None
                     if epoch is not None and epoch["end_fs"] is None:
                         epoch["end_fs"] = fs
                     regs.reset()
@@ -240,8 +245,11 @@ class Checker:
                     release_edge = int(fields[3])
             elif kind == "pulse":
                 links = set(range(build.nl)) if fields[3] == "all" else {int(fields[3])}
-                pulses = [p for p in pulses if p[0] + CYC_PER_XING * 8 > int(fields[2]) - 100]
+                pulses = [p for p in pulses if p[0] + CYC_PER_XING * 10 > int(fields[2]) - 100]
                 pulses.append((int(fields[2]), links))
+            elif kind == "calcfg":
+                regs.engine_write(int(fields[2]), int(fields[3], 16), int(fields[4], 16))
+                snap = Snapshot(regs)
             elif kind == "chk":
                 check = fields[2] == "1"
             elif kind == "dc":
@@ -347,9 +355,7 @@ class Checker:
                 continue
             link_bcid = (strobe.bc - snap.bcid_ofs[link]) % snap.orbit
             frame, hazard = self.expected_frame(link, link_bcid, strobe_fs)
-            optional = link in strobe.dontcare or link in strobe.transition or link in strobe.refill
-            if link in strobe.refill:
-                self.cover["link_up_before_its_slots_refilled"] += 1
+            optional = link in strobe.dontcare or link in strobe.transition
             legit = frame is not None and frame.clean
             if link in strobe.busy:
                 if seen:
@@ -386,10 +392,7 @@ class Checker:
                 self.used_count[link] += 1
         self.checked += 1
         if strobe.transition:
-            self.cover["transition_crossing_map_only"] += 1
-            if bad:
-                self.cover["bad_frames"] += 1
-            return
+            self.cover["transition_crossing"] += 1
         info = {}
         exp0, exp1 = tx_frames(build, bcid, used, frames, snap.table, info)
         for name, exp, got in (("TX0", exp0, tx0), ("TX1", exp1, tx1)):
@@ -474,6 +477,8 @@ class Checker:
         self.load()
         self.timeline()
         self.check_tx()
+        if self.readout:
+            check_readout(self)
         if max_latency_ns is not None and self.latency:
             worst = max(self.latency)[0]
             if worst > max_latency_ns * 1e6:
@@ -507,8 +512,10 @@ def main():
     parser.add_argument("--max-latency-ns", type=float, default=None)
     parser.add_argument("--latency-label", default="", help="measure latency at points with this label prefix")
     parser.add_argument("--constant-age", action="store_true", help="every link keeps one frame age")
+    parser.add_argument("--readout", action="store_true", help="check the level-1 readout against ro.log")
     args = parser.parse_args()
     checker = Checker(args.test_dir, args.name, args.require, args.latency_label, args.constant_age)
+    checker.readout = args.readout
     try:
         reasons = checker.run(args.max_latency_ns)
     except (OSError, ValueError, KeyError) as exc:

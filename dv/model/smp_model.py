@@ -26,7 +26,7 @@ ID_VALUE = 0x534D5001
 TX_START_LIMIT = 22
 
 # Output-frame start cycle per build (NUM_BARREL, NUM_ENDCAP)
-TX_START_TABLE = {(32, 72): 21, (8, 16): 16}
+TX_START_TABLE = {(32, 72): 22, (8, 16): 17}
 
 
 def sys_edge_fs(edge):

@@ -34,6 +34,10 @@ LNK_CFG_MASK = 0x0FFF0773
 OVL_BASE = 0x4000
 OVL_ENTRY_MASK = 0x1FFFF
 
+# CALIBRATION ENGINE, whose state the model does not hold
+CAL_BASE = 0x2000
+CAL_END = 0x3000
+
 STATUS_GLOBAL = {REG_TIM_STATUS, REG_STICKY, REG_IRQ_STATUS}
 STATUS_GLOBAL.update(REG_LINK_UP + 4 * n for n in range(4))
 STATUS_GLOBAL.update(REG_LINK_FLAGGED + 4 * n for n in range(4))
@@ -64,6 +68,7 @@ class RegModel:
         self.lock_loss = 4
         self.irq_mask = 0
         self.lnk_cfg = [LNK_CFG_RESET] * build.nl
+        self.lnk_care = [0xFFFFFFFF] * build.nl
         self.ovl = [[0] * OVL_PAIRS for _ in range(build.nbound)]
 
     # FIELDS
@@ -84,6 +89,8 @@ class RegModel:
 
     def decode(self, addr):
         addr &= 0xFFFC
+        if CAL_BASE <= addr < CAL_END:
+            return ("cal", addr, 0)
         if LINK_BASE <= addr < OVL_BASE:
             link, offset = divmod(addr - LINK_BASE, LINK_STRIDE)
             return ("link", link, offset)
@@ -97,6 +104,8 @@ class RegModel:
         """Apply a write. Returns 0 or 1 for the expected PSLVERR, or 'busy' when
         only an ALIGN_BUSY check (not modelled) could refuse it."""
         kind, a, b = self.decode(addr)
+        if kind == "cal":
+            return None
         if kind == "global":
             if a == REG_TIM_CFG:
                 new = merge(self.phase_adj, data, strb) & 0xF
@@ -124,7 +133,7 @@ class RegModel:
                     return 1
                 self.lock_loss = new
             elif a == REG_IRQ_MASK:
-                self.irq_mask = merge(self.irq_mask, data, strb) & 0x3F
+                self.irq_mask = merge(self.irq_mask, data, strb) & 0xFF
             return 0
         if kind == "link":
             if a >= self.build.nl or b != LNK_CFG:
@@ -132,6 +141,9 @@ class RegModel:
             new = merge(self.lnk_cfg[a], data, strb) & LNK_CFG_MASK
             if ((new >> 16) & 0xFFF) >= self.orbit:
                 return 1
+            for byte in range(4):
+                if strb & (1 << byte):
+                    self.lnk_care[a] |= 0xFF << (8 * byte)
             if (new ^ self.lnk_cfg[a]) & 0x70:
                 return ("busy", a, new)
             self.lnk_cfg[a] = new
@@ -143,10 +155,24 @@ class RegModel:
     def apply_busy_write(self, link, new):
         self.lnk_cfg[link] = new
 
+    def engine_write(self, link, value, care):
+        """LNK_CFG as the calibration engine must have left it, with the fields it may
+        leave open cleared in care."""
+        self.lnk_cfg[link] = value & LNK_CFG_MASK
+        self.lnk_care[link] = care
+
+    def care(self, addr):
+        kind, a, b = self.decode(addr)
+        if kind == "link" and a < self.build.nl and b == LNK_CFG:
+            return self.lnk_care[a]
+        return 0xFFFFFFFF
+
     def read(self, addr):
         """Expected read data, or None for status the model does not hold."""
         kind, a, b = self.decode(addr)
         build = self.build
+        if kind == "cal":
+            return None
         if kind == "global":
             if a == REG_ID:
                 return ID_VALUE

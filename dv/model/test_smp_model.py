@@ -13,6 +13,7 @@ from smp_model import (Build, CYC_PER_XING, K29_7, PAD_WORD, T_SYS_FS, XING_FS, 
                        link_frame_words, multiplicities, overlap_veto, select_top, sys_edge_fs,
                        tx_frames, word_bytes)
 from smp_regs import RegModel
+from test_smp_l1_model import test_l1_model
 
 failures = []
 
@@ -47,7 +48,7 @@ def test_boundaries():
     expect(b[32 + 71] == (103, 68), "last endcap ring boundary of the large build")
     expect(large.cand_index(31, 1) == 63 and large.cand_index(32, 0) == 64 and large.cand_index(103, 3) == 351,
            "candidate index")
-    expect(large.tx_start == 21 and small.tx_start == 16, "TX_START per build")
+    expect(large.tx_start == 22 and small.tx_start == 17, "TX_START per build")
 
 
 # SELECTION
@@ -146,7 +147,7 @@ def test_regs():
     expect(regs.write(0x4000 + 4 * 79, 0x1FFFF, 0xF) == 0 and regs.read(0x4000 + 4 * 79) == 0x1FFFF,
            "last overlap entry of the small build")
     expect(regs.read(0x4000 + 4 * 80) == 0 and regs.read(0x002C) == 0, "unlisted addresses read zero")
-    expect(regs.read(0x0008) == 40 | (16 << 16), "BUILD2 of the small build")
+    expect(regs.read(0x0008) == 40 | (17 << 16), "BUILD2 of the small build")
 
 
 # CHECKER ON SYNTHETIC LOGS
@@ -190,6 +191,33 @@ def synthetic_run(directory, corrupt):
         f.write("SIM-PASS: synthetic\n")
 
 
+def test_bcr_timeline():
+    """A later BCR loads BC_LOAD at the first strobe edge after it is sampled, also in cycle 0."""
+    for phase_adj in (0, 3, 10):
+        with tempfile.TemporaryDirectory() as directory:
+            orbit = 16
+            first_bcr = CYC_PER_XING * 10 + 10 - phase_adj
+            later_bcr = first_bcr + CYC_PER_XING * orbit
+            end = later_bcr + CYC_PER_XING * 3
+            stim = ["cfg 0 num_barrel 8", "cfg 0 num_endcap 16",
+                    f"apb {sys_edge_fs(2)} 2 w 0014 {orbit:08x} f 0",
+                    f"apb {sys_edge_fs(4)} 4 w 0010 {phase_adj:08x} f 0"]
+            for edge in (first_bcr, later_bcr):
+                stim.append(f"bcr {sys_edge_fs(edge)} {edge}")
+            stim.append(f"end {sys_edge_fs(end)} {end}")
+            with open(os.path.join(directory, "stim.log"), "w") as f:
+                f.write("\n".join(stim) + "\n")
+            open(os.path.join(directory, "tx.log"), "w").close()
+            checker = Checker(directory, "synthetic", "")
+            checker.load()
+            checker.timeline()
+            first = first_bcr + 1 + phase_adj
+            counts = [checker.strobes[edge].bc for edge in sorted(checker.strobes)]
+            expect(min(checker.strobes) == first, f"PHASE_ADJ {phase_adj}: first strobe")
+            expect(counts == [k % orbit for k in range(len(counts))],
+                   f"PHASE_ADJ {phase_adj}: bunch counts {counts}")
+
+
 def test_checker():
     for corrupt, want in ((None, None), ("word", "data"), ("drop", "used-map")):
         with tempfile.TemporaryDirectory() as directory:
@@ -211,8 +239,9 @@ def test_checker():
 
 def main():
     for test in (test_crc, test_boundaries, test_select, test_overlap, test_tx_frames, test_link_frame,
-                 test_regs, test_checker):
+                 test_regs, test_bcr_timeline, test_checker):
         test()
+    test_l1_model(expect)
     for text in failures:
         print(f"self-test: {text}")
     if failures:

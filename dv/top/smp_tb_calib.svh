@@ -321,3 +321,171 @@ function longint predict_read_bunch(int link, int delay, int offset, longint pul
   end
   return slot_bunch;
 endfunction
+
+// ENGINE PREDICTIONS
+// Results of the calibration engine as the Calibration section defines them, computed from the
+// link phase and label alone. They hold when every BCID latch is at least eight crossings after
+// its pulse, so that no slot of the previous pointer sequence is latched.
+localparam int RES_NONE = 0;
+localparam int RES_DONE = 1;
+localparam int RES_NO_BORDER = 2;
+localparam int RES_NO_WINDOW = 3;
+localparam int RES_TARGET_OUTSIDE = 4;
+localparam int RES_LINK_ERRORS = 5;
+localparam int RES_TIMEOUT = 6;
+localparam int RES_PENDING = 7;
+
+int pre_result[MAX_LINKS][2];  // second index: E one edge early (link edge on the strobe edge)
+int pre_border[MAX_LINKS][2];
+int pre_delay[MAX_LINKS][2];
+int pre_offset_min[MAX_LINKS][2];
+int pre_offset[MAX_LINKS][2];
+int pre_offset_last[MAX_LINKS][2];  // RD_OFFSET of the last scan step
+int pre_bofs[MAX_LINKS][2];
+int pre_age_min[MAX_LINKS][2];
+int pre_age_old[MAX_LINKS][2];
+int pre_map[MAX_LINKS][2];
+int pre_arm[MAX_LINKS][2][8];  // window position of the arming word per write-side step
+int pre_bcid[MAX_LINKS][2][8];  // latched BCID per write-side step
+
+function string res_name(int code);
+  case (code)
+    RES_NONE: return "NONE";
+    RES_DONE: return "DONE";
+    RES_NO_BORDER: return "NO_BORDER";
+    RES_NO_WINDOW: return "NO_WINDOW";
+    RES_TARGET_OUTSIDE: return "TARGET_OUTSIDE";
+    RES_LINK_ERRORS: return "LINK_ERRORS";
+    RES_TIMEOUT: return "TIMEOUT";
+    default: return "PENDING";
+  endcase
+endfunction
+
+function longint slot_write_fs(int link, longint bunch, int word);
+  return (8 * bunch + longint'(word) + 1) * WORD_FS + longint'(lk_phase[link]) * UI_FS;
+endfunction
+
+// Frame age in crossings (reading crossing less sender crossing) of the slot read in cycle 0,
+// long after a pulse at a strobe edge, and whether the next frame of that slot has started
+// to overwrite it by the end of cycle 0.
+function int predict_slot_age(int link, int delay, int offset, bit early, output bit overlap,
+                              output int arm_position);
+  int eof_pos;
+  int whole;
+  int part;
+  longint first_edge;
+  longint arm_bunch;
+  longint frame;
+  longint read_xing;
+  longint read_fs;
+  eof_pos = (link < num_barrel) ? 3 : 5;
+  whole = floor_div(lk_phase[link], UI_PER_WORD);
+  part = pos_mod(lk_phase[link], UI_PER_WORD);
+  first_edge = ((part > 0 || early) ? 0 : 1) + 2 + longint'(delay);
+  arm_bunch = longint'(floor_div(int'(first_edge) - eof_pos - whole + 7, 8));
+  arm_position = 8 * int'(arm_bunch) + eof_pos + whole - int'(first_edge);
+  read_xing = 16;
+  read_fs = read_xing * XING_FS + T_SYS_FS;
+  frame = arm_bunch + 1 + longint'(pos_mod(offset + int'(read_xing), 8));
+  while (slot_write_fs(link, frame + 8, eof_pos) <= read_fs) frame += 8;
+  while (slot_write_fs(link, frame, eof_pos) > read_fs) frame -= 8;
+  overlap = slot_write_fs(link, frame + 8, 0) <= read_fs;
+  return int'(read_xing - frame);
+endfunction
+
+function int latch_age(int link, int frames);
+  return pos_mod(reg_bc_load + frames + lk_label[link], reg_orbit);
+endfunction
+
+// Frame age at the minimum-latency offset, for choosing labels before a run.
+function int predict_min_frames(int link, bit early);
+  int frames[8];
+  int border;
+  int delay;
+  int position;
+  bit overlap;
+  for (int d = 0; d < 8; d++) frames[d] = predict_slot_age(link, d, 4, early, overlap, position);
+  border = 0;
+  for (int d = 1; d < 8; d++) begin
+    if (frames[d] != frames[0]) begin
+      border = d;
+      break;
+    end
+  end
+  delay = (border + 4) % 8;
+  return predict_slot_age(link, delay, (delay == 0) ? 6 : 5, early, overlap, position);
+endfunction
+
+function void predict_engine(int link, int mode, int target);
+  int frames[8];
+  int frames_min;
+  int age_k;
+  int offset;
+  int position;
+  int last;
+  bit overlap;
+  bit one_border;
+  for (int e = 0; e < 2; e++) begin
+    pre_result[link][e] = RES_DONE;
+    pre_map[link][e] = 0;
+    pre_age_min[link][e] = 0;
+    pre_age_old[link][e] = 0;
+    pre_border[link][e] = 0;
+    pre_offset_last[link][e] = 4;
+
+    // write side at RD_OFFSET 4
+    for (int d = 0; d < 8; d++) begin
+      frames[d] = predict_slot_age(link, d, 4, e != 0, overlap, position);
+      pre_arm[link][e][d] = position;
+      pre_bcid[link][e][d] = pos_mod(-frames[d] - lk_label[link], reg_orbit);
+      if (overlap) pre_result[link][e] = RES_LINK_ERRORS;
+    end
+    for (int d = 1; d < 8; d++) begin
+      if (frames[d] != frames[0]) begin
+        pre_border[link][e] = d;
+        break;
+      end
+    end
+    one_border = 1'b1;
+    for (int d = 1; d < 8; d++) begin
+      if (d < pre_border[link][e] || pre_border[link][e] == 0) one_border &= frames[d] == frames[0];
+      else one_border &= frames[d] == frames[0] - 1;
+    end
+    if (pre_result[link][e] == RES_DONE && !one_border) pre_result[link][e] = RES_NO_BORDER;
+    pre_delay[link][e] = (pre_border[link][e] + 4) % 8;
+    if (pre_result[link][e] != RES_DONE) begin
+      pre_delay[link][e] = 7;
+      continue;
+    end
+
+    // read-side scan from the minimum-latency offset towards older frames
+    pre_offset_min[link][e] = (pre_delay[link][e] == 0) ? 6 : 5;
+    frames_min = predict_slot_age(link, pre_delay[link][e], pre_offset_min[link][e], e != 0, overlap,
+                                  position);
+    pre_age_min[link][e] = latch_age(link, frames_min);
+    last = -1;
+    for (int k = 0; k < 8; k++) begin
+      offset = pos_mod(pre_offset_min[link][e] - k, 8);
+      pre_offset_last[link][e] = offset;
+      age_k = predict_slot_age(link, pre_delay[link][e], offset, e != 0, overlap, position);
+      if (overlap || age_k != frames_min + k) break;
+      pre_map[link][e] |= 1 << offset;
+      last = k;
+    end
+    if (last < 0) begin
+      pre_result[link][e] = RES_NO_WINDOW;
+      continue;
+    end
+    pre_age_old[link][e] = pre_age_min[link][e] + last;
+
+    if (mode == 0) begin
+      pre_offset[link][e] = pre_offset_min[link][e];
+      pre_bofs[link][e] = pre_age_min[link][e];
+    end else if (target >= pre_age_min[link][e] && target <= pre_age_old[link][e] - 1) begin
+      pre_offset[link][e] = pos_mod(pre_offset_min[link][e] - (target - pre_age_min[link][e]), 8);
+      pre_bofs[link][e] = target;
+    end else begin
+      pre_result[link][e] = RES_TARGET_OUTSIDE;
+    end
+  end
+endfunction

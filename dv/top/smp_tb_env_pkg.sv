@@ -77,6 +77,7 @@ package smp_tb_env_pkg;
     /* verilator lint_off UNUSEDSIGNAL */
     `include "smp_tb_regs.svh"
     `include "smp_tb_calib.svh"
+    `include "smp_tb_cal_tests.svh"
     `include "smp_tb_tests.svh"
     /* verilator lint_on UNUSEDSIGNAL */
   endclass

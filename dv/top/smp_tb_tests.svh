@@ -832,26 +832,18 @@ task test_resets();
   run_checked(20);
 endtask
 
-// STOPPED LINK CLOCK, short orbit so that slot and BCID come round again
-task test_stopclk();
-  int age;
-  int links[4];
+// STOPPED LINK CLOCK
+// At the shortest orbit slot and BCID come round together 16 crossings after
+// the stop, so the link must be out well before that. Auto-realign keeps
+// pulsing the link, and none of these pulses may bring it back.
+task stop_links(input int links[], input int xings_limit);
   int gone;
   int dead;
   string trace;
   logic [31:0] status;
   bit ok;
-  random_phases(1'b0);
-  bring_up(16, 0, 0, 0, 1'b1);
-  align_min_latency(age);
-  links[0] = 1;
-  links[1] = num_barrel + 2;
-  links[2] = 5;
-  links[3] = num_barrel + 9;
-  log_check(1'b1);
-  wait_xings(8);
-  for (int i = 0; i < 4; i++) begin
-    log_point($sformatf("clock of link %0d stopped", links[i]));
+  foreach (links[i]) begin
+    log_point($sformatf("clock of link %0d stopped, ORBIT_LEN %0d", links[i], orbit_len));
     wait_xings(3 + 5 * i);
     lk_stop[links[i]] = 1'b1;
     gone = -1;
@@ -872,7 +864,8 @@ task test_stopclk();
     $display("stopclk: link %0d left the trigger after %0d crossings, ALIVE clear after %0d", links[i],
              gone, dead);
     $display("stopclk: LNK_STATUS per crossing:%s", trace);
-    if (dead < 0 || dead > 32) tb_error($sformatf("stopped link %0d still alive after 32 crossings", links[i]));
+    if (dead < 0 || dead > xings_limit)
+      tb_error($sformatf("stopped link %0d still alive after %0d crossings", links[i], xings_limit));
     expect_flags(links[i], 4'b1000, 4'b1000, "stopped clock");
     log_dc(links[i], 1'b1);
     lk_stop[links[i]] = 1'b0;
@@ -882,6 +875,55 @@ task test_stopclk();
     log_dc(links[i], 1'b0);
     clear_flags(all_links());
   end
+endtask
+
+task test_stopclk();
+  int age;
+  int saved_bofs[MAX_LINKS];
+  int saved_delay[MAX_LINKS];
+  int saved_offset[MAX_LINKS];
+  random_phases(1'b0);
+  bring_up(16, 0, 0, 0, 1'b1);
+  align_min_latency(age);
+  log_check(1'b1);
+  wait_xings(8);
+  // Read once per crossing over APB, so one crossing is added to the
+  // watchdog bound of four crossings and its synchronizer.
+  stop_links('{1, num_barrel + 2, 5, num_barrel + 9}, 6);
+  wait_xings(8);
+  log_check(1'b0);
+
+  // Same calibration at the full orbit, after a system reset
+  for (int l = 0; l < nl; l++) begin
+    saved_bofs[l] = cfg_bofs[l];
+    saved_delay[l] = cfg_delay[l];
+    saved_offset[l] = cfg_offset[l];
+  end
+  log_point("system reset, ORBIT_LEN 3564");
+  sys_reset_assert();
+  orbit_len = 3564;
+  wait_xings(3);
+  sys_reset_release();
+  reg_write(REG_TIM_CFG, 32'd0);
+  set_global(3564, 0, 0);
+  for (int e = 0; e < 2 * (num_barrel + 2 * num_endcap); e++)
+    reg_write(OVL_BASE + 16'(4 * e), 32'(ovl_shadow[e]));
+  // AUTO is set after reset, so every locked link has a request pending
+  // until the first BCR, and WR_DELAY can only be written after it.
+  for (int i = 0; i < 2 * orbit_len + 4 && timing_start < 0; i++) wait_xings(1);
+  if (timing_start < 0) tb_error("no BCR after the system reset");
+  wait_xings(12);
+  for (int l = 0; l < nl; l++) begin
+    cfg_auto[l] = 1'b0;
+    cfg_delay[l] = saved_delay[l];
+    cfg_offset[l] = saved_offset[l];
+    cfg_bofs[l] = saved_bofs[l];
+    lnk_cfg_apply(l);
+  end
+  go_operational(all_links(), age, '0);
+  log_check(1'b1);
+  wait_xings(8);
+  stop_links('{num_barrel + 4, 2}, 6);
   wait_xings(8);
   log_check(1'b0);
 endtask
@@ -980,6 +1022,8 @@ task test_calerr();
   run_checked(20);
 endtask
 
+`include "smp_tb_l1.svh"
+
 // DISPATCH
 task run_test(input string name);
   case (name)
@@ -993,6 +1037,15 @@ task run_test(input string name);
     "stopclk": test_stopclk();
     "admit": test_admit();
     "calerr": test_calerr();
+    "cal_sweep": test_cal_sweep();
+    "cal_phyreset": test_cal_phyreset(20);
+    "cal_corner": test_cal_corner();
+    "cal_errors": test_cal_errors();
+    "l1": test_l1(100);
+    "l1_full": test_l1_full();
+    "l1_reset": test_l1_reset();
+    "l1_regs": test_l1_regs();
+    "l1_large": test_l1(25);
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

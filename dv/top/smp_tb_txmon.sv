@@ -1,6 +1,6 @@
 `timescale 1ps / 1fs
 /* verilator lint_off BLKSEQ */
-// Monitor and logger of both TX ports and the idle readout outputs.
+// Monitor and logger of both TX ports.
 module smp_tb_txmon (
     input logic        clk_sys,
     input logic        rst_sys_n,
@@ -8,10 +8,13 @@ module smp_tb_txmon (
     input logic        tx0_sof,
     input logic [63:0] tx1_data,
     input logic        tx1_sof,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the readout is logged and checked by smp_tb_romon
     input logic [63:0] ro_tdata,
     input logic        ro_tvalid,
     input logic        ro_tlast,
     input logic        busy,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        irq,
     input logic        apb_pready
 );
@@ -25,6 +28,8 @@ module smp_tb_txmon (
   logic [63:0] words1[WORDS];
   int reported;
 
+  bit reset_seen;  // the output registers hold random values until the first reset
+
   initial count = -1;
 
   function automatic void monitor_error(string text);
@@ -36,14 +41,14 @@ module smp_tb_txmon (
   always @(negedge clk_sys) begin
     string line;
     if (!rst_sys_n) begin
+      reset_seen = 1'b1;
       if (tx0_data != 0 || tx1_data != 0 || tx0_sof || tx1_sof)
         monitor_error("TX outputs not zero in reset");
       if (irq) monitor_error("irq high in reset");
       if (apb_pready) monitor_error("PREADY high in reset");
       if (count >= 0) $fwrite(tx_fd, "txcut %0d %0d\n", now_fs(), sys_edge);
       count = -1;
-    end else begin
-      if (ro_tvalid || ro_tlast || ro_tdata != 0 || busy) monitor_error("readout outputs not idle");
+    end else if (reset_seen) begin
       if (tx0_sof !== tx1_sof) monitor_error("tx0_sof and tx1_sof differ");
       if (tx0_sof && !tx_timing_run) monitor_error("TX frame before the first BCR");
       if (tx0_sof) begin

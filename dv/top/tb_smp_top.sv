@@ -9,7 +9,7 @@ module tb_smp_top #(
   import smp_tb_env_pkg::*;
 
   localparam int NL = NUM_BARREL + NUM_ENDCAP;
-  localparam longint TX_START = (NUM_BARREL == 32 && NUM_ENDCAP == 72) ? 21 : 16;
+  localparam longint TX_START = (NUM_BARREL == 32 && NUM_ENDCAP == 72) ? 22 : 17;
 
   // DUT PORTS
   logic clk_sys;
@@ -102,6 +102,67 @@ module tb_smp_top #(
       .apb_pready(u_if.apb_pready)
   );
 
+  // BOUND CHECKERS
+  // Every instance of a unit gets its checker, in both builds. Verilator stops
+  // at the first failed assertion, so the run ends without SIM-PASS and the
+  // model reports the test as failed.
+  bind smp_timing smp_timing_chk #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP)
+  ) u_timing_chk (.*);
+
+  // The synchronized system reset of a link starts from a random value and
+  // is cleared only at the first link clock edge. The checker is held off
+  // by rst_sys_n as well, so that edge does not check the random start.
+  bind smp_link_rx smp_link_rx_chk #(
+      .NUM_CAND(NUM_CAND)
+  ) u_link_rx_chk (
+      .*,
+      .xing_rst_n(xing_rst_n && rst_sys_n)
+  );
+
+  bind smp_sync_buf smp_sync_buf_chk #(
+      .NUM_CAND(NUM_CAND)
+  ) u_sync_buf_chk (.*);
+
+  bind smp_sort smp_sort_chk #(
+      .KPS      (KPS),
+      .NOUT     (NOUT),
+      .REC_W    (REC_W),
+      .KEY_W    (KEY_W),
+      .TOP_CYCLE(TOP_CYCLE)
+  ) u_sort_chk (.*);
+
+  bind smp_out_fmt smp_out_fmt_chk #(
+      .TX_START(SMP_TX_START),
+      .NL      (SMP_NL),
+      .NCAND   (SMP_NCAND)
+  ) u_out_fmt_chk (.*);
+
+  // The APB checker watches the ports of the top. The register file leaves
+  // reset two edges after rst_sys_n rises, and the checker counts them.
+  bind smp_top smp_apb_chk #(
+      .RELEASE_EDGES(2)
+  ) u_apb_chk (.*);
+  bind smp_top smp_axis_chk u_axis_chk (.*);
+
+  // CALIBRATION AND LEVEL-1 CHECKERS
+  // smp_calib_chk carries its own bind to smp_calib.
+  bind smp_l1 smp_l1_chk #(.NUM_LINKS(NUM_BARREL + NUM_ENDCAP)) u_l1_chk (.*);
+
+  // READOUT MONITOR
+  smp_tb_romon u_romon (
+      .clk_sys  (clk_sys),
+      .rst_sys_n(u_if.rst_sys_n),
+      .ttc_l1a  (ttc_l1a),
+      .ttc_ecr  (ttc_ecr),
+      .ro_tdata (ro_tdata),
+      .ro_tvalid(ro_tvalid),
+      .ro_tready(ro_tready),
+      .ro_tlast (ro_tlast),
+      .busy     (busy)
+  );
+
   // SYSTEM CLOCK AND WATCHDOG
   longint watchdog_edges = 2_000_000;
 
@@ -149,9 +210,6 @@ module tb_smp_top #(
         ((sys_edge / CYC) % longint'(orbit_len) == longint'(orbit_len) - 1);
     bcr = bcr || sys_edge == ttc_force_bcr;
     ttc_bcr <= bcr;
-    ttc_ecr <= ttc_enable && (mix64(longint'(sys_edge) ^ 64'h55) % 997 == 0);
-    ttc_l1a <= ttc_enable && ttc_l1a_enable && (mix64(longint'(sys_edge) ^ 64'hAA) % 53 == 0);
-    ro_tready <= 1'(mix64(longint'(sys_edge)) % 2);
     if (bcr) begin
       log_line($sformatf("bcr %0d %0d", now_fs(), sys_edge));
       if (u_if.rst_sys_n) begin
@@ -167,6 +225,15 @@ module tb_smp_top #(
   // TEST CONTROL
   string log_dir = "build/verif/run";
   smp_tb_env env;
+
+  // LEVEL-1 TRIGGER AND READOUT READY
+  always @(negedge clk_sys) begin
+    ttc_l1a <= ttc_enable && ttc_l1a_enable && env != null &&
+        env.l1a_next(sys_edge, ro_tvalid && ro_tready && ro_tlast);
+    ttc_ecr <= ttc_enable && env != null && env.ecr_next(sys_edge);
+  end
+
+  always @(posedge clk_sys) ro_tready <= env == null || env.ready_next(sys_edge);
 
   function automatic void finish_files();
     log_line($sformatf("end %0d %0d", now_fs(), sys_edge));
