@@ -6,7 +6,8 @@
 #
 # A registered target runs from the repository root, writes its output under
 # build/<target>/, prints a final PASS: or FAIL: line and exits non-zero on
-# failure. make test keeps its log in build/logs/<target>.log. Each test target
+# failure. make test keeps its log and its exit status with the run time in
+# seconds in $(BUILD)/logs/<target>.log and .rc. Each test target
 # also has a compile-only companion <target>-build, so that a mutant run can
 # tell a build error from a kill. VLT_TEST defines both for a Verilator testbench:
 #
@@ -15,7 +16,9 @@
 # <sources> may name the build file lists (-f rtl/smp_small.f). A fragment may
 # set <target>_TIMEOUT in seconds (default TEST_TIMEOUT) and must not edit the
 # lists or targets of another fragment. A fragment with its own Verilator rule
-# should use $(VLT_FLAGS), or at least $(VLT_MUTANT_FLAGS). A target listed in
+# should use $(VLT_FLAGS), or at least $(VLT_MUTANT_FLAGS), -j $(VLT_JOBS) and
+# $(VLT_OPT_FLAGS). A target whose build or run is among the longest goes into
+# TEST_FIRST as well, so that make test starts it first. A target listed in
 # dv/known_issues.txt (one "<target> <reason>" per line) still runs, but its
 # failure does not fail make test.
 
@@ -25,7 +28,7 @@ SHELL := bash
 MAKEFLAGS += --no-print-directory
 
 NPROC := $(shell nproc 2>/dev/null || echo 2)
-BUILD := build
+BUILD ?= build
 LOGS := $(BUILD)/logs
 PYTHON ?= python3
 
@@ -41,15 +44,40 @@ BUILDS := large small
 TOP := smp_top
 PARAMS_large := NUM_BARREL=32 NUM_ENDCAP=72
 PARAMS_small := NUM_BARREL=8 NUM_ENDCAP=16
-SIM_MODELS := dv/models/fakeram7_256x256.v
+SIM_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v
 RTL_SOURCES := $(wildcard rtl/*.v rtl/include/*.vh rtl/*.f)
 
 # SIMULATION
 # Random initial state everywhere, on a fixed seed that a test may override.
 SEED ?= 1
-VLT_JOBS ?= 0
 VLT_MUTANT_FLAGS ?=
-VLT_FLAGS = --binary --timing -Wall --assert -j $(VLT_JOBS) $(VLT_MUTANT_FLAGS) \
+
+# With COVER=1 every Verilator build also collects line and branch coverage of
+# the RTL, and each run writes its data file as $(BUILD)/data/<run>.dat. A
+# fragment adds $(VLT_COVER_FLAGS) to its build and $(call COVER_FILE,<run>)
+# to each run. The run name is the target, or <target>.<suffix> for a target
+# that runs several binaries.
+COVER ?=
+VLT_COVER_FLAGS = $(if $(filter 1,$(COVER)),--coverage-line dv/coverage/verilator.vlt)
+COVER_FILE = $(if $(filter 1,$(COVER)),+verilator+coverage+file+$(abspath $(BUILD))/data/$(1).dat)
+ifeq ($(COVER),1)
+$(shell mkdir -p $(BUILD)/data)
+endif
+
+# Verilator jobs of one testbench, for verilation and its C++ build. Alone a
+# target takes the whole machine. make test runs NPROC targets at once, so it
+# gives each TEST_VLT_JOBS to keep the machine from thrashing, and
+# TEST_VLT_JOBS_LONG to a build that a fragment passes VLT_JOBS_LONG because
+# it is the longest.
+VLT_JOBS ?= 0
+TEST_VLT_JOBS ?= 2
+TEST_VLT_JOBS_LONG ?= 4
+
+# The generated C++ is compiled at -O1 and its start-up code at -O0. This
+# takes about a third less compiler time than the default -Os, and no test
+# runs long enough for the difference in speed to matter.
+VLT_OPT_FLAGS ?= -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
+VLT_FLAGS = --binary --timing -Wall --assert -j $(VLT_JOBS) $(VLT_OPT_FLAGS) $(VLT_MUTANT_FLAGS) $(VLT_COVER_FLAGS) \
             --x-assign unique --x-initial unique +incdir+rtl/include rtl/lint/verilator.vlt
 VLT_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 TEST_TIMEOUT ?= 900
@@ -58,6 +86,10 @@ MUTANT_TIMEOUT ?= 900
 
 TEST_TARGETS :=
 FORMAL_TARGETS :=
+
+# Targets with the longest build or run, started first by make test. A
+# fragment may add its own.
+TEST_FIRST :=
 
 # $(1) target, $(2) top module, $(3) sources, $(4) extra Verilator flags,
 # $(5) run arguments
@@ -70,16 +102,16 @@ $(BUILD)/$(1)/V$(2): $(filter-out -f -v,$(3)) $(RTL_SOURCES) $(SIM_MODELS)
 	$(VERILATOR) $(VLT_FLAGS) $(4) --top-module $(2) -Mdir $(BUILD)/$(1) -o V$(2) $(3)
 
 $(1): $(1)-build
-	$(BUILD)/$(1)/V$(2) $(VLT_RUN_FLAGS) $(5)
+	$(BUILD)/$(1)/V$(2) $(VLT_RUN_FLAGS) $(5) $(call COVER_FILE,$(1))
 endef
 
 include $(sort $(wildcard mk/*.mk))
 
-.PHONY: help lint test elab formal mutants coverage synth synth-flops synth-timing \
+.PHONY: help lint test elab formal mutants coverage synth synth-flops synth-timing synth-small \
         pnr ci format clean FORCE
 
 help:
-	@echo "targets: lint test elab formal mutants coverage synth pnr ci format clean"
+	@echo "targets: lint test elab coverage formal mutants synth synth-small pnr sweep sweep-cal ci format clean"
 
 # LINT
 lint:
@@ -88,23 +120,38 @@ lint:
 # TESTS
 # Every registered target runs in its own make, under a wall-clock limit. The
 # summary decides the result from the exit code and the PASS: and FAIL: lines.
+# The compile-only companions are built first, in one make, so a testbench
+# that several targets share is built once and no target holds a job slot
+# while it waits for another to build it. A failed or missing companion is
+# only logged there, because its target rebuilds it and fails in its own log.
+TEST_ORDER = $(filter $(TEST_FIRST),$(TEST_TARGETS)) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
+TEST_BUILD_TIMEOUT ?= 1800
+
 test:
 	@mkdir -p $(LOGS)
 	@rm -f $(addprefix $(LOGS)/,$(addsuffix .rc,$(TEST_TARGETS)))
-	@$(if $(TEST_TARGETS),$(MAKE) -k -j$(NPROC) $(addprefix $(LOGS)/,$(addsuffix .rc,$(TEST_TARGETS))) || true)
-	@$(PYTHON) scripts/summary.py test $(TEST_TARGETS)
+	@echo "build $(words $(TEST_TARGETS)) test targets, log $(LOGS)/build.log"
+	@start=$$(date +%s); \
+	$(if $(TEST_TARGETS),timeout -k 10 $(TEST_BUILD_TIMEOUT) $(MAKE) -k -j$(NPROC) VLT_JOBS=$(TEST_VLT_JOBS) VLT_JOBS_LONG=$(TEST_VLT_JOBS_LONG) \
+	  $(addsuffix -build,$(TEST_ORDER)) > $(LOGS)/build.log 2>&1 < /dev/null || true;) \
+	echo "build took $$(( $$(date +%s) - start )) s"
+	@$(if $(TEST_TARGETS),$(MAKE) -k -j$(NPROC) VLT_JOBS=$(TEST_VLT_JOBS) VLT_JOBS_LONG=$(TEST_VLT_JOBS_LONG) \
+	  $(addprefix $(LOGS)/,$(addsuffix .rc,$(TEST_ORDER))) || true)
+	@SMP_LOGS=$(LOGS) $(PYTHON) scripts/summary.py test $(TEST_TARGETS)
 
 formal:
 	@mkdir -p $(LOGS)
 	@rm -f $(addprefix $(LOGS)/,$(addsuffix .rc,$(FORMAL_TARGETS)))
 	@$(if $(FORMAL_TARGETS),$(MAKE) -k -j$(NPROC) $(addprefix $(LOGS)/,$(addsuffix .rc,$(FORMAL_TARGETS))) || true)
-	@$(PYTHON) scripts/summary.py formal $(FORMAL_TARGETS)
+	@SMP_LOGS=$(LOGS) $(PYTHON) scripts/summary.py formal $(FORMAL_TARGETS)
 
 $(LOGS)/%.rc: FORCE
 	@mkdir -p $(LOGS)
 	@echo "run $*"
-	@status=0; timeout -k 10 $(or $($*_TIMEOUT),$(if $(filter $*,$(FORMAL_TARGETS)),$(FORMAL_TIMEOUT),$(TEST_TIMEOUT))) \
-	  $(MAKE) $* > $(LOGS)/$*.log 2>&1 < /dev/null || status=$$?; echo $$status > $@
+	@status=0; start=$$(date +%s); \
+	timeout -k 10 $(or $($*_TIMEOUT),$(if $(filter $*,$(FORMAL_TARGETS)),$(FORMAL_TIMEOUT),$(TEST_TIMEOUT))) \
+	  $(MAKE) $* > $(LOGS)/$*.log 2>&1 < /dev/null || status=$$?; \
+	echo "$$status $$(( $$(date +%s) - start ))" > $@
 
 FORCE:
 
@@ -117,9 +164,20 @@ mutants:
 	@$(PYTHON) scripts/mutants.py run --timeout $(MUTANT_TIMEOUT)
 
 # COVERAGE
+# Every test target runs again in $(BUILD)/coverage with COVER=1. The script
+# merges the data files of the RTL, applies the listed exclusions, collects the
+# cover points of the test plan from the logs and decides the result.
+COVER_BUILD := $(BUILD)/coverage
+
 coverage:
-	@echo "coverage: FAIL not yet set up (line, branch and cover-point collection is not written)"
-	@exit 1
+	@rm -rf $(COVER_BUILD)/data $(COVER_BUILD)/logs
+	@mkdir -p $(COVER_BUILD)/data
+	@start=$$(date +%s); \
+	$(MAKE) BUILD=$(COVER_BUILD) COVER=1 test || true; \
+	echo "coverage: tests took $$(( $$(date +%s) - start )) s"
+	@$(PYTHON) scripts/coverage.py --build $(COVER_BUILD) --plan doc/verification.rst \
+	  --exclusions dv/coverage/exclusions.txt $(addprefix --filelist ,$(foreach b,$(BUILDS),rtl/smp_$(b).f)) \
+	  $(TEST_TARGETS)
 
 # SYNTHESIS
 # Flop count of the receivers, buffers and monitors, then ORFS synthesis and
@@ -135,10 +193,23 @@ synth-flops:
 	@$(PYTHON) scripts/flops.py --filelist rtl/smp_large.f $(addprefix --param ,$(PARAMS_large)) \
 	  --limit $(FLOP_LIMIT) --out $(BUILD)/synth/flops.txt $(FLOP_MODULES)
 
+# Cell count and area of a synthesized build: $(1) work folder, $(2) build.
+SYNTH_STAT = awk '/ cells$$/ { cells = $$1 } /Chip area for module/ { area = $$NF } \
+  END { if (cells == "" || area == "") { print "synth $(2): FAIL no cell count in $(1)"; exit 1 } \
+  printf "synth $(2): %d cells, %.0f um2\n", cells, area }' \
+  $(1)/reports/asap7/smp_$(2)/base/synth_stat.txt
+
 synth-timing:
 	@test -d "$(FLOW_HOME)" || { echo "synth: FAIL FLOW_HOME does not name an OpenROAD-flow-scripts flow directory"; exit 1; }
 	$(call ORFS_MAKE,large,synth/orfs) floorplan
+	@$(call SYNTH_STAT,$(BUILD)/synth/orfs,large)
 	@bash scripts/sta.sh large $(BUILD)/synth/orfs floorplan $(BUILD)/synth/timing.txt
+
+# Synthesis of the small build alone, for its cell count before layout.
+synth-small:
+	@test -d "$(FLOW_HOME)" || { echo "synth: FAIL FLOW_HOME does not name an OpenROAD-flow-scripts flow directory"; exit 1; }
+	$(call ORFS_MAKE,small,synth-small/orfs) synth
+	@$(call SYNTH_STAT,$(BUILD)/synth-small/orfs,small)
 
 # LAYOUT
 # Stock ORFS flow on the small build, up to detailed routing.
@@ -153,6 +224,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) elab
+	$(MAKE) coverage
 	$(MAKE) formal
 	$(MAKE) mutants
 

@@ -1,11 +1,12 @@
 # REGISTER FILE TESTS
 # The testbench runs at both build sizes, and the C header is checked against
 # the register map. Usable alone with make -f mk/regs.mk.
-REGS_OUT := build/timregs
+BUILD ?= build
+REGS_OUT := $(BUILD)/timregs
 REGS_VERILATOR ?= verilator
 REGS_PYTHON ?= python3
 REGS_SEED ?= 1
-REGS_VLT_FLAGS := $(VLT_MUTANT_FLAGS) --binary --timing -Wall --assert -j 0 --x-assign unique --x-initial unique \
+REGS_VLT_FLAGS := $(VLT_MUTANT_FLAGS) $(VLT_COVER_FLAGS) --binary --timing -Wall --assert -j $(or $(VLT_JOBS),0) $(VLT_OPT_FLAGS) --x-assign unique --x-initial unique \
                   +incdir+rtl/include rtl/lint/verilator.vlt
 REGS_SOURCES := dv/unit/regs/tb_smp_regs.vlt dv/unit/regs/tb_smp_regs.sv \
                 dv/checkers/smp_apb_chk.sv rtl/smp_regs.v
@@ -26,7 +27,8 @@ test-regs-build: $(REGS_BINS)
 test-regs: test-regs-build
 	@set -e; for bin in $(REGS_BINS); do \
 	  echo "run $$bin"; \
-	  (cd $$(dirname $$bin) && ./Vtb_smp_regs +verilator+rand+reset+2 +verilator+seed+$(REGS_SEED)); \
+	  (cd $$(dirname $$bin) && ./Vtb_smp_regs +verilator+rand+reset+2 +verilator+seed+$(REGS_SEED) \
+	    $(call COVER_FILE,test-regs.$$(basename $$(dirname $$bin)))); \
 	done
 	@echo "PASS: test-regs"
 

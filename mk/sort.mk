@@ -1,4 +1,5 @@
 # SORTER UNIT TESTS AND PROOF
+BUILD ?= build
 SORT_TB := dv/unit/sort
 SORT_RTL := rtl/smp_sort.v rtl/smp_sort_net.v
 SORT_TB_SRC := $(SORT_TB)/smp_sort_tb.sv dv/checkers/smp_sort_chk.sv $(SORT_RTL)

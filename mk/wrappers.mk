@@ -1,4 +1,5 @@
 # WRAPPER UNIT TESTS
+BUILD ?= build
 WRAPPERS_TB := dv/unit/wrappers
 
 $(eval $(call VLT_TEST,test-sync,tb_smp_sync,$(WRAPPERS_TB)/tb_smp_sync.sv rtl/smp_sync.v))

@@ -12,6 +12,7 @@ import time
 
 TABLE = "dv/mutants/table.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
+PROOFS = "dv/mutants/proofs.tsv"
 KNOWN = "dv/known_issues.txt"
 RESULTS = "build/mutants/results.tsv"
 WORK = "build/mutants"
@@ -390,6 +391,37 @@ def read_waivers():
     return waivers
 
 
+def read_proofs():
+    # A survivor with an equivalence proof is accepted only when its proof
+    # target passes in this run.
+    proofs = {}
+    if os.path.exists(PROOFS):
+        with open(PROOFS) as handle:
+            for text in handle:
+                if text.startswith("#") or not text.strip():
+                    continue
+                fields = text.rstrip("\n").split("\t")
+                if len(fields) != 3 or not fields[2].strip():
+                    raise SystemExit("mutants: unparsed proof row: " + text.rstrip())
+                proofs[fields[0]] = (fields[1], fields[2].strip())
+    return proofs
+
+
+def run_proof(target, timeout, row_file):
+    # A pass of the same target in the make formal of this tree is reused.
+    status = os.path.join(os.environ.get("BUILD", "build"), "logs", target + ".rc")
+    if os.path.exists(status) and os.path.getmtime(status) > os.path.getmtime(row_file):
+        with open(status) as handle:
+            if handle.read().strip() == "0":
+                return True
+    try:
+        result = subprocess.run(["make", target], capture_output=True, text=True,
+                                timeout=timeout, stdin=subprocess.DEVNULL)
+    except subprocess.TimeoutExpired:
+        return False
+    return result.returncode == 0
+
+
 def run(args):
     if not os.path.exists(args.table):
         print("mutants: FAIL %s does not exist" % args.table)
@@ -401,6 +433,7 @@ def run(args):
         print("mutants: no mutants drawn yet in %s" % args.table)
         return 0
     waivers = read_waivers()
+    proofs = read_proofs()
     known = read_known()
     files = tree_files()
     workers = max(1, (os.cpu_count() or 2) // args.jobs)
@@ -422,12 +455,18 @@ def run(args):
         handle.write("id\tunit\ttest\tstatus\tseconds\tnote\n")
         for row in rows:
             status, seconds, note = results[row["id"]]
+            if status == "survived" and row["id"] in proofs:
+                target, reason = proofs[row["id"]]
+                if run_proof(target, args.timeout, row["file"]):
+                    status, note = "proved", "%s passes: %s" % (target, reason)
+                else:
+                    note = "proof target %s failed" % target
             if status == "survived" and row["id"] in waivers:
                 status, note = "waived", waivers[row["id"]]
             elif status == "survived" and row["id"] in known:
                 status, note = "known-survivor", known[row["id"]]
             counts[status] = counts.get(status, 0) + 1
-            if status not in ("killed", "waived", "known-survivor"):
+            if status not in ("killed", "proved", "waived", "known-survivor"):
                 bad += 1
             handle.write("%s\t%s\t%s\t%s\t%.0f\t%s\n" % (
                 row["id"], row["unit"], row["test"], status, seconds, note))
@@ -436,6 +475,25 @@ def run(args):
     summary = ", ".join("%d %s" % (counts[key], key) for key in sorted(counts))
     print("mutants: %s%s" % (summary, "" if bad == 0 else " (FAIL)"))
     return 1 if bad else 0
+
+
+def apply(args):
+    # Writes the mutated copy of one row's file, for an equivalence proof.
+    rows = [row for row in read_table(args.table) if row["id"] == args.id]
+    if not rows:
+        print("mutants: FAIL %s is not in %s" % (args.id, args.table))
+        return 1
+    row = rows[0]
+    with open(row["file"]) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        print("mutants: FAIL %s no longer applies to %s:%s" % (row["id"], row["file"], row["line"]))
+        return 1
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(args.out, "w") as handle:
+        handle.write("\n".join(lines))
+    return 0
 
 
 def main():
@@ -452,8 +510,11 @@ def main():
     run_parser.add_argument("--ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=2, help="cores per mutant")
+    apply_parser = commands.add_parser("apply")
+    apply_parser.add_argument("--id", required=True)
+    apply_parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "apply": apply}[args.command](args)
 
 
 if __name__ == "__main__":

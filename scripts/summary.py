@@ -3,7 +3,7 @@ import os
 import re
 import sys
 
-LOGS = "build/logs"
+LOGS = os.environ.get("SMP_LOGS", "build/logs")
 KNOWN_ISSUES = "dv/known_issues.txt"
 
 
@@ -20,6 +20,18 @@ def known_issues():
     return known
 
 
+def seconds(target):
+    """Run time from the .rc file, or None."""
+    rc_path = os.path.join(LOGS, target + ".rc")
+    if not os.path.exists(rc_path):
+        return None
+    with open(rc_path) as handle:
+        fields = handle.read().split()
+    if len(fields) < 2 or not fields[1].isdigit():
+        return None
+    return int(fields[1])
+
+
 def result(target):
     """Return (passed, detail) for one target."""
     rc_path = os.path.join(LOGS, target + ".rc")
@@ -27,10 +39,10 @@ def result(target):
     if not os.path.exists(rc_path):
         return False, "not run"
     with open(rc_path) as handle:
-        text = handle.read().strip()
-    if not text.isdigit():
+        fields = handle.read().split()
+    if not fields or not fields[0].isdigit():
         return False, "no exit status"
-    status = int(text)
+    status = int(fields[0])
     lines = []
     if os.path.exists(log_path):
         with open(log_path, errors="replace") as handle:
@@ -60,9 +72,13 @@ def main():
         print("%s: FAIL no targets registered" % label)
         print("%s: 0 passed, 0 failed" % label)
         return 1
+    slowest = []
     for target in targets:
         passed, detail = result(target)
         log = os.path.join(LOGS, target + ".log")
+        took = seconds(target)
+        if took is not None:
+            slowest.append((took, target))
         if target in known:
             if passed:
                 counts["passed"] += 1
@@ -76,6 +92,11 @@ def main():
         else:
             counts["failed"] += 1
             print("FAIL        %s %s (log %s)" % (target, detail, log))
+    # Wall-clock seconds of each target's make, build included unless an
+    # earlier step built it.
+    slowest.sort(reverse=True)
+    if slowest:
+        print("%s: slowest %s" % (label, ", ".join("%s %d s" % (t, s) for s, t in slowest[:5])))
     line = "%s: %d passed, %d failed" % (label, counts["passed"], counts["failed"])
     if counts["known"]:
         line += ", %d known" % counts["known"]
