@@ -22,6 +22,18 @@ foreach corner {WC BC} {
   report_checks -path_delay min -corner $corner -group_path_count 1 -format end
 }
 
+# WORST SETUP ENDPOINT OF EACH UNIT
+# Flattened names keep the instance path, so a unit is the cells under its
+# instance name. The slot path of the links ends in the frame monitors.
+foreach unit {u_sort u_mult u_overlap u_cand_dec u_out_fmt u_regs u_timing u_calib u_l1
+              g_link*.u_link.u_mon g_link*.u_link.u_sbuf g_link*.u_link.u_rx} {
+  set cells [get_cells -quiet "${unit}*"]
+  puts "unit $unit: [llength $cells] cells"
+  if {[llength $cells] > 0} {
+    report_checks -path_delay max -corner WC -to $cells -format end -group_path_count 1
+  }
+}
+
 # WORST SETUP PATH
 report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 1
 exit

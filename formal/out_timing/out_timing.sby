@@ -26,4 +26,5 @@ prep -top smp_out_timing_fv
 ../../rtl/smp_out_fmt.v
 ../../rtl/include/smp_defs.vh
 ../../rtl/include/smp_build.vh
+../../rtl/include/smp_cand_field.vh
 smp_out_timing_fv.sv
