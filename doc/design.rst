@@ -66,7 +66,19 @@ Units
    * - Register file
      - ``smp_regs``
      - sys
-     - APB4 slave, configuration, status, interrupt, overlap table bus
+     - APB4 slave, configuration, status, interrupt, and the internal
+       register bus to the overlap table, the calibration engine and the
+       level-1 unit, which keep their own registers
+   * - Calibration engine
+     - ``smp_calib``
+     - sys
+     - write-side delay sweep, read-side offset scan and result of one link
+       at a time, over the links selected in ``CAL_SEL``
+   * - Level-1 pipeline
+     - ``smp_l1``, ``smp_l1_rec``, ``smp_l1_ro``
+     - sys
+     - record of every crossing in the pipeline macro, window copy per L1A,
+       derandomizer macro and descriptors, busy, AXI4-Stream readout
    * - Wrappers
      - ``smp_sync``, ``smp_rst_sync``, ``smp_ram_2c``, ``smp_ram_sp``
      - any
@@ -99,10 +111,13 @@ Trigger path schedule
    * - 13 to 20
      - cross-slice merges, two levels per cycle
    * - 21
+     - final merge register holds the result, TX words loaded into the
+       output registers of smp_out_fmt
+   * - 22
      - word 0 of TX0 and TX1 (large build)
 
 The small build has a 12-level slice network, so its first output word
-leaves in cycle 16.
+leaves in cycle 17.
 
 Link path
 ---------
@@ -119,3 +134,225 @@ specification).
 Every per-link flip-flop lives in ``smp_link_rx``, ``smp_sync_buf`` or
 ``smp_frame_mon``, including the reset synchronizer and all synchronizers,
 so the flip-flop count of ``make synth`` covers the whole link path.
+
+Calibration engine
+------------------
+
+``smp_calib`` is one sequencer for every link. Per link it keeps only the
+``CAL_SEL`` bit and the 3-bit ``CAL_RESULT``. Everything else is sized for
+the one link under calibration: a 7-bit link pointer, the step and repeat
+counters, a wait timer, three 12-bit ages (the current one, the reference
+and the last error-free one), the border, the scan map and the ``CAL_LAST``
+and ``CAL_AGES`` copies of the link finished last.
+
+- The link pointer drives one multiplexer over the 21 status, latch and error
+  bits that the engine uses. It selects within groups of 32 links and then
+  between the groups, with a register after each stage, so the engine sees
+  its link two cycles late in the large build and one cycle late in the
+  small build. After a request the engine ignores the view for that many
+  cycles, so a busy flag from before the request is never taken for the end
+  of the new pulse.
+- Timeouts count crossings of eleven system cycles from the start of each
+  wait with the engine's own counter. The engine therefore also ends while
+  the timing unit is stopped.
+- Ages are taken modulo ``ORBIT_LEN`` by one subtraction and one conditional
+  addition, and the scan compares each age with the last error-free one
+  plus one. The target check needs no arithmetic of its own: the engine
+  records the scan step whose age equals ``TRIG_AGE`` and whether an
+  error-free offset followed it.
+- ``LINK_DOWN`` events are taken from the status bits: ``RESET``, a fall of
+  ``ALIVE``, or a fall of ``UP`` while ``ALIGN_BUSY`` is low.
+- Unselected links are skipped one per cycle. That time, at most one cycle
+  per link of the build, fits inside the per-link slack of the time bound,
+  and a run with no selected link ends two cycles after ``START``.
+- Before the first step of a link the engine waits, with the 16-crossing
+  timeout, until that link's ``ALIGN_BUSY`` is clear, because the link
+  samples ``WR_DELAY`` when it detects the pulse.
+- Every timeout compares with ``>=``, so a wait ends even if its limit
+  moves below the count.
+
+Time bound
+~~~~~~~~~~
+
+Every wait is timed from its own start in cycles, and every other state is
+left after one cycle. With ``A = 11 * (ORBIT_LEN + OBSERVE) + 204 + V``
+cycles for the longest attempt of a step (``V`` is the view latency, 1 small
+and 2 large), a link takes at most ``L = 177 + 16 * (R + 1) * A + 179``
+cycles: the wait before the first step, 16 steps of ``R + 1`` attempts, then
+the result, the wait for the final pulse and the end of the link.
+
+``formal-calib`` proves the bound by k-induction (smtbmc with bitwuzla, depth
+2, multiclock off) on ``smp_calib`` at two links and ``ORBIT_LEN`` 16. Every
+link, timing and register input is free, except that a run starts only with
+the task's configuration. The three tasks take ``RETRIES``/``OBSERVE`` 0/1,
+1/2 and 3/16 (the reset value). The properties, each one boolean expression
+over registered state, are in ``dv/checkers/smp_calib_bound.svh``. The proof
+harness and ``smp_calib_chk`` both include it, so every simulation with the
+checker bound runs the same properties at 24 links.
+
+- The state code is valid and the cycle count within the crossing is at most
+  10.
+- The cycles spent in each wait stay within its timeout: 176 for the waits
+  on ``ALIGN_BUSY``, ``11 * (ORBIT_LEN + 2)`` for the BCR latch and
+  ``11 * OBSERVE + V - 1`` for the observation.
+- On a link, the link pointer is below the link count and selected, and the
+  repeat count is at most ``RETRIES``.
+- Within a run the link pointer never decreases, and on one link the pair
+  (step, repeat) never decreases.
+- A ghost count of the busy cycles already spent in the run, plus the most
+  that the state can still take (the rest of the current wait, the rest of
+  the attempt, ``A`` per attempt left, ``L`` per selected link left, one
+  cycle per link index left to skip, one for the end), never exceeds
+  ``11 * (N * 17 * (R + 1) * S + 2)``.
+
+The last property gives the bound of the specification directly at the
+proved sizes. For other sizes the same count decreases by at least one in
+every cycle, and only its final comparison depends on the sizes. With
+``S = ORBIT_LEN + OBSERVE + 20`` we have ``A <= 11 * S - 14``, so
+``L <= 17 * (R + 1) * 11 * S - ((R + 1) * (11 * S + 224) - 356)``. The term
+in parentheses is at least 275 cycles for ``ORBIT_LEN`` 16 and ``OBSERVE``
+1, more than the 104 cycles that skipping can take in the large build, and a
+run with no selected link takes 2 cycles. The bound therefore holds for
+every legal configuration, but it is proved by the tool only at the sizes
+above.
+
+``test-calib`` runs the engine against behavioural link models at the small
+build size and checks every result against its own walk of the procedure.
+
+Level-1 pipeline
+----------------
+
+The pipeline memory is one single-port macro of 128 crossings with two words
+per record: one ``fakeram7_256x256`` in the small build and two side by side
+(512-bit words) in the large build. A record keeps the sorter records without
+their zero bits, the frame BCID, the multiplicities and the used-link map. The
+readout rebuilds each TX word from them with a multiplexer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Small build (256 bits)
+     - Large build (512 bits)
+   * - 0
+     - candidates 0 to 7, frame BCID and multiplicities
+     - candidates 0 to 15, frame BCID and multiplicities
+   * - 1
+     - candidates 8 to 15, used-link map
+     - used-link map
+
+Word 0 is written in cycle 9 and word 1 in cycle 10 of crossing ``n + 2``.
+Inputs that are gone by then are copied in the last cycle of their hold
+window and passed on once per crossing: the multiplicities, the used-link map
+and the frame BCID take two stages in both builds, and the sorter records one
+stage in the small build. In the large build the sorter result still holds in
+cycle 9 of crossing ``n + 2``, so only the candidates of word 1 would need a
+stage, and word 1 has none. Every one of these cycles is derived from
+``SMP_TX_START``, so a later trigger path moves them with it.
+
+The TTC pulses reach the unit one cycle after the port sample, and the unit
+works in that delayed time. An L1A seen in cycle 0 belongs to the previous
+crossing, the bunch counter is delayed by one register for the header, and
+the stored count that decides a refusal lags by one cycle to match. The
+window start for an L1A is taken at the strobe from ``L1_CFG``, so a write
+applies from the next crossing.
+
+We copy a window in cycles 2 to ``2W + 1`` of the next crossing from the
+pipeline memory and write each word one cycle later into the derandomizer
+data memory (``fakeram7_64x256``, two columns in the large build), at
+``{slot, record, word}``. The descriptor of each event sits in an 8-entry
+flop FIFO with three pointers: push on accept, copy and pop when the last beat
+is issued. The readout waits until an event is copied, then issues one beat
+per cycle in which the copy does not write. A memory beat is read, formed by
+the multiplexer in the next cycle and placed in a two-entry output stage.
+Unwritten records and the header need no read.
+
+We issue a beat only while at most one entry of the output stage is taken or
+in flight, so ``ro_tready`` never reaches the memory address. The cost is a
+peak rate of two beats in three cycles.
+
+The checker ``smp_l1_chk`` holds the stream, FIFO, copy-schedule and
+busy assertions, and the readout properties below as concurrent assertions
+with full 24-bit event numbers, run by ``make test-l1``.
+
+Readout proof
+~~~~~~~~~~~~~
+
+``make formal-l1`` proves the readout control of ``smp_l1`` in both builds
+with a pipeline of 8 crossings (``XING_AW`` = 3). The harness
+``formal/l1/smp_l1_fv.sv`` keeps its own count of stored events and the low
+four bits of the event number of every accepted event, both from the port
+rules alone. In every cycle after reset it checks that:
+
+- a refused L1A finds ``busy`` high in the cycle before (``a_busy_before_full``),
+- a header leaves only while an accepted event still waits for its header
+  (``a_no_spurious``), and it carries the event number of the oldest such
+  event (``a_order``) and a window of 1 to 3 (``a_window``),
+- ``ro_tlast`` is set on exactly the last beat of the header and ``W``
+  records of ``RB`` beats, and never on a header (``a_last_beat``,
+  ``a_header_not_last``),
+- the stored count of the unit equals the reference and stays at or below 8,
+  and the events still waiting for their header never outnumber it
+  (``a_stored_match``, ``a_stored_bound``, ``a_shadow_bound``).
+
+At most 8 events wait, so four bits of event number tell them apart. An event
+that was skipped or sent twice would give a header with the wrong number, so
+together these say that accepted events leave in L1A order, none lost or
+duplicated, and that busy is asserted before the derandomizer fills.
+
+The proof is by k-induction (``smtbmc`` with yices, depth 4), so it holds
+for every reachable state and not only for a bounded run. It needs 28
+invariants, each one boolean expression over registered state, that tie the
+reference to the descriptor FIFO pointers, the copy state, the issue
+counters and the three places a beat can wait (in flight, output register,
+skid register). Two cover tasks show that the cases the properties speak of
+are reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Mode
+     - Depth
+     - Content
+     - Result (``make formal-l1``)
+   * - ``prove``
+     - k-induction
+     - 4
+     - the nine properties and 28 invariants, small build
+     - proven
+   * - ``large``
+     - k-induction
+     - 4
+     - the same, large build
+     - proven
+   * - ``stream``
+     - cover
+     - 60
+     - a two-record header leaves, the last beat of the second event leaves
+       (small build)
+     - reached
+   * - ``full``
+     - cover
+     - 100
+     - a refused L1A, with ``ro_tready`` and register writes held low
+       (small build)
+     - reached
+
+``make formal-l1`` runs in about 30 seconds. The harness leaves out:
+
+- record content. ``smp_l1_rec`` is replaced by a stub whose pipeline read
+  data is free, and the data memory read data is free too, so no record beat,
+  bunch counter, ``LOST`` or ``UNWRITTEN`` bit is checked. ``test-l1``
+  checks them against its model.
+- the full pipeline depth of 128 crossings.
+- the upper 20 bits of the event number and their wrap.
+- resets after the first one, and a timing unit that stops. The first strobe
+  comes at a free phase and the timing unit then runs.
+- register accesses other than ``L1_CFG`` writes, which take free data and
+  strobes. ``L1_OVF``, ``L1_STICKY`` and every read are not driven, because
+  none of them reaches the readout.
+- progress. That a stored event leaves once ``ro_tready`` is high is not
+  proved, only that nothing wrong leaves.
+
+L1A and ECR are free in every cycle, more often than the TTC allows.

@@ -4,9 +4,10 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and recomputed its
 budgets. A second review of the plan and the requirements added the cases
-R-1 to R-5. Every finding below changed the plan or the specification, and
-each row names the test or run that covers it. A row whose unit is not built
-yet says so.
+R-1 to R-5, and reviews of the landed RTL and of the calibration and
+level-1 work added R-6 to R-9. Every finding below
+changed the plan or the specification, and each row names the test or run
+that covers it. A row whose unit is not built yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -45,13 +46,21 @@ yet says so.
      - ``formal-sync-buf``, slot-in-use checker in ``test-sync-buf``
    * - DR-04
      - Target mode could take the youngest error-free offset with no margin,
-       so a PHY reset one word late gives CRC errors in every crossing.
+       so a PHY reset one word late gives CRC errors in every crossing. With
+       an older offset, a fixed four-crossing ``ALIGN_BUSY`` let the link up
+       while the read pointer still read slots of the old pointer sequence.
      - high
      - The target must lie between the minimum-latency offset and one
-       crossing short of the oldest error-free offset.
-     - Calibration engine not built. ``test-top-phyreset`` runs 20 PHY resets
-       per link in target mode and fails (known issue: sticky errors while
-       an older offset reads slots of the old pointer sequence).
+       crossing short of the oldest error-free offset. ``ALIGN_BUSY`` lasts
+       until the read pointer advances onto slot 0 at least two crossings
+       after the pulse, so offset 7 waits nine crossings for slot 0 to be
+       written.
+     - ``test-top-phyreset`` (20 PHY resets per link in target mode),
+       ``test-top-admit`` (read-side scan over all eight offsets with
+       auto-realign on),
+       ``test-sync-buf``, ``test-top-cal-phyreset`` (20 PHY resets per link
+       after engine calibration in both modes) and ``test-top-cal-sweep``
+       (offsets of one word either way in target mode).
    * - DR-05
      - Auto-realign after a PHY reset while the sender still sends commas
        loaded the write pointer three crossings late, and a garbage K29.7
@@ -67,32 +76,38 @@ yet says so.
      - high
      - Samples judged by ``FRAME_OK``, invalid steps retried, every wait with
        a timeout.
-     - Calibration engine not built. The rule is in the specification and in
-       the testbench alignment procedure (``dv/top``), and ``test-top-calerr``
-       runs that procedure with bursts, a link reset and a missing BCR.
+     - ``test-top-cal-errors`` runs the engine without BCR, with code errors
+       that last and that stop, a link in reset and a link without clock, and
+       every engine test checks the time bound. ``test-calib`` covers every
+       result code and ``formal-calib`` proves the bound. ``test-top-calerr``
+       runs the testbench procedure with bursts, a link reset and a missing
+       BCR.
    * - DR-07
      - An L1A at latency 127 in cycle 9 or 10 read a record already
        overwritten by the next crossing's writes.
      - high
      - L1A served in the read slots of the next crossing, writes in cycles 9
        and 10.
-     - Level-1 pipeline not built.
+     - ``test-top-l1`` (latency 127 with windows of 1 to 3, L1As in every
+       cycle of the crossing, records compared with the model)
    * - DR-08
      - The lowest latency with a window of 3 read records not yet written.
      - high
      - Legal latency range derived from the trigger path and the window.
-     - Level-1 pipeline not built.
+     - ``test-top-l1`` (lowest legal latency for every window),
+       ``test-top-l1-regs`` (refusal at every bound)
    * - DR-09
      - After a system reset an L1A read records from before the reset.
      - high
      - Records-written count holds busy, events reaching unwritten records
        are flagged.
-     - Level-1 pipeline not built.
+     - ``test-top-l1-reset``
    * - DR-10
      - The trigger path used all 22 cycles with no slack.
      - medium
-     - First output word loaded straight from the final merge register in
-       cycle 21.
+     - The final merge register holds the result from cycle 21, and the TX
+       output registers take the spare cycle, so word 0 leaves in cycle 22
+       with no cycle left over.
      - ``test-sort-large``, ``test-out-fmt``, latency measured on every
        crossing in ``test-top-e2e``
    * - DR-11
@@ -106,13 +121,16 @@ yet says so.
        fills.
      - medium
      - Threshold legal from 1 to 7.
-     - Level-1 pipeline not built.
+     - ``test-top-l1-regs`` (refusal of 0), ``test-top-l1-full`` (busy
+       checked every cycle while the derandomizer fills)
    * - DR-13
      - The flip-flop recount left about 1% headroom under 80,000.
      - medium
      - Per-link error counters of the monitor dropped, counting done once in
        calibration.
-     - Flip-flop count of ``make synth``
+     - Flip-flop count of ``make synth``: 80,000 with the pulse echo, the
+       pulse-crossing flag and the held check results of this release, at the
+       limit
    * - R-1
      - In minimum-latency mode two links of unequal phase get different
        frame ages. Each monitor accepts its own BCID, so one selection mixes
@@ -123,12 +141,17 @@ yet says so.
      - ``test-top-admit``, ``test-regs``
    * - R-2
      - A stopped link clock freezes the write pointer. After two orbits the
-       slot number and the expected BCID match again and old frames pass.
+       slot number and the expected BCID match again and old frames pass. At
+       ``ORBIT_LEN`` 16 this takes 16 crossings, and every auto-realign pulse
+       set ``ALIVE`` again, so a link without a clock rejoined.
      - high
-     - Clock watchdog on the write pointer's top bit drops the link within
-       32 crossings. Still open at short orbits, see below.
-     - ``test-sync-buf`` passes at the LHC orbit. ``test-top-stopclk`` fails
-       at ``ORBIT_LEN`` 16 and is a known issue.
+     - Watchdog on bit 0 of the write pointer with a tick every second
+       crossing, so the link is out within four crossings. ``ALIVE`` is set
+       only by an observed toggle. A pulse must be echoed by the write side
+       before the link can be up, and an issued link that stays quiet goes
+       down.
+     - ``test-sync-buf`` (stopped clock at ``ORBIT_LEN`` 16, pulse while
+       stopped), ``test-top-stopclk`` (``ORBIT_LEN`` 16 and 3564)
    * - R-3
      - The alignment pulse path had no delay limit, yet the minimum-latency
        table depends on it.
@@ -148,11 +171,44 @@ yet says so.
      - high
      - ``FRAME_OK`` of the BCR latch leaves out the BCID check. The read-side
        scan measures the age before counting errors.
-     - Calibration engine not built. ``test-link`` checks ``FRAME_OK``.
-
-R-2 is not closed. At ``ORBIT_LEN`` 16 the slot number and the BCID come round
-together after 16 crossings, before the watchdog acts, and every pulse of
-auto-realign sets ``ALIVE`` again, so a link without a clock rejoins. A
-four-crossing tick on pointer bit 1, with ``ALIVE`` set only by a toggle, was
-tried and reverted, because the later ``UP`` broke the alignment timing that
-the unit and top-level tests rely on.
+     - ``test-link`` checks ``FRAME_OK``. ``test-top-cal-sweep`` and
+       ``test-top-cal-corner`` compare the engine's border, scan map and ages
+       with the prediction.
+   * - R-6
+     - Admission was read combinationally in cycles 0 to 4, so a link whose
+       ``UP`` changed in mid-crossing could be in the TX1 used-link map while
+       later slices had dropped its candidates.
+     - medium
+     - Admission is registered once per crossing at the end of cycle 10 and
+       used by the overlap vetoes, all slices and the used-link map. A link
+       rejoins one crossing later.
+     - ``test-cand-dec`` (admission noise outside cycle 10), top-level tests
+       with TX frames checked exactly in transition crossings
+   * - R-7
+     - At the old edge of the read-side scan the latched frame meets the
+       write and has ``FRAME_OK`` clear. Taken as an invalid sample, it made
+       the step repeat and ended good links with ``LINK_ERRORS``.
+     - high
+     - In the scan a latch with ``FRAME_OK`` clear marks its offset as not
+       error-free and ends the scan. Only the other faults repeat a step.
+     - ``test-calib``, ``test-top-cal-sweep``, ``test-top-cal-corner``
+   * - R-8
+     - With ``RD_OFFSET`` 7, ``ALIGN_BUSY`` ended one crossing after the
+       pulse, before the write side could run, so a link was judged down at
+       an offset inside the usable window and auto-realign pulsed it again in
+       every step.
+     - high
+     - ``ALIGN_BUSY`` ends at the first advance onto slot 0 that comes at
+       least two crossings after the pulse.
+     - ``test-top-admit`` (scan over all eight offsets with auto-realign on),
+       ``test-sync-buf``
+   * - R-9
+     - A PHY reset on the end-of-frame write just before the strobe left a
+       torn frame that the monitor checked in cycle 0, two edges before the
+       reset reached the system domain, so ``CRC_ERR`` was set after a
+       calibration although the frame was dropped.
+     - medium
+     - The check results are held to the end of cycle 2 and set the sticky
+       flags only for a link still up then (3 flops per link).
+     - ``test-top-cal-phyreset`` (20 PHY resets per link in both modes),
+       ``test-link`` (flag timing and W1C against a set)

@@ -48,8 +48,8 @@ Builds and parameters
      - 40
      - overlap boundaries
    * - ``TX_START``
-     - 21
-     - 16
+     - 22
+     - 17
      - cycle of the first output word after the strobe
 
 Barrel links come first, so link ``l`` is a barrel link for
@@ -199,10 +199,6 @@ Multi-link ports are flattened vectors with link ``l`` at bits
      - 1
      - clk_sys
      - derandomizer busy
-
-The level-1 pipeline and readout are not built in this release. ``ro_tvalid``,
-``ro_tlast``, ``ro_tdata`` and ``busy`` are held at zero, and ``ttc_l1a``,
-``ttc_ecr`` and ``ro_tready`` have no effect.
 
 Clocks and resets
 -----------------
@@ -417,8 +413,23 @@ up link can contribute candidates:
   was last down,
 - the write side runs (``RUN``), its clock is alive (``ALIVE``), the link is not
   in reset, and
-- no alignment is busy (``ALIGN_BUSY``): a request is pending, or the pulse was
-  issued in the current crossing or one of the three before.
+- no alignment is busy (``ALIGN_BUSY``).
+
+``ALIGN_BUSY`` is set while a request is pending, and from the pulse until the
+first strobe edge, at least two crossings after the pulse, at which the read
+pointer advances onto slot 0, the slot that the write side starts with. That
+edge comes ``2 + (6 - RD_OFFSET) mod 8`` crossings after the pulse (eight for
+offset 0, nine for offset 7). The advance one crossing after the pulse is not
+taken, because slot 0 is first written about two crossings after the pulse.
+Offset 7 is six crossings older than the minimum-latency offset when
+``WR_DELAY`` is not 0, which is inside the usable window. The link therefore
+never checks or contributes a slot written before the pulse, for every offset
+of the usable window, and is not judged before its write side can run.
+
+When ``ALIGN_BUSY`` clears, a link that had a pulse issued is judged. It goes
+down if ``RUN`` is low, ``START_MISSED`` is set, or its write side never
+detected the pulse (the pulse is echoed back from the link domain). ``ALIVE``
+is not part of this judgement. If it is still clear, ``UP`` waits for it.
 
 Auto-realign
    With ``LNK_CFG.AUTO`` set, a link that is not up, not in reset, not busy
@@ -426,13 +437,19 @@ Auto-realign
    reset, after a start missed and after lock was lost and regained.
 
 Stopped clock
-   The top bit of the write pointer crosses to the system domain. On a shared
-   tick every 16 crossings, a link whose bit has not changed since the
-   previous tick is no longer alive. It leaves the trigger within 32 crossings
-   (plus the synchronizer delay) of its clock stopping and needs a new pulse.
-   A pulse sets ``ALIVE`` again. This keeps frames that were left in the slots
-   from being replayed when the read pointer and the bunch counter come round
-   to them again (after two orbits of 3564).
+   Bit 0 of the write pointer crosses to the system domain, where it toggles
+   once per crossing while the write side runs. The timing unit gives a
+   shared tick every second crossing. ``ALIVE`` is set by an observed toggle
+   and by nothing else, and a tick interval without a toggle clears it. A
+   link that is alive or has a pulse issued goes down at such a tick, so it
+   leaves the trigger within four crossings (plus the synchronizer delay) of
+   its last pointer toggle. Busy time counts as toggled, because the write
+   side pauses while it restarts. A pulse issued while the clock is stopped
+   is not echoed, so the link goes down again when the pulse stops being
+   busy, and a clock that returns later brings back neither ``UP`` nor the
+   old pointer sequence. This keeps frames that were left in the slots from
+   being replayed when the read pointer and the bunch counter come round to
+   them again, which takes 16 crossings at the shortest orbit.
 
 Minimum-latency offsets
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -563,7 +580,7 @@ first BCR fixes the expected BCR cycle, ``10 - PHASE_ADJ``. A later BCR in
 another cycle sets ``STICKY.BCR_PHASE``. A later BCR in a crossing whose
 bunch counter plus one, modulo ``ORBIT_LEN``, is not ``BC_LOAD`` sets
 ``STICKY.BCR_ORBIT``. Neither moves the strobe. ``ttc_ecr`` and ``ttc_l1a``
-are for the readout, which is not built.
+are used by the level-1 pipeline.
 
 Some cases follow from these rules and are listed here because tests meet them:
 
@@ -596,11 +613,17 @@ read:
 A CRC error means that reading and writing overlapped. A BCID error with a
 good CRC means a whole frame from the wrong crossing.
 
-While a link is up, a failed check sets its sticky flags ``CRC_ERR``
+A failed check of an up link sets its sticky flags ``CRC_ERR``
 (``~crc_ok``), ``BCID_ERR`` (``crc_ok & ~error_bit & ~bcid_ok``) and ``RX_ERR``
-(error bit set). ``LINK_DOWN`` is set while the link's reset is seen, when
-its clock stops being alive, and once when alignment stops being busy if a
-link that had a pulse issued then shows ``RUN`` low or ``START_MISSED`` set.
+(error bit set) at the end of cycle 2, and only if the link is still up in
+cycle 2. A PHY reset can cut the end-of-frame write of a frame that is read
+in the next cycle 0 (``WR_DELAY`` 0 with the PHY one word late), and the
+system domain sees that reset two edges later. The torn frame is dropped like
+every failed frame, and the wait keeps it from setting a flag of a link that
+is going down. ``LINK_DOWN`` is set while the link's reset is seen, at a
+watchdog tick without a pointer toggle for a link that is alive or has a
+pulse issued, and once when alignment stops being busy if a link that had a
+pulse issued then shows ``RUN`` low, ``START_MISSED`` set or no pulse echo.
 
 In the crossing that starts at the first strobe after a BCR, the monitor
 latches the BCID of the slot being read into ``LNK_BCID`` together with
@@ -617,6 +640,14 @@ Valid candidates
    and its frame is good. A link whose ``BCID_OFS`` differs from ``TRIG_AGE``
    shows ``ADMITTED`` clear, so frames of different crossings never meet in
    one selection. Invalid candidates contribute nothing anywhere.
+
+   Admission (``UP`` and ``ADMITTED``, and no calibration of the link) is
+   sampled once per crossing, at the end of cycle 10 before the crossing's
+   strobe edge. That one value is used for the overlap vetoes, all four
+   slices and the used-link map of TX1, so a link is used for a whole
+   crossing or not at all. ``frame_good`` also needs ``UP`` in cycle 0. A link
+   whose ``UP`` rises therefore contributes from the crossing after the one in
+   which it rose, one crossing later than ``UP`` alone would allow.
 
 Overlap removal
    Each boundary ``b`` names a link pair ``(A, B)`` and has ``OVL_PAIRS``
@@ -662,12 +693,15 @@ Output frames
 
 Both TX ports send one frame of 11 words per crossing, word 0 in cycle
 ``TX_START`` after the strobe of the crossing whose frames were read, with
-``tx*_sof`` high in that cycle only. The trigger-path latency, from the strobe
-edge that presents a crossing's slots to the edge at which word 0 of its TX0
-frame appears, is ``TX_START`` cycles (21 in the large build, at most 22 by
-the requirements). After the first BCR the first frame starts ``TX_START``
-cycles after the first strobe, and a frame follows every crossing, whether
-or not it has candidates. Before that, and in reset, the TX outputs are zero.
+``tx*_sof`` high in that cycle only. Every bit of ``tx0_data``, ``tx1_data``,
+``tx0_sof`` and ``tx1_sof`` is driven by a register with no logic after it,
+so a word changes only at a ``clk_sys`` edge. The trigger-path latency, from
+the strobe edge that presents a crossing's slots to the edge at which word 0
+of its TX0 frame appears, is ``TX_START`` cycles (22 in the large build and
+17 in the small one, at most 22 by the requirements). After the first BCR the
+first frame starts ``TX_START`` cycles after the first strobe, and a frame
+follows every crossing, whether or not it has candidates. Before that, and
+in reset, the TX outputs are zero.
 
 The frame BCID is ``(bc - TRIG_AGE) mod ORBIT_LEN``, with ``bc`` the bunch
 counter of the crossing whose frames were read and the register values of its
@@ -811,13 +845,14 @@ Global registers
      - ``IRQ_MASK``
      - RW
      - 0
-     - 5:0, as ``IRQ_STATUS``
+     - 7:0, as ``IRQ_STATUS``
    * - ``0x0038``
      - ``IRQ_STATUS``
      - RO
      - 0
      - ``BCR_PHASE`` 0, ``BCR_ORBIT`` 1, and the OR over links of
-       ``CRC_ERR`` 2, ``BCID_ERR`` 3, ``RX_ERR`` 4, ``LINK_DOWN`` 5
+       ``CRC_ERR`` 2, ``BCID_ERR`` 3, ``RX_ERR`` 4, ``LINK_DOWN`` 5,
+       ``CAL_STICKY`` not zero 6, ``L1_STICKY.OVERFLOW`` 7
    * - ``0x0040`` to ``0x004C``
      - ``LINK_UP[0..3]``
      - RO
@@ -904,6 +939,104 @@ Overlap table
 Entry ``e`` of boundary ``b`` is at ``0x4000 + 4 * (b * OVL_PAIRS + e)``,
 RW, reset 0: ``ROI_A`` 7:0, ``ROI_B`` 15:8, ``EN`` 16.
 
+Calibration registers
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x2000``
+     - ``CAL_CFG``
+     - RW
+     - ``0x00031000``
+     - ``MODE`` 0 (0 minimum latency, 1 target), ``OBSERVE`` 15:8
+       (crossings of error counting per offset), ``RETRIES`` 19:16. Refused
+       with ``OBSERVE`` 0, or while ``BUSY``.
+   * - ``0x2004``
+     - ``CAL_CMD``
+     - WO
+     - 0
+     - ``START`` 0, refused while ``BUSY``, reads zero
+   * - ``0x2008``
+     - ``CAL_STATUS``
+     - RO
+     - 0
+     - ``BUSY`` 0, ``LINK`` 14:8 (link under calibration, or the last one),
+       ``STEP`` 19:16 (write-side step 0 to 7, scan step 8 to 15)
+   * - ``0x200C``
+     - ``CAL_STICKY``
+     - W1C
+     - 0
+     - ``DONE`` 0, ``FAILED`` 1
+   * - ``0x2010`` to ``0x201C``
+     - ``CAL_SEL[0..3]``
+     - RW
+     - 0
+     - bit ``l mod 32`` of word ``l / 32`` selects link ``l``, refused while
+       ``BUSY``
+   * - ``0x2020``
+     - ``CAL_LAST``
+     - RO
+     - 0
+     - of the link finished last: ``LINK`` 6:0, result 10:8, border ``c``
+       14:12, scan map 23:16 (bit ``o`` set when offset ``o`` was
+       error-free)
+   * - ``0x2024``
+     - ``CAL_AGES``
+     - RO
+     - 0
+     - of the link finished last: ``age_min`` 11:0, ``age_old`` 27:16
+   * - ``0x2100 + 4 * l``
+     - ``CAL_RESULT[l]``
+     - RO
+     - 0
+     - result code of link ``l`` 2:0
+
+Level-1 registers
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x3000``
+     - ``L1_CFG``
+     - RW
+     - ``0x00006164``
+     - ``LATENCY`` 6:0, ``WINDOW`` 9:8, ``BUSY_THR`` 14:12. Refused unless
+       ``1 <= WINDOW <= 3``, ``WINDOW + 1 <= LATENCY`` and
+       ``1 <= BUSY_THR <= 7``.
+   * - ``0x3004``
+     - ``L1_STATUS``
+     - RO
+     - 0
+     - ``EVENTS`` 3:0 (stored events), ``BUSY`` 4, ``FILLED`` 5
+   * - ``0x3008``
+     - ``L1_EVCNT``
+     - RO
+     - 0
+     - event number of the next L1A 23:0
+   * - ``0x300C``
+     - ``L1_OVF``
+     - RO, write clears
+     - 0
+     - refused L1As 15:0, saturating at 65535. Any write with a strobe set
+       clears it.
+   * - ``0x3010``
+     - ``L1_STICKY``
+     - W1C
+     - 0
+     - ``OVERFLOW`` 0
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -934,37 +1067,310 @@ Requests that meet
        ``ORBIT_LEN`` writes do not check the links.
    * - Overlap table write and its use in cycle 0
      - The write takes effect from the next cycle 0 after it completes.
-   * - APB write and a calibration engine write of one link result
-     - The APB write wins. (The engine is not built.)
+   * - APB write of ``LNK_CFG`` and a calibration engine write of the same
+       link in the same cycle
+     - The APB write wins, and the engine's write of that cycle is lost.
+   * - ``CAL_CMD.START`` while ``CAL_STATUS.BUSY``
+     - Refused with ``PSLVERR``. The running calibration goes on.
+   * - ``CAL_CFG`` or ``CAL_SEL`` write while ``CAL_STATUS.BUSY``
+     - Refused with ``PSLVERR``.
+   * - L1A and ECR in the same cycle
+     - The L1A gets event number 0.
+   * - L1A while 8 events are stored and the last beat of an event
+       transfers in the same cycle
+     - The L1A is refused, because the event still counts as stored in that
+       cycle.
+   * - ``L1_OVF`` write and an overflow in the same cycle
+     - The counter is cleared and the overflow is lost from the count.
+       ``L1_STICKY.OVERFLOW`` is set.
 
 Calibration
 -----------
 
-The calibration engine is not built in this release. Links are aligned by
-software through the registers above, using the same procedure. These rules
-hold for the engine and for software.
+One calibration engine serves every link. It works on one link at a time,
+in increasing link order, over the links selected in ``CAL_SEL``, and it
+leaves every other link untouched. A link whose ``CAL_SEL`` bit is clear is
+never written or pulsed by the engine, so a link set up by hand keeps its
+settings. Software can also run the procedure below itself through the
+per-link registers, and it can overwrite any ``LNK_CFG`` field that the
+engine wrote. ``CAL_RESULT`` is read-only and keeps the engine's code. The
+engine writes ``MASK``, ``WR_DELAY``, ``RD_OFFSET`` and ``BCID_OFS`` only, and
+never changes ``AUTO``.
 
-- A sample is valid only when ``LNK_BCID.FRAME_OK`` is set (CRC and error
-  bit, not the BCID check), the link saw no receive error, reset or start
-  missed during the step, and no BCR phase error was flagged. Invalid steps
-  are repeated a fixed number of times.
-- Write side: with ``RD_OFFSET`` 4, sweep ``WR_DELAY`` over 0 to 7, pulse,
-  wait for a BCR and read the latched BCID. The first step ``c`` whose BCID
-  differs from that of step 0, compared modulo ``ORBIT_LEN``, marks the frame
-  border (``c = 0`` if none does). Store ``WR_DELAY = (c + 4) mod 8``.
-- Read side: with that delay, scan the offsets. At each offset, measure the
-  frame age ``(BC_LOAD - BCID) mod ORBIT_LEN`` from the latch first, load it
-  as ``BCID_OFS``, then count CRC, BCID and receive errors over an
-  observation window. The error-free offsets form the raw window.
-- Minimum-latency mode takes the offset of the table above and sets
-  ``BCID_OFS`` to its age. Links whose ages differ are not admitted until
-  ``TRIG_AGE`` is set to a common age and every link is moved to it by target
-  mode.
-- Target mode takes the offset whose age equals ``TRIG_AGE``, provided it
-  lies between the minimum-latency offset and one crossing short of the
-  oldest error-free offset.
+``CAL_CMD.START`` starts a run over the selected links. The run sets
+``CAL_STATUS.BUSY``, sets ``CAL_RESULT`` of every selected link to
+``PENDING`` and clears nothing else. When the last selected link is
+finished, ``BUSY`` clears and ``CAL_STICKY.DONE`` is set, together with
+``CAL_STICKY.FAILED`` if any link of the run ended with a code other than
+``DONE``. A run with no selected link ends at once with ``DONE`` set.
+
+While the engine works on a link, the link is *under calibration*: it is
+not admitted to the trigger (``ADMITTED`` reads 0), its auto-realign
+requests are ignored, and its pulses come from the engine.
+
+Steps
+~~~~~
+
+Before the first step of a link the engine waits until the link's
+``ALIGN_BUSY`` is clear, so that ``WR_DELAY`` never changes while a pulse
+requested before the run is in flight. If it is not clear within 16
+crossings, the link ends with ``TIMEOUT`` without any step, and of its
+``LNK_CFG`` only ``MASK`` is written.
+
+The engine works in steps. In a step it writes the link's ``LNK_CFG`` fields
+that the step needs, requests a pulse, waits until ``ALIGN_BUSY`` is clear
+and then takes the BCID latch of the next BCR (the ``LNK_BCID`` value latched
+at the first strobe after that BCR). A sample is valid when all of the
+following hold:
+
+- ``FRAME_OK`` of the latch is set and its BCID is below ``ORBIT_LEN``,
+- ``UP`` was set when ``ALIGN_BUSY`` cleared, from the pulse request to the
+  latch the link showed no ``RESET``, no receive error seen by its monitor
+  and no ``LINK_DOWN`` event, and from the clearing of ``ALIGN_BUSY`` to the
+  latch it showed no ``START_MISSED`` (a flag left by the previous pulse
+  reads 1 until the new pulse is detected),
+- no BCR phase error (``STICKY.BCR_PHASE`` event) occurred in that time.
+
+An invalid sample repeats the step, up to ``CAL_CFG.RETRIES`` repeats. A link
+whose step is still invalid after the last repeat ends with ``LINK_ERRORS``.
+Every wait has a timeout: ``ALIGN_BUSY`` must clear within 16 crossings of
+the request, and the BCR latch must follow within ``ORBIT_LEN + 2`` crossings
+after that. A timeout counts as an invalid sample, and a link whose last
+repeat timed out ends with ``TIMEOUT``. The engine never waits for anything
+else, so a missing BCR, a link held in reset or a stopped link clock ends
+that link and the engine goes on to the next. A link held in reset or with a
+stopped clock still has its pulses issued and its ``ALIGN_BUSY`` cleared by
+the read pointer, so while BCRs come every repeat has an invalid sample and
+the link ends with ``LINK_ERRORS``. ``TIMEOUT`` needs the last repeat itself
+to time out, as with a missing BCR.
+
+The frame age of a latch is ``age = (BC_LOAD - BCID) mod ORBIT_LEN``. Every
+BCID comparison below is taken modulo ``ORBIT_LEN``, so a BCID that wraps at
+the end of the orbit during calibration is not a border.
+
+Write side
+~~~~~~~~~~
+
+With ``RD_OFFSET`` 4 the engine runs eight steps with ``WR_DELAY`` = 0 to 7
+and keeps the latched BCID ``b[d]`` of each. The border ``c`` is the first
+step with ``b[c] != b[0]`` (``c = 0`` if there is none). The samples must
+show one border only: ``b[d] = b[0]`` for ``d < c`` and, if ``c > 0``,
+``b[d] = b[0] + 1`` for ``d >= c``. Otherwise the link ends with
+``NO_BORDER`` after the eighth step. The engine then stores
+``WR_DELAY = (c + 4) mod 8``.
+
+Read side
+~~~~~~~~~
+
+The minimum-latency offset ``o_min`` comes from the table of the
+Minimum-latency offsets section (6 for ``WR_DELAY`` 0, 5 otherwise). The
+engine scans the offsets ``o_k = (o_min - k) mod 8`` for ``k = 0, 1, ...``,
+one step each. After the latch of step ``k`` it measures ``age_k``, writes
+``BCID_OFS = age_k`` and then counts the link's CRC, BCID and receive errors
+over ``CAL_CFG.OBSERVE`` crossings. A crossing in which the link is not up
+counts as an error. Offset ``o_k`` is error-free when it has no error and
+``age_k = age_0 + k``. The scan stops at the first offset that is not
+error-free, or after ``k = 7``. An invalid sample in the scan is repeated as
+in every step. A latch with ``FRAME_OK`` clear does not make a scan sample
+invalid, because the read meets the write at the edges of the window. Its
+offset is not error-free, and ``BCID_OFS`` is not written for it.
+
+If ``o_min`` itself is not error-free, the link ends with ``NO_WINDOW``.
+Otherwise ``age_min = age_0`` and ``age_old`` is the age of the last
+error-free offset of the scan.
+
+Result
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode (``CAL_CFG.MODE``)
+     - ``RD_OFFSET``
+     - ``BCID_OFS``
+     - Condition, else result
+   * - 0, minimum latency
+     - ``o_min``
+     - ``age_min``
+     - none
+   * - 1, target
+     - ``(o_min - (TRIG_AGE - age_min)) mod 8``
+     - ``TRIG_AGE``
+     - ``(TRIG_AGE - age_min) mod ORBIT_LEN`` below
+       ``(age_old - age_min) mod ORBIT_LEN``, else ``TARGET_OUTSIDE``
+
+The target bound leaves one crossing at the old edge of the raw window,
+which the slot needs until the last slice has taken its keys, and keeps one
+word period of margin at the young edge through ``o_min``.
+
+A link that succeeds gets these values, ``MASK`` clear and ``CAL_RESULT``
+``DONE``, and the engine requests one more pulse and waits until
+``ALIGN_BUSY`` clears (timeout 16 crossings, then ``TIMEOUT``) before it moves
+on, so the link runs with its final settings when it leaves calibration. It
+is admitted when its ``BCID_OFS`` equals ``TRIG_AGE``. A link that fails
+gets ``MASK`` set and its result code, and keeps the ``WR_DELAY`` and
+``RD_OFFSET`` of its last step. ``CAL_LAST`` and ``CAL_AGES`` show the border,
+scan map and ages of the link finished last. The border is the first
+write-side step whose BCID differed from step 0 (0 if none did). The ages
+read 0 when the scan map is 0.
+
+Result codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``NONE``
+     - not calibrated since reset
+   * - 1
+     - ``DONE``
+     - calibrated
+   * - 2
+     - ``NO_BORDER``
+     - the write-side samples show no single border
+   * - 3
+     - ``NO_WINDOW``
+     - the minimum-latency offset is not error-free
+   * - 4
+     - ``TARGET_OUTSIDE``
+     - target mode, ``TRIG_AGE`` outside ``age_min`` to ``age_old - 1``
+   * - 5
+     - ``LINK_ERRORS``
+     - a step stayed invalid after the last repeat
+   * - 6
+     - ``TIMEOUT``
+     - the last repeat of a step timed out
+   * - 7
+     - ``PENDING``
+     - selected in the running calibration, not finished yet
+
+Time bound
+~~~~~~~~~~
+
+With ``R = CAL_CFG.RETRIES``, ``W = CAL_CFG.OBSERVE``, ``N`` selected links
+and ``S = ORBIT_LEN + W + 20`` crossings, a link takes at most
+``17 * (R + 1) * S`` crossings (8 write-side steps, at most 8 scan steps, and
+the waits before the first step and for the final pulse), and a run at most
+``N * 17 * (R + 1) * S + 2`` crossings, with ``ORBIT_LEN`` unchanged during
+the run. ``CAL_STATUS.BUSY`` never lasts longer. The engine needs the timing unit to
+run. While no BCR has started it, the first step of each link times out.
 
 Level-1 pipeline and readout
 ----------------------------
 
-Not built in this release. The outputs are held as stated under Ports.
+The block keeps a record of every crossing for 128 crossings. A level-1
+accept (``ttc_l1a``) copies a window of records into the derandomizer, and
+the derandomizer sends them out as one event on the AXI4-Stream readout.
+
+Crossings are numbered from the first strobe after reset, crossing 0. An
+L1A *in crossing t* is one sampled in any of the 11 cycles of crossing
+``t``, cycle 0 to cycle 10. L1As sampled before crossing 0, while the timing
+unit is stopped or waits for its first strobe, are ignored and have no
+effect. Only the first L1A of a crossing is taken. A further L1A sampled in
+the same crossing is ignored and has no effect.
+
+Records
+~~~~~~~
+
+The record of crossing ``n`` is the content of the two output frames sent
+for crossing ``n``. It is written to the pipeline memory in cycles 9 and 10
+of crossing ``n + 2``. Records of crossings before crossing 0 do not exist
+and are *unwritten*.
+
+Window
+~~~~~~
+
+``L1_CFG.LATENCY`` (``L``) and ``L1_CFG.WINDOW`` (``W``) select the window of
+an L1A in crossing ``t``: the records of crossings ``t - L`` to
+``t - L + W - 1``, oldest first. The window is copied in cycles 0 to 8 of
+crossing ``t + 1``, before the writes of that crossing, so the oldest record
+is never overwritten before it is read. The copy needs the youngest record
+to be written by the end of crossing ``t`` and the oldest one not to be
+overwritten, which gives the legal range ``W + 1 <= L <= 127`` with
+``1 <= W <= 3``. ``L1_CFG`` writes outside it are refused. A new ``L1_CFG``
+applies to L1As in crossings after the write. Windows of L1As in successive
+crossings may overlap, and an L1A in every crossing with ``W`` = 3 is copied
+in time.
+
+Derandomizer and busy
+~~~~~~~~~~~~~~~~~~~~~
+
+The derandomizer holds 8 events. An event is stored from the cycle after
+its L1A is sampled up to and including the cycle in which its last beat
+(``ro_tlast``) is transferred. An L1A sampled while 8 events are stored is refused: the event
+is not stored, its event number is used up, ``L1_OVF`` counts it,
+``L1_STICKY.OVERFLOW`` is set, and the next stored event carries the
+``LOST`` flag.
+
+``busy`` is a register. In each cycle it is high when, at the end of the
+previous cycle, the stored events numbered at least ``L1_CFG.BUSY_THR`` (1 to
+7) or ``L1_STATUS.FILLED`` was clear. ``FILLED`` is cleared by reset and
+set at the strobe edge that starts crossing 130, after the record of
+crossing 127 has been written, so from then on every window of a legal
+``L`` reaches written records only. ``busy`` is high in reset.
+
+Event numbers
+~~~~~~~~~~~~~
+
+The event number is a 24-bit count of L1As, stored or refused, that wraps
+to 0. It is 0 for the first L1A after reset. An ECR sampled in a cycle makes
+the next L1A sampled in that cycle or later get number 0. ``L1_EVCNT`` shows
+the number that the next L1A will get.
+
+Readout
+~~~~~~~
+
+Events leave in L1A order. An event is one header beat followed by ``W``
+records of ``RB`` beats each (``RB`` = 10 small, 11 large), with ``ro_tlast``
+on its last beat. The handshake is AXI4-Stream: a beat transfers in a cycle
+with ``ro_tvalid`` and ``ro_tready`` both high, ``ro_tvalid`` never drops
+and ``ro_tdata``/``ro_tlast`` never change while a beat waits, and
+``ro_tvalid`` is low in reset.
+
+.. list-table:: Header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 23:0
+     - event number
+   * - 35:24
+     - bunch counter of crossing ``t``
+   * - 37:36
+     - ``W``
+   * - 46:40
+     - ``L``
+   * - 48
+     - ``LOST``, one or more L1As before this one were refused
+   * - 49
+     - ``UNWRITTEN``, the window reaches an unwritten record
+   * - other
+     - zero
+
+.. list-table:: Record beats
+   :header-rows: 1
+
+   * - Beat
+     - Content
+   * - 0 to 7
+     - TX0 words 0 to 7 of the crossing
+   * - 8
+     - TX1 word 0 (frame BCID and multiplicities)
+   * - 9
+     - TX1 word 1 (used-link map, links 0 to 63)
+   * - 10 (large only)
+     - TX1 word 2 (used-link map, links 64 to 127)
+
+An unwritten record is sent as ``RB`` zero beats.
+
+Resets
+~~~~~~
+
+``rst_sys_n`` clears the derandomizer, the event number, a pending
+``LOST`` flag, the records written and ``FILLED``. An event that was leaving is cut off without
+``ro_tlast``. After the release ``ro_tvalid`` stays low until the next
+stored event.

@@ -125,8 +125,7 @@ cycle, and sends ECR and L1A at random, which must have no effect. The APB
 master runs one transfer at a time with random ``PPROT``. The TX monitor samples
 both ports at the falling edge, logs each 11-word frame with its start edge,
 and checks that the TX outputs, ``irq`` and ``PREADY`` are low in reset, that no
-frame starts before the first BCR, that both ``sof`` agree and that the readout
-outputs and ``busy`` stay at zero. The watchdog ends a run that passes its cycle
+frame starts before the first BCR and that both ``sof`` agree. The watchdog ends a run that passes its cycle
 limit with a failure.
 
 Alignment procedure
@@ -379,77 +378,360 @@ one it requires stays at zero.
    * - ``dontcare_link_unused``
      - a link inside its don't-care window left out
      - ``test-top-phyreset``
-   * - ``transition_crossing_map_only``, ``link_up_before_its_slots_refilled``
+   * - ``transition_crossing``
+     - a crossing in which a link joins or leaves, checked exactly
      - reported only
-     -
 
 The testbench adds its own: every arm window position 0 to 7 for both link types
 and at least one calibration across the BCID wrap (``test-top-corner``), and at
 least one invalid sample and one damaged latched frame (``test-top-calerr``).
 
+Calibration engine
+------------------
+
+The engine is driven only through ``CAL_CFG``, ``CAL_SEL``, ``CAL_CMD`` and
+the per-link registers, and its results are compared with predictions taken
+from the Calibration and Minimum-latency offsets sections. The predictions
+live in ``dv/top/smp_tb_calib.svh`` (``predict_engine``) and use nothing but
+the link phase, the label delay and the register values.
+
+- ``predict_slot_age`` places the arm window from ``E`` (the first link edge
+  after the strobe edge, or the edge on it for a phase that is a multiple of
+  20 UI), finds the arming end-of-frame word and the frame read from a slot in
+  cycle 0 long after the pulse, and says whether the next frame of that slot
+  has started to overwrite it by the end of cycle 0.
+- From that come the BCID of each write-side step, the border ``c``,
+  ``WR_DELAY``, ``o_min``, the frame age of every scan step, the scan map,
+  ``age_min``, ``age_old`` and the result in both modes. A failed link is
+  expected with ``MASK`` set and the ``WR_DELAY`` and ``RD_OFFSET`` of its
+  last step.
+- On a phase that is a multiple of 20 UI both choices of ``E`` are accepted,
+  the one that matches ``WR_DELAY`` is then held to every other field.
+- At every batch of ``test-top-cal-sweep`` the procedure of the testbench is
+  run on the same phases and labels first, and must measure what the
+  predictions say.
+
+The predictions take the frame read long after the pulse. ``ALIGN_BUSY``
+lasts until the read pointer reaches slot 0 for the first time after slot 0
+has been written (for ``RD_OFFSET`` 7 that is nine crossings after the
+pulse), so every latch and error count of a step sees slots written after
+its pulse. When ``ALIGN_BUSY`` still ended one crossing after the pulse for
+``RD_OFFSET`` 7, the link was judged down there for every ``WR_DELAY`` above
+0, and these tests ended those links with ``LINK_ERRORS``.
+
+The wait before the first step of a link is exercised at the top level only
+with ``ALIGN_BUSY`` already clear. ``test-calib`` starts a run with two
+selected links busy from an earlier pulse, one for longer than the 16-crossing
+timeout (``TIMEOUT``, no step) and one that clears inside it, and fails if the
+engine pulses either link or writes its ``WR_DELAY`` before that pulse has
+ended. The tests run with
+``ORBIT_LEN`` 16 and ``OBSERVE`` 2, so that each step takes about one orbit.
+The labels are chosen from the prediction so that every link has the
+minimum-latency age 4 and no age wraps at the end of the orbit.
+
+After a run the testbench writes a ``calcfg <fs> <link> <value> <care>``
+record into ``stim.log`` with the ``LNK_CFG`` value that the engine must have
+left, and the model takes it as the link's configuration. The bits cleared in
+``care`` (``BCID_OFS`` of a failed link, and the step fields of a link that
+was in reset or had no clock) are left out of the register read check. Links
+under calibration are in a don't-care window. The model does not hold the
+calibration registers, and the testbench checks them itself. Every run checks
+the time bound of the Time bound section: ``BUSY`` is polled once per crossing,
+and the last cycle at which it read 1 must lie within the bound after
+``START``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+     - Review items
+   * - ``test-top-cal-sweep``
+     - two batches of calibration phases over the whole crossing (10 UI steps
+       for barrel, 5 UI for endcap links), each with the procedure cross-check,
+       an engine run in minimum-latency mode and one in target mode with a
+       common ``TRIG_AGE``; every result field against the prediction, the
+       arm window at position 3, then running offsets of -20, -10, 0, 10 and
+       20 UI after PHY resets in both modes with no CRC, BCID, receive or
+       down flag, synchronization latency at most 35 ns in minimum-latency
+       mode and the error map
+     - DR-01, DR-04, R-5
+   * - ``sweep-cal``
+     - the same with 20 batches (calibration phases in 1 UI steps), not in CI
+     - DR-01, DR-04, R-5
+   * - ``test-top-cal-phyreset``
+     - engine calibration at random phases, 20 rounds of PHY resets per link
+       with latency moves of one word both ways, first in minimum-latency
+       mode and then in target mode; every link in the used-link map after
+       each round, no CRC or BCID flag, TX frames against the model
+     - DR-04
+   * - ``test-top-cal-corner``
+     - ``ORBIT_LEN`` 16 with the step 0 BCID at ``ORBIT_LEN - 2``,
+       ``ORBIT_LEN - 1`` and 0, so that the border lies on either side of the
+       wrap, phases one UI after and before a word edge, the pulse on the
+       end-of-frame word in the step before every border, then latency moves
+       of +1, -1, -1 and +1 word after PHY resets, checked to the femtosecond
+     - DR-01
+   * - ``test-top-cal-errors``
+     - ``CAL_CFG`` reset value and the ``OBSERVE`` 0 refusal, a run with no
+       selected link, a run without BCR (``TIMEOUT`` on both links, the
+       second ``PENDING`` at the start), ``START``, ``CAL_CFG`` and
+       ``CAL_SEL`` writes refused while busy, code errors on every fifth word
+       through a link's whole calibration (``LINK_ERRORS``) and for one and a
+       half orbits on the next (step 0 repeated, then ``DONE``), a link held
+       in reset and a link without clock (``LINK_ERRORS``, the next link
+       still calibrated), an unselected link with hand settings and
+       ``CAL_RESULT`` ``NONE`` kept, up and checked by the model while
+       another link is calibrated,
+       software override of every ``LNK_CFG`` field after a run with
+       ``CAL_RESULT`` read-only, and ``rst_sys_n`` during a run with a read of
+       ``CAL_STATUS`` in the first cycle after it
+     - DR-06, R-5
+
+The tests print their own cover counts and fail when one stays at zero: the
+wrap at the border and the pulse on the end-of-frame word for both link types
+(``test-top-cal-corner``), a repeated step (``test-top-cal-errors``) and a
+latency move in both directions for every link (``test-top-cal-phyreset``).
+
+The specification has since settled three questions that these tests
+raised: a latch with ``FRAME_OK`` clear ends the scan without a repeat, a
+link held in reset or without clock ends with ``LINK_ERRORS`` while BCRs
+come, and ``CAL_RESULT`` is read-only, with the ``LNK_CFG`` fields as the
+results that software can overwrite. Two readings remain the tests' own:
+
+- With ``c = 0`` the rule ``b[d] = b[0] + 1`` for ``d >= c`` cannot hold for
+  ``d = 0``. The tests read it as one frame for all eight steps, which is a
+  valid outcome when the arming word is at window position 7 for delay 0.
+- Whether ``age_k = age_0 + k``, ``age_old`` and the target bound are taken
+  modulo ``ORBIT_LEN`` is not stated. The tests keep every age below
+  ``ORBIT_LEN``.
+- Whether the engine changes ``AUTO`` is not stated. The tests expect it
+  unchanged.
+
+Level-1 pipeline and readout
+----------------------------
+
+The readout is checked at the top level only, against a model written from the
+Level-1 pipeline and readout, Level-1 registers and Requests that meet
+sections. The RTL of ``smp_l1`` was not read for it.
+
+Stimulus and monitors
+~~~~~~~~~~~~~~~~~~~~~
+
+- The L1A and ECR driver (``dv/top/smp_tb_l1.svh``) draws a rate per crossing,
+  bursts of L1As in consecutive crossings and a random cycle in the crossing.
+  It sends at most one L1A per crossing, because the specification does not
+  say what a second one does. A test can force an L1A or an ECR in a given
+  cycle, or put an L1A in every cycle in which a last beat transfers.
+- ``ro_tready`` is random per cycle, with long stalls of 50 to 2,050 cycles and
+  a hold low.
+- ``smp_tb_romon`` writes ``ro.log`` in the run folder: every sampled L1A and
+  ECR with its cycle, every transferred beat (cycle, data, last), and every
+  change of ``busy`` and ``rst_sys_n``. It samples the pulses at the rising edge
+  that ends their cycle and the readout at the falling edge.
+- ``smp_axis_chk`` is bound to ``smp_top``. It asserts that ``ro_tvalid`` stays
+  high and ``ro_tdata`` and ``ro_tlast`` stay unchanged while a beat waits, and
+  that ``ro_tvalid`` is low in reset.
+
+Model
+~~~~~
+
+``dv/model/smp_l1_model.py`` runs after the TX check when the target passes
+``--readout``. It takes the crossing grid and bunch counter of each epoch
+from the TX model, ``L1_CFG`` from the logged writes with its own refusal
+rules, and the pulses, beats and resets from ``ro.log``.
+
+- An L1A is ignored in reset and before the cycle after the BCR that starts
+  the timing unit. Otherwise it uses up an event number, and it is refused when
+  8 events are stored in its cycle. An event is stored from the cycle after its
+  L1A until the cycle of its last beat. The last-beat cycles come from the log,
+  where the beats are assigned to the events in order, ``1 + W * RB`` each.
+- The header of every event is compared field by field. Each record beat is
+  compared with the model's own TX frames of that crossing, never with
+  ``tx.log``. A record of a crossing before crossing 0 must be zero. A record
+  of a crossing that the TX model cannot predict exactly (outside a check
+  window, or with a link whose use is open) is counted and not compared.
+- ``ro_tlast`` must be on the last beat of each event only, no beat may come
+  before the cycle after its L1A, and no beat may belong to no event. An event
+  in progress at a reset may stop without ``ro_tlast``. Every event must be sent
+  by the end of the run, so each test drains the derandomizer.
+- ``busy`` is compared in every logged cycle with the rule: high in reset and
+  in the cycle after it, and otherwise high when the events stored in the
+  previous cycle reach ``BUSY_THR`` or ``FILLED`` was clear in it. ``FILLED`` is
+  set at the strobe of crossing 130.
+- Reads of ``L1_CFG``, ``L1_STATUS``, ``L1_EVCNT``, ``L1_OVF``, ``L1_STICKY`` and
+  bit 7 of ``IRQ_STATUS`` must match the model in one of the four cycles before
+  the read completes. ``L1_OVF`` and ``L1_STICKY`` follow the same-cycle rules of
+  Requests that meet, with the access cycle of the write as its cycle.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+     - Review items
+   * - ``test-top-l1``
+     - after ``FILLED``, windows 1 to 3, each with latency 127, the lowest legal
+       latency and a random one, random ``BUSY_THR``; streams of one L1A in
+       every crossing, bursts with long stalls, a slow reader and a mixed one,
+       random ECRs and one forced in mid-stream, 100 crossings each
+     - DR-07, DR-08
+   * - ``test-top-l1-full``
+     - window 3, ``BUSY_THR`` 4, an L1A in every crossing against a stream held
+       low for 420 crossings; ``L1_STATUS``, ``L1_OVF``, ``L1_STICKY``,
+       ``IRQ_STATUS`` and ``irq`` while full; then L1As on last beats, and
+       repeated short stalls at window 2
+     - DR-12
+   * - ``test-top-l1-reset``
+     - ``rst_sys_n`` alone while the stream is stalled in mid-event, an L1A and
+       an ``L1_CFG`` write in the first cycle after the release, L1As from the
+       first crossing on at latency 127 and window 3, busy until ``FILLED``
+     - DR-09
+   * - ``test-top-l1-regs``
+     - reset values, ``L1_CFG`` at every bound of window, latency and
+       threshold, partial strobes and reserved bits; ``L1_EVCNT`` after L1As,
+       after an ECR and after an L1A with an ECR in one cycle; ``L1_OVF`` clear
+       with and without strobes, ``L1_STICKY`` W1C, ``irq`` bit 7, and a refused
+       L1A in the access cycle of each clear
+     - DR-08, DR-12
+   * - ``test-top-l1-large``
+     - the ``test-top-l1`` sequence on the large build (11 beats per record),
+       25 crossings per setting
+     - DR-07
+
+Cover points
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counted when
+     - Required by
+   * - ``record_compared``, ``event_checked``
+     - a record compared with the model, a whole event checked
+     - ``test-top-l1``, ``test-top-l1-large``
+   * - ``busy_from_threshold``, ``busy_low``
+     - busy high only because of ``BUSY_THR``, busy low
+     - ``test-top-l1``, ``test-top-l1-large``, ``test-top-l1-full``
+   * - ``derandomizer_full``, ``l1a_refused``, ``lost_flag``
+     - an L1A fills the derandomizer, an L1A refused, an event with ``LOST``
+     - ``test-top-l1-full`` (``lost_flag`` also ``test-top-l1-regs``)
+   * - ``l1a_refused_inside_previous_window``
+     - a refused L1A whose window overlaps that of the L1A before it
+     - ``test-top-l1-full``
+   * - ``l1a_refused_as_last_beat_leaves``
+     - a refused L1A in the cycle in which a last beat transfers
+     - ``test-top-l1-full``
+   * - ``event_cut_by_reset``, ``l1a_ignored_stopped``
+     - an event stopped by ``rst_sys_n``, an L1A before the timing unit runs
+     - ``test-top-l1-reset``
+   * - ``unwritten_flag``, ``unwritten_record``, ``busy_before_filled``
+     - an event with ``UNWRITTEN``, a zero record, busy high before ``FILLED``
+     - ``test-top-l1-reset``
+   * - ``l1_cfg_refused``, ``l1_cfg_written``, ``read_<address>``
+     - a refused and an accepted ``L1_CFG`` write, a checked read
+     - ``test-top-l1-regs``
+
+Open points
+~~~~~~~~~~~
+
+The specification now settles the questions these tests raised. A second
+L1A in one crossing and an L1A before the first strobe are ignored and use
+no event number (``test-l1`` checks both, the top-level driver sends at most
+one per crossing), and ``rst_sys_n`` clears a pending ``LOST``. Still open:
+
+- The cycle in which a read samples a changing status register, and the cycle
+  from which a new ``BUSY_THR`` counts, are not stated. The model accepts a
+  span of cycles for both.
+- No test refuses an L1A just before a reset, so a cleared ``LOST`` is not
+  checked.
+- ``L1_OVF`` saturation at 65,535 is not tested, because it needs 65,536
+  refused L1As at one per crossing.
+
 Results
 -------
 
-Runs of the small and large builds of this tree, each target on its fixed seed.
-Times are wall-clock seconds of the simulation alone. The two testbench builds
-took 126 s (small) and 209 s (large), and all eleven CI targets together 3 min
-48 s with ``make -j8`` on 8 cores shared with other work.
+Runs of the small and large builds of this tree, each target on its fixed
+seed, in one ``make ci`` on a clean clone (``sweep`` and ``sweep-cal`` in
+their own runs). Every target below passed, and none is on the known-issues
+list.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Result
-     - Checked crossings
-     - Simulation (s)
+     - Checked
    * - ``test-top-model``
      - pass
-     - synthetic
-     - 1
+     - synthetic runs
    * - ``test-top-e2e``
      - pass
-     - 500
-     - 6
+     - 500 crossings
    * - ``test-top-e2e-large``
      - pass
-     - 150
-     - 15
+     - 150 crossings
    * - ``test-top-sweep``
      - pass
-     - 510
-     - 30
+     - 510 crossings
    * - ``test-top-phyreset``
-     - fail, sticky ``CRC_ERR`` and ``BCID_ERR`` after realignment in target mode
-     - 635
-     - 7
+     - pass
+     - 652 crossings
    * - ``test-top-corner``
      - pass
-     - 136
-     - 1
+     - 130 crossings
    * - ``test-top-errors``
-     - fail, ``FRAME_ERR`` counts every faulty frame period
-     - 119
-     - 3
+     - pass
+     - 117 crossings
    * - ``test-top-resets``
      - pass
-     - 137
-     - 3
+     - 131 crossings
    * - ``test-top-stopclk``
-     - fail, a stopped link replays old frames and rejoins the trigger
-     - 313
-     - 2
+     - pass
+     - 535 crossings
    * - ``test-top-admit``
      - pass
-     - 150
-     - 6
+     - 150 crossings
    * - ``test-top-calerr``
      - pass
-     - 20
-     - 9
+     - 20 crossings
+   * - ``test-top-cal-sweep``
+     - pass
+     - 158 crossings, 2 x 2 engine runs over 24 links
+   * - ``test-top-cal-phyreset``
+     - pass
+     - 1,251 crossings
+   * - ``test-top-cal-corner``
+     - pass
+     - 72 crossings
+   * - ``test-top-cal-errors``
+     - pass
+     - 281 crossings
+   * - ``test-top-l1``
+     - pass
+     - 1,188 crossings, 150 events, 320 L1As refused
+   * - ``test-top-l1-full``
+     - pass
+     - 1,166 crossings, 44 events, 798 L1As refused
+   * - ``test-top-l1-reset``
+     - pass
+     - 375 crossings
+   * - ``test-top-l1-regs``
+     - pass
+     - 327 crossings
+   * - ``test-top-l1-large``
+     - pass
+     - 513 crossings
    * - ``sweep``
      - pass
-     - 2558
-     - 134 (with the model)
+     - 2,558 crossings, 480 calibration points
+   * - ``sweep-cal``
+     - pass
+     - 1,598 crossings, 480 calibration points per mode
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -462,80 +744,216 @@ took 126 s (small) and 209 s (large), and all eleven CI targets together 3 min
      - 2.273 to 33.366 ns, worst at barrel link 3 (calibration 61 UI, running -20 UI)
        and endcap link 10 (calibration 21 UI, running -20 UI)
      - at most 35 ns
-     - ``sweep``
-   * - the same, reduced sweep
-     - 2.273 to 33.210 ns, worst at endcap link 10 (calibration 22 UI, running -20 UI)
+     - ``sweep``, ``sweep-cal``
+   * - the same, reduced sweeps
+     - at most 33.210 ns (software procedure), 32.741 ns (engine)
      - at most 35 ns
-     - ``test-top-sweep``
-   * - BCID and CRC errors, running phase within one word (-20 to 20 UI)
-     - none at any of 480 calibration points per running offset
+     - ``test-top-sweep``, ``test-top-cal-sweep``
+   * - BCID and CRC errors after engine calibration, running phase within one word
+     - none at 480 calibration points per mode
      - none
-     - ``sweep``
+     - ``sweep-cal``
    * - running offsets free of errors at every calibration phase
      - -60 to 32 UI; errors from -64 UI and from 36 UI on
      - one word either way
      - ``sweep``
-   * - BCID and CRC errors within one word, reduced sweep
-     - none at 1056 points
-     - none
-     - ``test-top-sweep``
-   * - oldest usable target age, running phase within one word
-     - no error at 480 points
-     - none
-     - ``test-top-sweep``
    * - trigger-path latency on every crossing
-     - 16 cycles (small), 21 cycles (large, 47.73 ns)
+     - 17 cycles (small), 22 cycles (large, 50.00 ns)
      - at most 22 cycles
      - ``test-top-e2e``, ``test-top-e2e-large``
    * - output BCID and frame age over 20 PHY resets per link
-     - one age per link over 635 crossings
+     - unchanged over 652 crossings (software alignment) and 1,251 crossings
+       (engine, both modes)
      - identical
-     - ``test-top-phyreset``
+     - ``test-top-phyreset``, ``test-top-cal-phyreset``
+   * - calibration run time
+     - 6,148 to 6,153 crossings for 24 links at ``ORBIT_LEN`` 16, bound 62,018
+     - within the bound
+     - ``test-top-cal-sweep``
+
+Mutant proofs
+~~~~~~~~~~~~~
+
+- M023 (reset value of ``lrx_misplaced_r`` set to 1) is proved equivalent to
+  the design by ``formal-link-rx-eqv``. The eqy runs compare the barrel and
+  the endcap receiver with the mutated copy from a reset of both domains in
+  the first cycle, for any later input and reset sequence, in one partition
+  with ``abc pdr``.
+- M038 (reset value of ``cal_broken_r`` set to 1) is proved equivalent to the
+  design by ``formal-calib-eqv``, an eqy run of a two-link engine against the
+  mutated copy from a reset in the first cycle, for any later input sequence,
+  with ``abc pdr``. The flag is cleared when a selected link is taken up and
+  is read only in that link's write-side steps.
+
+``make mutants`` accepts such a survivor only when its proof target passes,
+in the ``make formal`` of the same tree or in the mutant run itself
+(``dv/mutants/proofs.tsv``).
 
 Open failures
 ~~~~~~~~~~~~~
 
-- ``test-top-errors``: ``FRAME_ERR`` counts every frame period whose slot error
-  bit is set (6 for six code errors in data words, 3 for three disparity
-  errors, 1 for a long frame). The Frame lock rule counts only periods whose
-  end-of-frame word is missing or misplaced, and the test expects that.
-- ``test-top-phyreset``: a link realigned alone at 4 crossings above its
-  minimum age (``RD_OFFSET`` 2) is up from the fourth crossing after its pulse,
-  but slot 0, the first written after the pulse, is read only in crossing
-  ``8 - RD_OFFSET`` = 6. Crossings 4 and 5 read slots 6 and 7, still holding frames
-  from before the pulse, the link is left out of TX1 and ``BCID_ERR`` is set.
-  The PHY reset rounds leave ``CRC_ERR`` and ``BCID_ERR`` on 14 of 24 links the
-  same way. The output frames are right, because those frames fail the BCID
-  check.
-- ``test-top-stopclk``: with ``ORBIT_LEN`` 16 a link whose clock stopped is used
-  with frames 16 crossings old from 10 crossings after the stop, because their
-  BCID matches the bunch counter again. After ``ALIVE`` clears, auto-realign
-  pulses the link, the pulse sets ``ALIVE`` again and the link is up and used
-  with its clock still stopped, every 25 crossings or so.
-
-Questions on the specification raised by these runs:
-
-- UP changes from the cycle in which a link reset or an alignment request is
-  seen. In such a crossing the used-link map shows the link used while slices
-  2 and 3 already leave its candidates out. The checker accepts any outcome
-  for that crossing and checks the map of the other links only.
-- A stopped clock is detected within 32 crossings, but old frames come round
-  with a matching BCID after the least common multiple of 8 and ``ORBIT_LEN``
-  crossings, which is within that bound for ``ORBIT_LEN`` up to 40.
-- The frame BCID of TX0 and TX1 uses ``TRIG_AGE`` as it is when the frame is
-  sent, not when its crossing was read. The tests avoid configuration writes
-  while a checked frame is in flight.
+None of the targets above fails on this tree. The points the earlier runs
+raised are settled in the specification: ``FRAME_ERR`` counts every frame
+period with its error bit set, a link is up only once its read pointer has
+reached a slot written since the pulse, a stopped clock takes a link out
+within three crossings, admission is sampled once per crossing, and the
+frame BCID of an output frame uses ``TRIG_AGE`` as it is when the frame is
+sent. The tests still avoid configuration writes while a checked frame is in
+flight.
 
 Not covered
 ~~~~~~~~~~~
 
-- The level-1 pipeline and readout are not built. The tests check only that
-  their outputs stay at zero and that ``ttc_l1a``, ``ttc_ecr`` and
-  ``ro_tready`` have no effect on the trigger output.
-- The calibration engine is not built. ``dv/top/smp_tb_calib.svh`` holds the
-  procedure it will be compared with.
+- The readout is checked only by the targets of the level-1 section. The other
+  targets run the same L1A, ECR and ``ro_tready`` traffic unchecked.
+- The calibration engine is tested by the targets of its own section above,
+  on the small build only.
 - Metastability is not modelled. Phases that put a link edge on the strobe edge
   are run, and the simulator resolves them in one fixed way.
 - ``SNAP_PEND`` with a stopped clock, a snapshot meeting a counter clear, and
   ``irq`` for the BCR flags are not tested at the top level.
-- Code coverage is not collected for these tests yet.
+
+Coverage
+--------
+
+``make coverage`` runs every target of ``make test`` again with ``COVER=1``
+in ``$(BUILD)/coverage``, so the coverage binaries never replace the normal
+ones. With that switch every Verilator build adds ``--coverage-line``, which
+gives both line points (statement blocks and case items) and branch points
+(both arms of every ``if`` and ``?:``), and ``dv/coverage/verilator.vlt``,
+which turns coverage off under ``dv/``. Every run writes its own data file,
+named after its target. The top-level tests share one coverage binary per
+build, as they do in ``make test``, and the model check runs on each log as
+usual. ``scripts/coverage.py`` then:
+
+- fails the run when a target failed and is not a listed known issue, or wrote
+  fewer data files than its recipe names (read from ``make -pq``)
+- merges the points of ``rtl/`` from every data file by file, line, column
+  and kind, so the two builds and the unit testbenches add up
+- removes the points listed in ``dv/coverage/exclusions.txt``, and fails when
+  a listed range no longer matches a point
+- writes ``merged.dat``, annotates the sources with ``verilator_coverage``
+  into ``annotate/`` and fails unless its line and branch totals equal the
+  table
+- sums the ``cover:`` lines of the target logs for every name in the Cover
+  points tables of this document
+- writes the table and the cover counts to ``summary.txt``
+
+The target passes when lines and branches are each at least 90 % and every
+cover point with a requiring target was counted at least once. A missing
+tool, a failed test, an unparsed line, a missing data file or an empty table
+fails. A ``coverage`` line in ``dv/known_issues.txt`` turns a shortfall of
+the figures into ``KNOWN-FAIL`` after the ``FAIL:`` line, but never a run
+that could not be measured.
+
+Note that Verilator gives continuous assignments no line point, so most of
+the datapath shows only through its ``?:`` branches. Toggle, expression and
+FSM coverage are not collected. ``smp_top.v`` and ``smp_link.v`` hold only
+instances and assignments and have no points.
+
+Exclusions
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines
+     - Reason
+   * - ``rtl/smp_sort_net.v`` 30 to 312
+     - constant functions that build the comparator tables, called only for
+       localparams, so they run during elaboration (``test-sort-tables``
+       checks the tables)
+   * - ``rtl/smp_out_fmt.v`` 81 to 116
+     - constant functions that build ``CRC_MATRIX``, called only for that
+       localparam
+   * - ``rtl/smp_out_fmt.v`` 180 and 181
+     - ``?:`` on a localparam, with ``TX1_BCID_AGE`` 1 and ``TX0_BCID_AGE`` 2
+       in both builds (``LOAD_START`` 16 and 21)
+
+Results
+~~~~~~~
+
+Measured by ``make coverage`` in the ``make ci`` of a clean clone of this
+tree, with every test on its fixed seed and every test passing. Files without
+a row have no points (``smp_top`` and ``smp_link`` only connect instances).
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Line points
+     - Branch points
+   * - ``rtl/include/smp_cand_field.vh``
+     - 1 of 1
+     - 2 of 2
+   * - ``rtl/smp_calib.v``
+     - 46 of 48
+     - 95 of 96
+   * - ``rtl/smp_cand_dec.v``
+     - 5 of 5
+     - 8 of 8
+   * - ``rtl/smp_crc8.v``
+     - 3 of 3
+     - 2 of 2
+   * - ``rtl/smp_frame_mon.v``
+     - 5 of 5
+     - 10 of 10
+   * - ``rtl/smp_l1.v``
+     - 18 of 18
+     - 50 of 50
+   * - ``rtl/smp_l1_rec.v``
+     - 5 of 5
+     - 12 of 12
+   * - ``rtl/smp_l1_ro.v``
+     - 14 of 14
+     - 32 of 32
+   * - ``rtl/smp_link_rx.v``
+     - 26 of 26
+     - 20 of 20
+   * - ``rtl/smp_mult.v``
+     - 9 of 9
+     - 12 of 12
+   * - ``rtl/smp_out_fmt.v``
+     - 12 of 12
+     - 16 of 16
+   * - ``rtl/smp_overlap.v``
+     - 18 of 18
+     - 14 of 14
+   * - ``rtl/smp_ram_2c.v``
+     - 1 of 1
+     - 2 of 2
+   * - ``rtl/smp_ram_sp.v``
+     - 1 of 1
+     - 4 of 4
+   * - ``rtl/smp_regs.v``
+     - 37 of 37
+     - 42 of 42
+   * - ``rtl/smp_rst_sync.v``
+     - 1 of 1
+     - 2 of 2
+   * - ``rtl/smp_sort.v``
+     - 4 of 4
+     - 6 of 6
+   * - ``rtl/smp_sort_net.v``
+     - 1 of 1
+     - 2 of 2
+   * - ``rtl/smp_sync.v``
+     - 1 of 1
+     - 2 of 2
+   * - ``rtl/smp_sync_buf.v``
+     - 24 of 24
+     - 38 of 38
+   * - ``rtl/smp_timing.v``
+     - 12 of 12
+     - 24 of 24
+   * - total
+     - 244 of 246 (99.2%)
+     - 395 of 396 (99.7%)
+
+The points left are in ``rtl/smp_calib.v``: the clearing arms of the two
+view registers of the link multiplexer and the ``TIMEOUT`` arm of the final
+pulse wait. No test makes the final pulse of a calibrated link time out.
+
+Every cover point that a target requires was hit in that run. The lowest
+counts were ``damaged_frame_dropped`` (19) among the model's points and
+``event_cut_by_reset`` (1) among the readout's.

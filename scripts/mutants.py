@@ -412,7 +412,8 @@ def run_proof(target, timeout, row_file):
     status = os.path.join(os.environ.get("BUILD", "build"), "logs", target + ".rc")
     if os.path.exists(status) and os.path.getmtime(status) > os.path.getmtime(row_file):
         with open(status) as handle:
-            if handle.read().strip() == "0":
+            fields = handle.read().split()
+            if fields and fields[0] == "0":
                 return True
     try:
         result = subprocess.run(["make", target], capture_output=True, text=True,

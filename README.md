@@ -7,17 +7,21 @@ and presents the frames of one 25 ns bunch crossing together in one cycle of a
 440 MHz system clock. From those frames it drops bad frames, removes
 overlapping candidates, selects the 16 highest of 352 candidates and counts
 multiplicities at 15 thresholds, then sends two output frames per crossing.
+It calibrates the timing of its links itself and keeps a 128-crossing level-1
+pipeline that is read out over AXI4-Stream.
 
 ```
  lnk_clk[l] domain (one per link)            | clk_sys domain (440 MHz, 11 cycles per crossing)
                                               |
  PHY words --> link_rx --> sync_buf (write) ==|==> sync_buf (read) --> frame_mon --+
               (frame,      8 slots, flops     |    rd_ptr, offset      CRC, BCID  |
-               counters)   wr_ptr, delay  <---|--- align pulse <-- timing <-- TTC (BCR)
-                                              |                                    v
-                                              |   cand_dec (mask) --> overlap --> sort --> out_fmt --> TX0, TX1
-                                              |                          |                   ^
-                                              |                          +--> mult ----------+
+               counters)   wr_ptr, delay  <---|--- align pulse <-- timing <-- TTC (BCR, ECR, L1A)
+                                              |          ^                         v
+                                              |   calib (one engine, all links)   cand_dec --> overlap --> sort --> out_fmt --> TX0, TX1
+                                              |                                                  |          |         ^
+                                              |                                                  +--> mult -+---------+
+                                              |                                                             v
+                                              |                         l1 (pipeline SRAM, derandomizer) --> AXI4-Stream, busy
                                               |   regs (APB4) --> irq
 ```
 
@@ -28,47 +32,56 @@ multiplicities at 15 thresholds, then sends two output frames per crossing.
 - Per-link receiver with frame lock, field-by-field writes into an 8-slot
   synchronization buffer, error bit per frame and snapshot event counters.
 - Alignment pulse with a 0 to 7 word delay and an 8-word arm window on the
-  write side, read pointer with offset on the system side, auto-realign after
-  a link reset, and a clock watchdog that drops a link whose clock stopped.
+  write side, read pointer with offset on the system side, a link held out of
+  the trigger until its read pointer reaches a slot written since the pulse,
+  auto-realign after a link reset, and a clock watchdog on the write pointer
+  that drops a link within three crossings of its clock stopping.
 - Frame monitor with CRC and BCID checks, BCID latch at BCR and sticky flags.
-- Admission of a link only when its frame age equals the trigger age, so one
-  selection never mixes two crossings.
+- Admission of a link, sampled once per crossing, only when its frame age
+  equals the trigger age, so one selection never mixes two crossings.
+- Calibration engine shared by all links: write-side delay sweep for the
+  frame border, read-side offset scan for the error-free window, minimum
+  latency or a common target age, retries and timeouts on every step, and a
+  result code per link. Every result stays writable by software.
 - Overlap removal over a constant boundary list with a writable region-pair
   table.
 - Selection of the 16 highest keys with one time-shared network (Baddar
   22-key S-networks and pruned 16+16 merges), stable on candidate index.
 - Multiplicities at 15 thresholds and two CRC-protected output frames per
-  crossing at a fixed cycle after the strobe.
+  crossing at a fixed cycle after the strobe, driven straight from flops.
+- Level-1 pipeline of 128 crossings in one single-port SRAM macro (two side
+  by side in the large build), windows of 1 to 3 records per L1A at a latency
+  up to 127 crossings, an 8-event derandomizer in a second macro, busy with a
+  programmable threshold, overflow counting and a 64-bit AXI4-Stream readout.
 - APB4 register file and a C header (`sw/smp_regs.h`).
 
 The specification is `doc/interface.rst`. Design notes are in
 `doc/design.rst`, the review findings in `doc/design_review.rst` and the test
 plan in `doc/verification.rst`.
 
-## Not yet built
-
-- Calibration engine. Links are aligned by software through the registers,
-  with the procedure of the specification.
-- Level-1 pipeline, derandomizer and AXI4-Stream readout. `ro_tvalid`,
-  `ro_tlast`, `ro_tdata` and `busy` are held at zero.
-
 ## Running
 
 | Command | What it runs |
 |---|---|
-| `make ci` | the test command of CI: lint, test, elab, formal and mutants |
+| `make ci` | the test command of CI: lint, test, elab, coverage, formal and mutants |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | unit and top-level tests |
 | `make elab` | Yosys elaboration of both builds with latch, loop and driver checks |
-| `make formal` | SymbiYosys proofs |
+| `make coverage` | line and branch coverage of `rtl/` over every test, and the test plan's cover points |
+| `make formal` | SymbiYosys proofs and the eqy equivalence proofs of surviving mutants |
 | `make mutants` | the mutant table against its tests |
-| `make synth` | flip-flop count and timing of the large build (not in CI) |
-| `make pnr` | layout of the small build (not in CI) |
-| `make sweep` | the full phase sweep (not in CI) |
+| `make synth` | flip-flop count, synthesis and floorplan-level timing of the large build (not in CI) |
+| `make synth-small` | synthesis of the small build for its cell count (not in CI) |
+| `make pnr` | layout of the small build (not in CI, see known issues) |
+| `make sweep` | the full phase sweep with the software alignment procedure (not in CI) |
+| `make sweep-cal` | the full phase sweep with the calibration engine (not in CI) |
+
+`BUILD=<folder>` puts every output under another folder than `build`.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Icarus Verilog, Verible and Python 3 with NumPy. `.ci/run` installs the
-system packages a new machine may lack and fails if an EDA tool is missing.
+eqy, Icarus Verilog, Verible and Python 3 with NumPy. The layout flow is the
+stock OpenROAD-flow-scripts flow on ASAP7. `.ci/run` installs the system
+packages a new machine may lack and fails if an EDA tool is missing.
 
 ## Measured results
 
@@ -77,12 +90,19 @@ requirements and the make target that measured it.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Flip-flops of receivers, buffers and monitors, large build | 79,064 (583 per barrel link, 839 per endcap link) | at most 80,000 | `make synth` (flop count step) |
-| Synchronization latency, minimum-latency setting, running phase within one word | 2.27 to 33.37 ns | at most 35 ns | `make sweep` |
-| Same, reduced sweep | at most 33.21 ns | at most 35 ns | `make test` (`test-top-sweep`) |
-| BCID and CRC errors, calibration phase over the whole crossing, running phase within one word | 0 at 480 calibration points (error-free from -60 to +32 UI) | 0 | `make sweep` |
-| Trigger-path latency, strobe to first TX0 word, every crossing | 21 cycles (47.7 ns) large, 16 cycles small | at most 22 cycles, a new set every crossing | `make test` (`test-top-e2e-large`, `test-top-e2e`) |
-| Output BCID and frame age over 20 PHY resets per link | unchanged over 635 crossings | identical | `make test` (`test-top-phyreset`, see known issues) |
+| Flip-flops of receivers, buffers and monitors, large build | 80,000 (592 per barrel link, 848 per endcap link) | at most 80,000 | `make synth` (flop count step) |
+| Synchronization latency, minimum-latency setting, running phase within one word | 2.273 to 33.366 ns | at most 35 ns | `make sweep`, `make sweep-cal` |
+| Same, reduced sweeps | at most 33.21 ns (software procedure), 32.74 ns (engine) | at most 35 ns | `make test` (`test-top-sweep`, `test-top-cal-sweep`) |
+| BCID and CRC errors after engine calibration, calibration phase over the whole crossing, running phase within one word, both modes | 0 at 480 calibration points per mode | 0 | `make sweep-cal` |
+| Running offsets free of errors at every calibration phase (software procedure) | -60 to +32 UI (one word is 20 UI) | one word either way | `make sweep` |
+| Trigger-path latency, strobe to first TX0 word, every crossing | 22 cycles (50.0 ns) large, 17 cycles small | at most 22 cycles, a new set every crossing | `make test` (`test-top-e2e-large`, `test-top-e2e`) |
+| Output BCID and frame age over 20 PHY resets per link | unchanged over 652 crossings (software alignment, target mode) and 1,251 crossings (engine, both modes) | identical | `make test` (`test-top-phyreset`, `test-top-cal-phyreset`) |
+| Calibration run time against the bound of the specification | 6,148 to 6,153 crossings for 24 links at `ORBIT_LEN` 16, against a bound of 62,018 | within the bound | `make test` (`test-top-cal-sweep`) |
+| Line and branch coverage of `rtl/` | 99.2% of lines (244 of 246), 99.7% of branches (395 of 396), every cover point of the test plan hit | at least 90% | `make coverage` |
+| Large build, ASAP7 synthesis | @SYNTH_LARGE@ | | `make synth` |
+| Large build, worst setup slack at the slow corner before placement | @SLACK@ | no negative slack | `make synth` |
+| Small build, ASAP7 synthesis | 179,202 cells, 29,057 um2 (one fakeram7_256x256 and one fakeram7_64x256) | | `make synth-small` |
+| CI run (`bash .ci/run`) | 23 min 27 s in all, lint, test and elab under 5 minutes (clean clone, 8 cores shared with a synthesis run) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 Proofs (`make formal`):
 
@@ -91,54 +111,40 @@ Proofs (`make formal`):
 | Sorter, 24 candidates to 4: sorted, drawn from the inputs, no duplicates, no rejected candidate above an output | bounded, depth 36 (reset and three crossings) |
 | Synchronization buffer: a read never meets the frame being written, any offset in the usable window, read lasting to the end of cycle 4 | bounded, 1,100 steps of 1/88 crossing (10 crossings after the pulse), both link types |
 | Output timing depends only on the strobe count | unbounded (abc pdr), both builds |
-
-The timing step of `make synth` (ORFS synthesis and static timing of the large
-build) and `make pnr` (layout of the small build) have not been run on this
-design, so no clock or area figure is claimed.
+| Readout: accepted events leave in L1A order, none lost or duplicated, busy before any refusal | unbounded (k-induction, depth 4), small and large build, pipeline of 8 crossings |
+| Calibration ends within the bound of the specification | unbounded (k-induction, depth 2), 2 links, `ORBIT_LEN` 16, three settings of retries and observation window |
+| Surviving mutants M023 and M038 are equivalent to the design | unbounded eqy proofs from reset |
 
 ## Known issues
 
 Tests listed in `dv/known_issues.txt` run in every CI run and are reported
 without failing it.
 
-- `test-top-phyreset` fails. `ALIGN_BUSY` lasts four crossings after a pulse,
-  but with an older `RD_OFFSET` (target mode) the read pointer first reaches a
-  slot written since the pulse later than that. The link is then up while it
-  reads frames of the old pointer sequence, and `BCID_ERR` and `CRC_ERR` are
-  set after each realignment. The frames are rejected, so the TX output is
-  correct, but the requirement of zero BCID and CRC errors after calibration is
-  not met in target mode.
-- `test-top-stopclk` fails. With a link clock stopped and `ORBIT_LEN` 16, old
-  frames pass the BCID check again after 16 crossings, before the 16-crossing
-  clock watchdog drops the link, so they are used. Auto-realign then pulses the
-  link, the pulse sets `ALIVE`, and the link rejoins without a clock. At the
-  LHC orbit of 3564 a replay needs 7,128 crossings and the watchdog acts first,
-  but the auto-realign loop remains.
-- A link whose `UP` changes in the middle of a crossing (an alignment request
-  or a reset seen after cycle 0) can appear in the TX1 used-link map of that
-  crossing while the later slices have already dropped its candidates. The
-  reference model accepts either outcome for such a crossing. Sampling `UP`
-  once per crossing was tried and delayed the return of a link by one
-  crossing against the specification, so it was not kept.
-- Calibration engine, level-1 pipeline and readout are not built (see above).
-- `make synth` timing and `make pnr` have not been run, and the slot-to-system
-  and pulse-path constraints of `syn/smp.sdc` have therefore not been checked
-  by static timing.
-- Coverage collection (`make coverage`) is not set up and fails.
-- Mutant M023 (the reset value of the misplaced-K29.7 flag of the receiver)
-  survives `test-link`. The flag is cleared at every end-of-frame position and
-  read only after four frames of lock, so we believe it is equivalent, but it
-  has not been proved with eqy and the two waivers are taken (M005, M012). It
-  is listed in `dv/known_issues.txt` and `make mutants` reports it without
-  failing.
-- Mutants M027, M028 and M030 survive. They change reset values (the issued
-  and `ALIVE` flags of the buffer, the BCID latch of the monitor) that no test
-  reads right after a reset. Reset-value tests of `LNK_STATUS` and `LNK_BCID`
-  are missing. They are listed in `dv/known_issues.txt` the same way.
+- The flip-flop count of receivers, buffers and monitors is 80,000, exactly at
+  the limit, so any further per-link flop must be paid for inside the link
+  path.
+- `make pnr` has not been run. The small build synthesizes to about 181,000
+  cells (`make synth-small`), far more than routes in about an hour, so the
+  layout must move to reduced sizes or to unit-by-unit runs from the one
+  config and SDC. That flow is not written yet.
+- Timing is checked before placement only (`make synth`), without wire delay,
+  with reset recovery left out because resets are not buffered before
+  placement, and with hold only reported. The slot-to-system and pulse-path
+  constraints meet there with the slack given above.
 - The sorter and buffer proofs are bounded, not unbounded (`abc pdr` did not
   converge). The buffer proof argues that later crossings repeat the checked
   pointer distance, which the tool does not check.
+- The calibration bound is proved at two links and `ORBIT_LEN` 16. That the
+  whole-run bound holds at other sizes is argued by hand in
+  `doc/design.rst`.
+- The readout proof covers control only: record content, the `LOST` and
+  `UNWRITTEN` flags, the bunch counter and the upper event-number bits are
+  left to simulation, and the pipeline is 8 crossings deep in the proof.
+- The calibration engine is tested at the top level in the small build only.
+  `L1_OVF` saturation at 65,535 and a refused L1A just before `rst_sys_n`
+  are not tested.
+- Line coverage from Verilator counts statement blocks, and toggle,
+  expression and FSM coverage are not collected. Three points of
+  `rtl/smp_calib.v` are not covered.
 - Metastability of the pulse synchronizer is modelled in the buffer proof
   only. Simulation resolves a sample on the edge one fixed way.
-- `make test` has not been timed on an idle machine. Under load it took far
-  longer than the ten-minute aim, mostly in Verilator compiles.
