@@ -181,7 +181,7 @@ coverage:
 
 # SYNTHESIS
 # Flop count of the receivers, buffers and monitors, then ORFS synthesis and
-# floorplan-level timing of the large build at both corners.
+# timing of the synthesized large build at both corners.
 FLOP_LIMIT := 80000
 FLOP_MODULES := smp_link_rx smp_sync_buf smp_frame_mon
 ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/$(1)/config.mk \
@@ -199,11 +199,14 @@ SYNTH_STAT = awk '/ cells$$/ { cells = $$1 } /Chip area for module/ { area = $$N
   printf "synth $(2): %d cells, %.0f um2\n", cells, area }' \
   $(1)/reports/asap7/smp_$(2)/base/synth_stat.txt
 
+# The synthesized netlist is timed as it is. The floorplan step of the flow
+# adds nothing before placement but an hour of repair on the unbuffered reset
+# network of the large build, whose recovery is not timed before placement.
 synth-timing:
 	@test -d "$(FLOW_HOME)" || { echo "synth: FAIL FLOW_HOME does not name an OpenROAD-flow-scripts flow directory"; exit 1; }
-	$(call ORFS_MAKE,large,synth/orfs) floorplan
+	$(call ORFS_MAKE,large,synth/orfs) synth
 	@$(call SYNTH_STAT,$(BUILD)/synth/orfs,large)
-	@bash scripts/sta.sh large $(BUILD)/synth/orfs floorplan $(BUILD)/synth/timing.txt
+	@bash scripts/sta.sh large $(BUILD)/synth/orfs synth $(BUILD)/synth/timing.txt
 
 # Synthesis of the small build alone, for its cell count before layout.
 synth-small:

@@ -796,10 +796,10 @@ None of the targets above fails on this tree. The points the earlier runs
 raised are settled in the specification: ``FRAME_ERR`` counts every frame
 period with its error bit set, a link is up only once its read pointer has
 reached a slot written since the pulse, a stopped clock takes a link out
-within three crossings, admission is sampled once per crossing, and the
-frame BCID of an output frame uses ``TRIG_AGE`` as it is when the frame is
-sent. The tests still avoid configuration writes while a checked frame is in
-flight.
+within four crossings of its last pointer toggle, admission is sampled once
+per crossing, and the frame BCID of an output frame uses ``TRIG_AGE`` as it
+is when the frame is sent. The tests still avoid configuration writes while
+a checked frame is in flight.
 
 Not covered
 ~~~~~~~~~~~

@@ -14,6 +14,7 @@ mkdir -p "$(dirname "$report")"
 rm -f "$report"
 
 case $stage in
+  synth) odb=1_synth.odb ;;
   floorplan) odb=2_floorplan.odb ;;
   route) odb=5_route.odb ;;
   *) echo "sta: FAIL unknown stage $stage"; exit 1 ;;
@@ -36,8 +37,8 @@ if [ $status -ne 0 ] || [ "$(grep -c ' wns ' "$report" 2> /dev/null)" != 4 ]; th
 fi
 failed=0
 while read -r corner check _ wns _ tns; do
-  # Hold is repaired after clock tree synthesis, so a floorplan only reports it.
-  if [ "$stage" = floorplan ] && [ "$check" = hold ]; then
+  # Hold is repaired after clock tree synthesis, so before it hold is only reported.
+  if [ "$stage" != route ] && [ "$check" = hold ]; then
     echo "sta $build $stage $corner $check: INFO wns $wns ps, tns $tns ps (not checked before CTS)"
   elif awk "BEGIN { exit !($wns < 0) }"; then
     echo "sta $build $stage $corner $check: FAIL wns $wns ps, tns $tns ps"

@@ -1,5 +1,5 @@
-# Resets are not buffered before placement, so a floorplan times data pins only.
-if {$::env(SMP_STA_STAGE) eq "floorplan"} {
+# Resets are not buffered before placement, so earlier stages time data pins only.
+if {$::env(SMP_STA_STAGE) ne "route"} {
   set sta_recovery_removal_checks_enabled 0
 }
 

@@ -35,7 +35,7 @@ pipeline that is read out over AXI4-Stream.
   write side, read pointer with offset on the system side, a link held out of
   the trigger until its read pointer reaches a slot written since the pulse,
   auto-realign after a link reset, and a clock watchdog on the write pointer
-  that drops a link within three crossings of its clock stopping.
+  that drops a link within four crossings of its last pointer toggle.
 - Frame monitor with CRC and BCID checks, BCID latch at BCR and sticky flags.
 - Admission of a link, sampled once per crossing, only when its frame age
   equals the trigger age, so one selection never mixes two crossings.
