@@ -5,9 +5,8 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and recomputed its
 budgets. A second review of the plan and the requirements added the cases
 R-1 to R-5, and reviews of the landed RTL and of the calibration and
-level-1 work added R-6 to R-9. Every finding below
-changed the plan or the specification, and each row names the test or run
-that covers it. A row whose unit is not built yet says so.
+level-1 work added R-6 to R-9. Every finding below changed the plan or the
+specification, and each row names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -115,7 +114,8 @@ that covers it. A row whose unit is not built yet says so.
        margin for a word written at the strobe edge.
      - medium
      - Max delay of one period less the pulse path, uncertainty and margin.
-     - ``syn/smp.sdc``, timing report of ``make synth``
+     - ``syn/smp.sdc``, timing report of ``make synth`` (slot paths into the
+       monitors +356 ps at the slow corner, before placement)
    * - DR-12
      - A busy threshold of 8 or more never warns before the derandomizer
        fills.
@@ -157,7 +157,8 @@ that covers it. A row whose unit is not built yet says so.
        table depends on it.
      - medium
      - Pulse path limited to 0.30 ns, charged to the slot path constraint.
-     - ``syn/smp.sdc``, timing report of ``make synth``
+     - ``syn/smp.sdc``, timing report of ``make synth`` (+154 ps at the slow
+       corner, before placement)
    * - R-4
      - Two rules for a misplaced K29.7. One of them drops the link after a
        single bit error.

@@ -99,10 +99,10 @@ requirements and the make target that measured it.
 | Output BCID and frame age over 20 PHY resets per link | unchanged over 652 crossings (software alignment, target mode) and 1,251 crossings (engine, both modes) | identical | `make test` (`test-top-phyreset`, `test-top-cal-phyreset`) |
 | Calibration run time against the bound of the specification | 6,148 to 6,153 crossings for 24 links at `ORBIT_LEN` 16, against a bound of 62,018 | within the bound | `make test` (`test-top-cal-sweep`) |
 | Line and branch coverage of `rtl/` | 99.2% of lines (244 of 246), 99.7% of branches (395 of 396), every cover point of the test plan hit | at least 90% | `make coverage` |
-| Large build, ASAP7 synthesis | @SYNTH_LARGE@ | | `make synth` |
-| Large build, worst setup slack at the slow corner before placement | @SLACK@ | no negative slack | `make synth` |
-| Small build, ASAP7 synthesis | 179,202 cells, 29,057 um2 (one fakeram7_256x256 and one fakeram7_64x256) | | `make synth-small` |
-| CI run (`bash .ci/run`) | 23 min 27 s in all, lint, test and elab under 5 minutes (clean clone, 8 cores shared with a synthesis run) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
+| Large build, ASAP7 synthesis | 726,142 cells, 108,525 um2 (two fakeram7_256x256 and two fakeram7_64x256) | least area | `make synth` |
+| Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) on the pulse path (0.30 ns max delay), +210 ps in `clk_sys` (`apb_pslverr` port), +356 ps slot to system (1.77 ns max delay), +772 ps in the sorter, +2,070 ps in the link domain | no negative slack at 440 and 320 MHz | `make synth` |
+| Small build, ASAP7 synthesis | 179,202 cells, 29,057 um2 (one fakeram7_256x256 and one fakeram7_64x256) | least area | `make synth-small` |
+| CI run (`bash .ci/run`) | 16 min 21 s in all, of which lint, test and elab under 5 minutes (clean clone, 8 cores) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 Proofs (`make formal`):
 
@@ -117,13 +117,13 @@ Proofs (`make formal`):
 
 ## Known issues
 
-Tests listed in `dv/known_issues.txt` run in every CI run and are reported
-without failing it.
+No test is listed in `dv/known_issues.txt` on this tree. A test listed there
+runs in every CI run and is reported without failing it.
 
 - The flip-flop count of receivers, buffers and monitors is 80,000, exactly at
   the limit, so any further per-link flop must be paid for inside the link
   path.
-- `make pnr` has not been run. The small build synthesizes to about 181,000
+- `make pnr` has not been run. The small build synthesizes to about 179,000
   cells (`make synth-small`), far more than routes in about an hour, so the
   layout must move to reduced sizes or to unit-by-unit runs from the one
   config and SDC. That flow is not written yet.
