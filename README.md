@@ -70,7 +70,7 @@ plan in `doc/verification.rst`.
 | `make coverage` | line and branch coverage of `rtl/` over every test, and the test plan's cover points |
 | `make formal` | SymbiYosys proofs and the eqy equivalence proofs of surviving mutants |
 | `make mutants` | the mutant table against its tests |
-| `make synth` | flip-flop count, synthesis and floorplan-level timing of the large build (not in CI) |
+| `make synth` | flip-flop count, synthesis and timing of the synthesized large build (not in CI) |
 | `make synth-small` | synthesis of the small build for its cell count (not in CI) |
 | `make pnr` | layout of the small build (not in CI, see known issues) |
 | `make sweep` | the full phase sweep with the software alignment procedure (not in CI) |
