@@ -33,7 +33,7 @@ LOGS := $(BUILD)/logs
 PYTHON ?= python3
 
 # TOOLS
-VERILATOR ?= verilator
+VERILATOR ?= bash scripts/vlt.sh
 SLANG ?= slang
 YOSYS ?= yosys
 SBY ?= sby

@@ -4,7 +4,7 @@
 # reference model checks the TX frames. Usable alone with make -f mk/top.mk.
 BUILD ?= build
 TOP_OUT := $(BUILD)/verif
-TOP_VERILATOR ?= verilator
+TOP_VERILATOR ?= $(VERILATOR)
 TOP_PYTHON ?= python3
 TOP_VLT_EXTRA ?=
 # The generated C++ is compiled at -O1, its start-up code at -O0. This builds the large

@@ -309,7 +309,19 @@ def make_has_target(copy, target):
 
 
 def run_one(row, files, timeout, jobs):
+    # The copy is deleted once its mutant is decided, to keep the run's disk
+    # use to the copies in flight; its log is kept as build/mutants/<id>.log.
     copy = os.path.join(WORK, row["id"])
+    try:
+        return run_copy(row, files, timeout, jobs, copy)
+    finally:
+        log_path = os.path.join(copy, "mutant.log")
+        if os.path.exists(log_path):
+            shutil.move(log_path, os.path.join(WORK, row["id"] + ".log"))
+        shutil.rmtree(copy, ignore_errors=True)
+
+
+def run_copy(row, files, timeout, jobs, copy):
     shutil.rmtree(copy, ignore_errors=True)
     for path in files:
         target = os.path.join(copy, path)
