@@ -3,7 +3,7 @@
 # build size, with the checker bound. Usable alone with make -f mk/calib.mk.
 BUILD ?= build
 CALIB_OUT := $(BUILD)/calib
-CALIB_VERILATOR ?= $(VERILATOR)
+CALIB_VERILATOR ?= $(or $(VERILATOR),bash scripts/vlt.sh)
 CALIB_SBY ?= sby
 CALIB_SEED ?= 1
 CALIB_VLT_FLAGS := $(VLT_MUTANT_FLAGS) $(VLT_COVER_FLAGS) --binary --timing -Wall --assert -j $(or $(VLT_JOBS),0) $(VLT_OPT_FLAGS) --x-assign unique \

@@ -2,7 +2,7 @@
 # Only variables of this fragment are used, so make -f mk/l1.mk works too.
 BUILD ?= build
 L1_BUILD := $(BUILD)/l1
-L1_VERILATOR ?= $(VERILATOR)
+L1_VERILATOR ?= $(or $(VERILATOR),bash scripts/vlt.sh)
 L1_SBY ?= sby
 L1_SEED ?= 1
 L1_BUILDS := small large

@@ -3,7 +3,7 @@
 # make -f mk/link.mk.
 BUILD ?= build
 LINK_OUT := $(BUILD)/link
-LINK_VERILATOR ?= $(VERILATOR)
+LINK_VERILATOR ?= $(or $(VERILATOR),bash scripts/vlt.sh)
 LINK_SBY ?= sby
 LINK_SEED ?= 1
 LINK_RTL := rtl/smp_link.v rtl/smp_link_rx.v rtl/smp_sync_buf.v rtl/smp_frame_mon.v \

@@ -3,7 +3,7 @@
 # the register map. Usable alone with make -f mk/regs.mk.
 BUILD ?= build
 REGS_OUT := $(BUILD)/timregs
-REGS_VERILATOR ?= $(VERILATOR)
+REGS_VERILATOR ?= $(or $(VERILATOR),bash scripts/vlt.sh)
 REGS_PYTHON ?= python3
 REGS_SEED ?= 1
 REGS_VLT_FLAGS := $(VLT_MUTANT_FLAGS) $(VLT_COVER_FLAGS) --binary --timing -Wall --assert -j $(or $(VLT_JOBS),0) $(VLT_OPT_FLAGS) --x-assign unique --x-initial unique \

@@ -2,7 +2,7 @@
 # The testbench runs at both build sizes. Usable alone with make -f mk/timing.mk.
 BUILD ?= build
 TIMING_OUT := $(BUILD)/timregs
-TIMING_VERILATOR ?= $(VERILATOR)
+TIMING_VERILATOR ?= $(or $(VERILATOR),bash scripts/vlt.sh)
 TIMING_SEED ?= 1
 TIMING_VLT_FLAGS := $(VLT_MUTANT_FLAGS) $(VLT_COVER_FLAGS) --binary --timing -Wall --assert -j $(or $(VLT_JOBS),0) $(VLT_OPT_FLAGS) --x-assign unique --x-initial unique \
                     +incdir+rtl/include rtl/lint/verilator.vlt

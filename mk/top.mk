@@ -4,7 +4,7 @@
 # reference model checks the TX frames. Usable alone with make -f mk/top.mk.
 BUILD ?= build
 TOP_OUT := $(BUILD)/verif
-TOP_VERILATOR ?= $(VERILATOR)
+TOP_VERILATOR ?= $(or $(VERILATOR),bash scripts/vlt.sh)
 TOP_PYTHON ?= python3
 TOP_VLT_EXTRA ?=
 # The generated C++ is compiled at -O1, its start-up code at -O0. This builds the large
@@ -30,7 +30,7 @@ TOP_MODEL_DEPS := $(wildcard dv/model/*.py)
 $(TOP_OUT)/%/Vtb_smp_top: $(TOP_TB_DEPS)
 	@mkdir -p $(TOP_OUT)
 	@flock $(TOP_OUT)/$*.lock $(MAKE) -f mk/top.mk $(TOP_OUT)/$*/built.stamp \
-	  TOP_VLT_EXTRA='$(TOP_VLT_EXTRA)' VLT_MUTANT_FLAGS='$(VLT_MUTANT_FLAGS)' VLT_COVER_FLAGS='$(VLT_COVER_FLAGS)'
+	  TOP_VERILATOR='$(TOP_VERILATOR)' TOP_VLT_EXTRA='$(TOP_VLT_EXTRA)' VLT_MUTANT_FLAGS='$(VLT_MUTANT_FLAGS)' VLT_COVER_FLAGS='$(VLT_COVER_FLAGS)'
 
 $(TOP_OUT)/%/built.stamp: $(TOP_TB_DEPS)
 	@mkdir -p $(@D)

@@ -2,7 +2,7 @@
 # Only variables of this fragment are used, so make -f mk/trig.mk works too.
 BUILD ?= build
 TRIG_BUILD := $(BUILD)/trig
-TRIG_VERILATOR ?= $(VERILATOR)
+TRIG_VERILATOR ?= $(or $(VERILATOR),bash scripts/vlt.sh)
 TRIG_SBY ?= sby
 TRIG_PYTHON ?= python3
 TRIG_SEED ?= 1
