@@ -111,7 +111,7 @@ include $(sort $(wildcard mk/*.mk))
         pnr ci format clean FORCE
 
 help:
-	@echo "targets: lint test elab coverage formal mutants synth synth-small pnr sweep sweep-cal ci format clean"
+	@echo "targets: lint test elab coverage formal mutants synth synth-small pnr sweep sweep-cal sweep-cal-large ci format clean"
 
 # LINT
 lint:

@@ -252,7 +252,9 @@ numbers from time 0, and numbers are decimal unless marked hex.
 Tests
 -----
 
-All tests except ``test-top-e2e-large`` use the small build. Each target has a
+The tests ``test-top-e2e-large``, ``test-top-l1-large``, ``test-top-cal-large``
+and ``sweep-cal-large`` use the large build, and all others the small build.
+Each target has a
 fixed seed, random initial state (``+verilator+rand+reset+2`` with a Verilator
 seed), assertions and the bound checkers of ``dv/checkers``, and a cycle
 watchdog.
@@ -440,6 +442,23 @@ the time bound of the Time bound section: ``BUSY`` is polled once per crossing,
 and the last cycle at which it read 1 must lie within the bound after
 ``START``.
 
+Just before ``START`` the testbench also writes a ``calrun <fs> <link>``
+record for every selected link. A link joins the trigger when the engine has
+finished it, at a time the model does not know, so from that record to the
+link's ``calcfg`` record the model accepts the link either used or not. A
+used link must carry the frame of ``TRIG_AGE``, and any use is an error when
+the ``calcfg`` record leaves the link masked or with another ``BCID_OFS``. A
+``calcfg`` record with nothing in ``care`` does not end the window.
+
+In the large build the engine calibrates links 0, 31, 32, 95 and 103. These
+are the first and last link of each type, and every ``CAL_SEL`` word has one
+of them. The other 99 links take the predicted settings by hand and stay in
+the trigger through both runs, and the model checks their frames in every
+crossing of the run. After each run their ``LNK_CFG`` must read as written,
+their ``CAL_RESULT`` must read ``NONE`` and none of their sticky flags may be
+set. Their phases are moved by 1 UI off the word edges, where the prediction
+cannot tell which edge takes the pulse.
+
 .. list-table::
    :header-rows: 1
 
@@ -487,6 +506,19 @@ and the last cycle at which it read 1 must lie within the bound after
        ``CAL_RESULT`` read-only, and ``rst_sys_n`` during a run with a read of
        ``CAL_STATUS`` in the first cycle after it
      - DR-06, R-5
+   * - ``test-top-cal-large``
+     - large build, one batch of calibration phases over the whole crossing
+       (5 UI steps for barrel, 2 or 3 UI for endcap links), an engine run
+       over the five selected links in minimum-latency mode and one in target
+       mode, with the other links checked by the model during both runs and
+       their settings, results and flags unchanged after them; then the
+       checks of ``test-top-cal-sweep`` on all 104 links
+     - DR-01, DR-04, R-5
+   * - ``sweep-cal-large``
+     - ``test-top-cal-sweep`` on the large build with every link selected,
+       procedure cross-check included, one batch (calibration phases in
+       steps of 5 UI for barrel and 2 or 3 UI for endcap links), not in CI
+     - DR-01, DR-04, R-5
 
 The tests print their own cover counts and fail when one stays at zero: the
 wrap at the border and the pulse on the end-of-frame word for both link types
@@ -522,7 +554,9 @@ Stimulus and monitors
   bursts of L1As in consecutive crossings and a random cycle in the crossing.
   It sends at most one L1A per crossing, because the specification does not
   say what a second one does. A test can force an L1A or an ECR in a given
-  cycle, or put an L1A in every cycle in which a last beat transfers.
+  cycle, or put an L1A in every cycle in which a last beat transfers. It
+  counts the L1As it sends, so a test can compare ``L1_OVF`` and
+  ``L1_EVCNT`` with its own count as well.
 - ``ro_tready`` is random per cycle, with long stalls of 50 to 2,050 cycles and
   a hold low.
 - ``smp_tb_romon`` writes ``ro.log`` in the run folder: every sampled L1A and
@@ -546,6 +580,10 @@ rules, and the pulses, beats and resets from ``ro.log``.
   8 events are stored in its cycle. An event is stored from the cycle after its
   L1A until the cycle of its last beat. The last-beat cycles come from the log,
   where the beats are assigned to the events in order, ``1 + W * RB`` each.
+- ``L1_OVF`` counts refused L1As up to 65,535 and stays there until a write
+  with a strobe set clears it. Event number, ``LOST`` flag, ``L1_OVF`` and
+  ``L1_STICKY`` start from zero in each epoch, so an L1A refused before a
+  reset leaves no trace after it.
 - The header of every event is compared field by field. Each record beat is
   compared with the model's own TX frames of that crossing, never with
   ``tx.log``. A record of a crossing before crossing 0 must be zero. A record
@@ -588,7 +626,13 @@ Tests
    * - ``test-top-l1-reset``
      - ``rst_sys_n`` alone while the stream is stalled in mid-event, an L1A and
        an ``L1_CFG`` write in the first cycle after the release, L1As from the
-       first crossing on at latency 127 and window 3, busy until ``FILLED``
+       first crossing on at latency 127 and window 3, busy until ``FILLED``.
+       Then six times: the derandomizer filled against a stalled stream, one
+       more L1A refused 1, 2, 3, 6, 11 or 17 cycles before ``rst_sys_n``, reads
+       of every level-1 register and ``IRQ_STATUS`` from the first cycle after
+       the release, and the first events after it, with windows 1 to 3. Their
+       windows reach before crossing 0, except in the last round, where the
+       links are restored first and the records are compared.
      - DR-09
    * - ``test-top-l1-regs``
      - reset values, ``L1_CFG`` at every bound of window, latency and
@@ -597,6 +641,17 @@ Tests
        with and without strobes, ``L1_STICKY`` W1C, ``irq`` bit 7, and a refused
        L1A in the access cycle of each clear
      - DR-08, DR-12
+   * - ``test-top-l1-ovf``
+     - latency 2, window 1 and ``BUSY_THR`` 1, an L1A in every crossing against
+       a stream held low until more than 65,600 L1As are refused. ``L1_OVF`` is
+       read after 12 crossings, at 1,000, 30,000 and 65,000 refusals, at 65,533
+       to 65,537 and 50 crossings later. ``L1_STICKY``, ``IRQ_STATUS``, ``irq`` and
+       ``L1_EVCNT`` are read once saturated, and a write without strobes must
+       leave ``L1_OVF`` at 65,535. After the release the held events and those
+       that follow are checked, the first of them with ``LOST`` and its event
+       number past every refused L1A. A write with one strobe then clears the
+       counter, which must count three new refusals from zero.
+     - none
    * - ``test-top-l1-large``
      - the ``test-top-l1`` sequence on the large build (11 beats per record),
        25 crossings per setting
@@ -635,6 +690,20 @@ Cover points
    * - ``l1_cfg_refused``, ``l1_cfg_written``, ``read_<address>``
      - a refused and an accepted ``L1_CFG`` write, a checked read
      - ``test-top-l1-regs``
+   * - ``ovf_saturated``, ``read_300c_max``
+     - an L1A refused with ``L1_OVF`` at 65,535, a checked read of 65,535
+     - ``test-top-l1-ovf``
+   * - ``lost_after_saturation``, ``ovf_cleared_at_max``
+     - an event with ``LOST`` after more than 65,535 refusals, an ``L1_OVF``
+       clear at 65,535
+     - ``test-top-l1-ovf``
+   * - ``l1a_refused_before_reset``, ``l1a_refused_last_cycle_before_reset``
+     - an L1A refused at most two crossings before ``rst_sys_n``, and in the
+       last cycle before it
+     - ``test-top-l1-reset``
+   * - ``first_event_after_reset``
+     - the first event after a reset in mid-run, compared in full
+     - ``test-top-l1-reset``
 
 Open points
 ~~~~~~~~~~~
@@ -647,18 +716,20 @@ one per crossing), and ``rst_sys_n`` clears a pending ``LOST``. Still open:
 - The cycle in which a read samples a changing status register, and the cycle
   from which a new ``BUSY_THR`` counts, are not stated. The model accepts a
   span of cycles for both.
-- No test refuses an L1A just before a reset, so a cleared ``LOST`` is not
-  checked.
-- ``L1_OVF`` saturation at 65,535 is not tested, because it needs 65,536
-  refused L1As at one per crossing.
+- ``test-top-l1-ovf`` needs 65,536 refusals at one per crossing. It stops
+  every link clock over that stretch to keep its run short, so the records
+  of those crossings are empty and not compared, and the links realign on
+  their own before the release.
 
 Results
 -------
 
 Runs of the small and large builds of this tree, each target on its fixed
 seed, in one ``make ci`` on a clean clone (``sweep`` and ``sweep-cal`` in
-their own runs). Every target below passed, and none is on the known-issues
-list.
+their own runs). ``test-top-cal-large`` and ``sweep-cal-large`` were added
+later. They were run in their own make calls, together with the other
+``test-top-cal`` targets on the same tree, and not in that ``make ci``. Every
+target below passed, and none is on the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -711,6 +782,9 @@ list.
    * - ``test-top-cal-errors``
      - pass
      - 281 crossings
+   * - ``test-top-cal-large``
+     - pass
+     - 2,705 crossings, 2 engine runs over 5 of 104 links
    * - ``test-top-l1``
      - pass
      - 1,188 crossings, 150 events, 320 L1As refused
@@ -732,6 +806,9 @@ list.
    * - ``sweep-cal``
      - pass
      - 1,598 crossings, 480 calibration points per mode
+   * - ``sweep-cal-large``
+     - pass
+     - 79 crossings, 104 calibration points per mode
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -753,6 +830,11 @@ list.
      - none at 480 calibration points per mode
      - none
      - ``sweep-cal``
+   * - the same, large build
+     - none at 104 calibration points per mode, synchronization latency
+       2.273 to 33.210 ns in minimum-latency mode
+     - none, at most 35 ns
+     - ``sweep-cal-large``
    * - running offsets free of errors at every calibration phase
      - -60 to 32 UI; errors from -64 UI and from 36 UI on
      - one word either way
@@ -770,6 +852,11 @@ list.
      - 6,148 to 6,153 crossings for 24 links at ``ORBIT_LEN`` 16, bound 62,018
      - within the bound
      - ``test-top-cal-sweep``
+   * - calibration run time, large build
+     - 1,295 and 1,323 crossings for 5 links at ``ORBIT_LEN`` 16, bound 12,922;
+       26,628 to 26,635 crossings for 104 links, bound 268,738
+     - within the bound
+     - ``test-top-cal-large``, ``sweep-cal-large``
 
 Mutant proofs
 ~~~~~~~~~~~~~
@@ -806,8 +893,10 @@ Not covered
 
 - The readout is checked only by the targets of the level-1 section. The other
   targets run the same L1A, ECR and ``ro_tready`` traffic unchecked.
-- The calibration engine is tested by the targets of its own section above,
-  on the small build only.
+- The calibration engine is tested by the targets of its own section above.
+  In the large build only ``test-top-cal-large`` (five selected links) and
+  ``sweep-cal-large`` (every link, phases and running offsets only) run it.
+  Errors, resets and corner cases of the engine are run on the small build.
 - Metastability is not modelled. Phases that put a link edge on the strobe edge
   are run, and the simulator resolves them in one fixed way.
 - ``SNAP_PEND`` with a stopped clock, a snapshot meeting a counter clear, and

@@ -1,28 +1,37 @@
 # CALIBRATION ENGINE AT THE TOP LEVEL
-# The tests share the small testbench binary of mk/top.mk. This fragment is read
-# before mk/top.mk, so it names that binary and the model itself.
+# The tests share the testbench binaries of mk/top.mk. This fragment is read
+# before mk/top.mk, so it names those binaries and the model itself.
 CAL_TOP_OUT = $(BUILD)/verif
 CAL_TOP_PYTHON ?= python3
 
-# $(1) target, $(2) seed, $(3) test, $(4) watchdog cycles, $(5) model options,
-# $(6) extra run arguments
+# $(1) target, $(2) build (small or large), $(3) seed, $(4) test, $(5) watchdog
+# cycles, $(6) model options, $(7) extra run arguments
 define CAL_TOP_TEST
 .PHONY: $(1) $(1)-build
-$(1)-build: $(CAL_TOP_OUT)/small/Vtb_smp_top
+$(1)-build: $(CAL_TOP_OUT)/$(2)/Vtb_smp_top
 
 $(1): $(1)-build $(wildcard dv/model/*.py)
 	@rm -rf $(CAL_TOP_OUT)/$(1)
 	@mkdir -p $(CAL_TOP_OUT)/$(1)
-	@$(CAL_TOP_OUT)/small/Vtb_smp_top +verilator+rand+reset+2 +verilator+seed+$(2) +seed=$(2) \
-	  +test=$(3) +watchdog=$(4) +logdir=$(CAL_TOP_OUT)/$(1) $(6) $(call COVER_FILE,$(1)) > $(CAL_TOP_OUT)/$(1)/sim.log 2>&1 || true
+	@$(CAL_TOP_OUT)/$(2)/Vtb_smp_top +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
+	  +test=$(4) +watchdog=$(5) +logdir=$(CAL_TOP_OUT)/$(1) $(7) $(call COVER_FILE,$(1)) > $(CAL_TOP_OUT)/$(1)/sim.log 2>&1 || true
 	@grep -E '^(ERROR|SIM-|caleng:|calerr:|corner:|map:|sweep:|%Error|%Warning)' $(CAL_TOP_OUT)/$(1)/sim.log || true
-	@$(CAL_TOP_PYTHON) dv/model/smp_check.py $(CAL_TOP_OUT)/$(1) --name $(1) $(5)
+	@$(CAL_TOP_PYTHON) dv/model/smp_check.py $(CAL_TOP_OUT)/$(1) --name $(1) $(6)
 endef
 
-$(eval $(call CAL_TOP_TEST,test-top-cal-sweep,31,cal_sweep,3000000,--latency-label min --max-latency-ns 35))
-$(eval $(call CAL_TOP_TEST,test-top-cal-phyreset,32,cal_phyreset,3000000,--require dontcare_link_unused))
-$(eval $(call CAL_TOP_TEST,test-top-cal-corner,33,cal_corner,2000000,))
-$(eval $(call CAL_TOP_TEST,test-top-cal-errors,34,cal_errors,3000000,))
-$(eval $(call CAL_TOP_TEST,sweep-cal,35,cal_sweep,30000000,--latency-label min --max-latency-ns 35,+sweep_full))
+$(eval $(call CAL_TOP_TEST,test-top-cal-sweep,small,31,cal_sweep,3000000,--latency-label min --max-latency-ns 35))
+$(eval $(call CAL_TOP_TEST,test-top-cal-phyreset,small,32,cal_phyreset,3000000,--require dontcare_link_unused))
+$(eval $(call CAL_TOP_TEST,test-top-cal-corner,small,33,cal_corner,2000000,))
+$(eval $(call CAL_TOP_TEST,test-top-cal-errors,small,34,cal_errors,3000000,))
+$(eval $(call CAL_TOP_TEST,sweep-cal,small,35,cal_sweep,30000000,--latency-label min --max-latency-ns 35,+sweep_full))
 
-TEST_TARGETS += test-top-cal-sweep test-top-cal-phyreset test-top-cal-corner test-top-cal-errors
+# Large build: five selected links in test-top-cal-large, and every link in
+# sweep-cal-large. A run over all 104 links takes about 27,000 crossings, and
+# one batch of the sweep about ten minutes, so the sweep has one batch where
+# sweep-cal has 20.
+$(eval $(call CAL_TOP_TEST,test-top-cal-large,large,36,cal_large,150000,--latency-label min --max-latency-ns 35 --require calibrated_link_used))
+$(eval $(call CAL_TOP_TEST,sweep-cal-large,large,37,cal_sweep,3000000,--latency-label min --max-latency-ns 35,+sweep_batches=1))
+
+TEST_TARGETS += test-top-cal-sweep test-top-cal-phyreset test-top-cal-corner test-top-cal-errors test-top-cal-large
+# The large testbench runs slowest, about 1,000 cycles a second.
+TEST_FIRST += test-top-cal-large

@@ -113,7 +113,8 @@ class Checker:
                     self.frames_by_bunch[(frame.link, frame.bunch)] = frame
                 elif kind == "end":
                     self.end_edge = int(fields[2])
-                elif kind in ("apb", "bcr", "rsys", "chk", "dc", "point", "phase", "lrst", "lstop", "pulse", "calcfg"):
+                elif kind in ("apb", "bcr", "rsys", "chk", "dc", "point", "phase", "lrst", "lstop", "pulse", "calcfg",
+                              "calrun"):
                     self.events.append((int(fields[1]), seq, kind, fields))
                     seq += 1
                 else:
@@ -151,6 +152,8 @@ class Checker:
         self.strobes = {}
         self.epochs = []
         self.config_writes = []
+        self.cal_windows = defaultdict(list)
+        cal_open = {}
         running = False
         in_reset = False
         release_edge = None
@@ -240,6 +243,9 @@ class Checker:
                         epoch["end_fs"] = fs
                     regs.reset()
                     snap = Snapshot(regs)
+                    for link, start in cal_open.items():
+                        self.cal_windows[link].append((start, fs, False))
+                    cal_open = {}
                 else:
                     in_reset = False
                     release_edge = int(fields[3])
@@ -248,8 +254,14 @@ class Checker:
                 pulses = [p for p in pulses if p[0] + CYC_PER_XING * 10 > int(fields[2]) - 100]
                 pulses.append((int(fields[2]), links))
             elif kind == "calcfg":
-                regs.engine_write(int(fields[2]), int(fields[3], 16), int(fields[4], 16))
+                link = int(fields[2])
+                regs.engine_write(link, int(fields[3], 16), int(fields[4], 16))
                 snap = Snapshot(regs)
+                # A record with nothing in care only stands for the first read of an unsure prediction.
+                if link in cal_open and int(fields[4], 16) != 0:
+                    self.cal_windows[link].append((cal_open.pop(link), fs, snap.admitted[link]))
+            elif kind == "calrun":
+                cal_open[int(fields[2])] = fs
             elif kind == "chk":
                 check = fields[2] == "1"
             elif kind == "dc":
@@ -261,6 +273,8 @@ class Checker:
                 phases = dict(phases)
                 phases[int(fields[2])] = int(fields[3])
         emit_until(sys_edge_fs(self.end_edge))
+        for link, start in cal_open.items():
+            self.cal_windows[link].append((start, sys_edge_fs(self.end_edge) + 1, False))
         self.mark_transitions()
 
     def mark_transitions(self):
@@ -284,6 +298,13 @@ class Checker:
                 start = sys_edge_fs(strobe_edge) - TRANSITION_BEFORE_CYCLES * T_SYS_FS
                 if start <= fs <= sys_edge_fs(strobe_edge + TRANSITION_AFTER_CYCLES):
                     strobe.transition |= links
+
+    def calibrating(self, link, fs):
+        """None outside an engine run of the link, else whether the run left it admitted."""
+        for start, end, admitted in self.cal_windows.get(link, ()):
+            if start <= fs < end:
+                return admitted
+        return None
 
     # FRAMES OF ONE LINK
     def expected_frame(self, link, bcid, strobe_fs):
@@ -348,14 +369,18 @@ class Checker:
         bad = False
         for link in range(build.nl):
             seen = (used_map >> link) & 1
-            if not snap.admitted[link]:
+            # A link joins the trigger at the end of its own calibration, unknown to the model, and
+            # is then admitted with BCID_OFS equal to TRIG_AGE.
+            under_cal = self.calibrating(link, strobe_fs)
+            if under_cal is False or (under_cal is None and not snap.admitted[link]):
                 if seen:
-                    self.error("used-map", f"edge {sof_edge}: link {link} used but not admitted")
+                    why = "during a calibration run that leaves it out" if under_cal is False else "but not admitted"
+                    self.error("used-map", f"edge {sof_edge}: link {link} used {why}")
                     bad = True
                 continue
-            link_bcid = (strobe.bc - snap.bcid_ofs[link]) % snap.orbit
+            link_bcid = (strobe.bc - (snap.trig_age if under_cal else snap.bcid_ofs[link])) % snap.orbit
             frame, hazard = self.expected_frame(link, link_bcid, strobe_fs)
-            optional = link in strobe.dontcare or link in strobe.transition
+            optional = link in strobe.dontcare or link in strobe.transition or under_cal is not None
             legit = frame is not None and frame.clean
             if link in strobe.busy:
                 if seen:
@@ -380,6 +405,8 @@ class Checker:
                 bad = True
             if frame is not None and not frame.clean and not optional:
                 self.cover["damaged_frame_dropped"] += 1
+            if under_cal and seen:
+                self.cover["calibrated_link_used"] += 1
             if optional:
                 self.cover["dontcare_link_used" if seen else "dontcare_link_unused"] += 1
             if legit and (seen or not optional):

@@ -126,6 +126,7 @@ class Epoch:
         self.run_from = None  # first cycle after the BCR that started the timing unit
         self.first_strobe = None
         self.cut = False
+        self.index = 0
 
 
 class Event:
@@ -191,7 +192,8 @@ class L1Model:
             level = value
         if level == 1:
             out.append(Epoch(start, log.end + 1))
-        for epoch in out:
+        for index, epoch in enumerate(out):
+            epoch.index = index
             for edge in self.bcr_edges:
                 if epoch.release <= edge < epoch.stop:
                     epoch.run_from = edge + 1
@@ -281,6 +283,7 @@ class L1Model:
         ovf = 0
         sticky = False
         changes = []  # (cycle, evcnt, ovf, sticky) from this cycle on
+        gap = 0  # L1As refused since the last stored event
         previous = None  # crossing and window of the last L1A, stored or refused
         stamps = []
         for cycle in log.ecr:
@@ -302,6 +305,8 @@ class L1Model:
             elif kind == "sticky":
                 sticky = False
             elif kind == "ovf":
+                if ovf == OVF_MAX:
+                    self.cover["ovf_cleared_at_max"] += 1
                 ovf = 0
             else:
                 if epoch.run_from is None or cycle < epoch.run_from:
@@ -329,14 +334,24 @@ class L1Model:
                         self.cover["l1a_refused_as_last_beat_leaves"] += 1
                     if previous is not None and crossing - previous[0] < previous[1]:
                         self.cover["l1a_refused_inside_previous_window"] += 1
+                    if epoch.cut and epoch.stop - cycle <= 2 * CYC_PER_XING:
+                        self.cover["l1a_refused_before_reset"] += 1
+                        if epoch.stop - cycle == 1:
+                            self.cover["l1a_refused_last_cycle_before_reset"] += 1
+                    if ovf == OVF_MAX:
+                        self.cover["ovf_saturated"] += 1
                     ovf = min(OVF_MAX, ovf + 1)
                     sticky = True
                     lost = True
+                    gap += 1
                 else:
                     event = Event(cycle, crossing, number, latency, window, lost)
                     if lost:
                         self.cover["lost_flag"] += 1
+                        if gap > OVF_MAX:
+                            self.cover["lost_after_saturation"] += 1
                     lost = False
+                    gap = 0
                     count = 1 + window * self.rb
                     event.first = cursor
                     if cursor + count <= len(beats):
@@ -377,7 +392,7 @@ class L1Model:
 
     def check_beats(self, epoch, events, beats):
         cursor = 0
-        for event in events:
+        for pos_event, event in enumerate(events):
             want, known = self.expected_beats(epoch, event)
             got = beats[cursor:cursor + len(want)]
             cursor += len(want)
@@ -419,6 +434,8 @@ class L1Model:
                                f"{len(got)} of {len(want)} beats sent by the end")
             else:
                 self.cover["event_checked"] += 1
+                if pos_event == 0 and epoch.index > 0 and all(known):
+                    self.cover["first_event_after_reset"] += 1
                 if event.unwritten:
                     self.cover["unwritten_flag"] += 1
         if cursor < len(beats):
@@ -492,13 +509,15 @@ class L1Model:
         self.cover["derandomizer_full_cycles"] += int(np.count_nonzero(stored == DEPTH))
         return len(bad)
 
-    def state_at(self, cycle, changes):
-        pos = bisect.bisect_right([c for c, *_ in changes], cycle) - 1
+    @staticmethod
+    def state_at(cycle, changes, starts):
+        pos = bisect.bisect_right(starts, cycle) - 1
         if pos < 0:
             return 0, 0, False
         return changes[pos][1:]
 
     def check_reads(self, epochs, change_sets):
+        start_sets = [[c for c, *_ in changes] for changes in change_sets]
         for edge, word, data in self.reads:
             if word not in L1_REGISTERS and word != REG_IRQ_STATUS:
                 continue
@@ -511,7 +530,7 @@ class L1Model:
                 if epoch_pos is None:
                     continue
                 epoch = epochs[epoch_pos]
-                number, ovf, sticky = self.state_at(cycle, change_sets[epoch_pos])
+                number, ovf, sticky = self.state_at(cycle, change_sets[epoch_pos], start_sets[epoch_pos])
                 index = cycle - self.low
                 if word == REG_L1_CFG:
                     value = L1_CFG_RESET
@@ -545,6 +564,8 @@ class L1Model:
                 self.error("register", f"read {word:#06x} at edge {edge}: {data:#x}, expected {want}")
             elif options:
                 self.cover[f"read_{word:04x}"] += 1
+                if word == REG_L1_OVF and data == OVF_MAX:
+                    self.cover["read_300c_max"] += 1
 
     def busy_at(self, cycle):
         values = set()

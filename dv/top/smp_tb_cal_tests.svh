@@ -66,6 +66,9 @@ task eng_start(input linkset_t links, input int mode);
     if (links[l]) eng_last_link = l;
   end
   if (sys_edge % CYC > 8) wait_cycle(1);
+
+  // The model lets a selected link join the trigger at any time from here until its calcfg record.
+  for (int l = 0; l < nl; l++) if (links[l]) log_line($sformatf("calrun %0d %0d", now_fs(), l));
   eng_start_edge = sys_edge + 2;
   reg_write(REG_CAL_CMD, 32'h1);
   eng_busy_edge = eng_start_edge;
@@ -228,15 +231,16 @@ endfunction
 
 // The procedure of smp_tb_calib.svh, run through the registers on the same phases and labels,
 // must measure what the predictions say, because both are taken from the specification.
-task eng_cross_check(input string where);
+task eng_cross_check(input linkset_t links, input string where);
   int e;
   int offset;
   int mismatches;
   mismatches = 0;
-  cal_write_side(all_links());
-  cal_read_minlat(all_links());
-  cal_read_scan(all_links());
+  cal_write_side(links);
+  cal_read_minlat(links);
+  cal_read_scan(links);
   for (int l = 0; l < nl; l++) begin
+    if (!links[l]) continue;
     predict_engine(l, 0, 0);
     e = (pos_mod(lk_phase[l], UI_PER_WORD) == 0 && cal_change[l] == pre_border[l][1] &&
          cal_change[l] != pre_border[l][0]) ? 1 : 0;
@@ -256,16 +260,68 @@ task eng_cross_check(input string where);
   end
 endtask
 
+// LINKS LEFT OUT OF A RUN
+// Settings of the prediction, written by hand, so that the links run in the trigger during a run.
+task eng_hand_config(input linkset_t links, input int mode, input int target);
+  bit ok;
+  if (links == 0) return;
+  for (int l = 0; l < nl; l++) begin
+    if (!links[l]) continue;
+    predict_engine(l, mode, target);
+    if (pre_result[l][0] != RES_DONE)
+      tb_error($sformatf("link %0d phase %0d: no hand settings, prediction %s", l, lk_phase[l],
+                         res_name(pre_result[l][0])));
+    cfg_mask[l] = 1'b0;
+    cfg_auto[l] = 1'b1;
+    cfg_delay[l] = pre_delay[l][0];
+    cfg_offset[l] = pre_offset[l][0];
+    cfg_bofs[l] = pre_bofs[l][0];
+    lnk_cfg_apply(l);
+  end
+  set_trig_age((mode == 0) ? eng_common_age : target);
+  align_links(all_links());
+  wait_up(links, 40, ok);
+  if (!ok) tb_error("links with hand settings not up");
+  wait_xings(2);
+  clear_flags(all_links());
+endtask
+
+task eng_check_untouched(input linkset_t links, input string where);
+  linkset_t flagged;
+  logic [31:0] data;
+  logic [31:0] want;
+  logic [3:0] flags;
+  if (links == 0) return;
+  read_linkset(REG_LINK_FLAGGED, flagged);
+  for (int l = 0; l < nl; l++) begin
+    if (!links[l]) continue;
+    want = {4'h0, 12'(cfg_bofs[l]), 5'h0, 3'(cfg_offset[l]), 1'b0, 3'(cfg_delay[l]), 2'b00, cfg_auto[l],
+            cfg_mask[l]};
+    reg_read(lnk_addr(l, LNK_CFG), data);
+    if (data != want) tb_error($sformatf("%s: unselected link %0d: LNK_CFG %08h, was %08h", where, l, data, want));
+    reg_read(REG_CAL_RESULT + 16'(4 * l), data);
+    if (data[2:0] != 3'(RES_NONE))
+      tb_error($sformatf("%s: unselected link %0d: CAL_RESULT %s", where, l, res_name(int'(data[2:0]))));
+    if (flagged[l]) begin
+      read_sticky(l, flags);
+      tb_error($sformatf("%s: unselected link %0d: LNK_STICKY %04b after the run", where, l, flags));
+    end
+  end
+  $display("caleng: %s: %0d unselected links kept their settings and ran without flags", where,
+           count_links(links));
+endtask
+
 // PHASE SWEEP WITH THE ENGINE
-task test_cal_sweep();
-  int batches;
+// The engine calibrates the selected links. The others take the predicted settings by hand, and
+// their frames are checked by the model while the engine runs. They are kept off the word edges,
+// where the prediction cannot tell which edge takes the pulse.
+task eng_sweep(input linkset_t selected, input int batches, input bit cross_check);
+  linkset_t others;
   int deltas[$];
   int in_type;
   int count;
   int target;
-  bit full;
-  full = $test$plusargs("sweep_full");
-  batches = full ? 20 : 2;
+  others = all_links() & ~selected;
   deltas = '{-20, -10, 0, 10, 20};
   sweep_worst_fs = 0;
   sweep_worst_at = "none";
@@ -274,6 +330,7 @@ task test_cal_sweep();
       in_type = (l < num_barrel) ? l : l - num_barrel;
       count = (l < num_barrel) ? num_barrel : num_endcap;
       sweep_ref[l] = ((in_type * batches + b) * UI_PER_XING) / (count * batches);
+      if (others[l] && pos_mod(sweep_ref[l], UI_PER_WORD) == 0) sweep_ref[l]++;
       sweep_row[l] = "";
     end
     if (b == 0) begin
@@ -286,14 +343,19 @@ task test_cal_sweep();
     log_check(1'b0);
     eng_set_labels(all_links(), eng_common_age);
     for (int l = 0; l < nl; l++) log_dc(l, 1'b1);
-    eng_cross_check($sformatf("batch %0d procedure", b));
+    if (cross_check) eng_cross_check(selected, $sformatf("batch %0d procedure", b));
 
     // minimum latency
+    eng_hand_config(others, 0, 0);
+    for (int l = 0; l < nl; l++) if (others[l]) log_dc(l, 1'b0);
     log_point($sformatf("calibration batch %0d minimum latency", b));
-    eng_run(all_links(), 0, $sformatf("batch %0d mode 0", b));
-    eng_check(all_links(), 0, 0, $sformatf("batch %0d mode 0", b));
-    check_arm_position(all_links());
-    eng_operational(all_links(), eng_common_age);
+    if (others != 0) log_check(1'b1);
+    eng_run(selected, 0, $sformatf("batch %0d mode 0", b));
+    log_check(1'b0);
+    eng_check(selected, 0, 0, $sformatf("batch %0d mode 0", b));
+    eng_check_untouched(others, $sformatf("batch %0d mode 0", b));
+    check_arm_position(selected);
+    eng_operational(selected, eng_common_age);
     for (int l = 0; l < nl; l++) log_dc(l, 1'b0);
     foreach (deltas[i]) sweep_point("min", b, deltas[i], 1'b1);
 
@@ -302,11 +364,15 @@ task test_cal_sweep();
     wait_xings(10);
     target = eng_target(all_links());
     set_trig_age(target);
-    for (int l = 0; l < nl; l++) log_dc(l, 1'b1);
+    eng_hand_config(others, 1, target);
+    for (int l = 0; l < nl; l++) log_dc(l, selected[l]);
     log_point($sformatf("calibration batch %0d target %0d", b, target));
-    eng_run(all_links(), 1, $sformatf("batch %0d mode 1", b));
-    eng_check(all_links(), 1, target, $sformatf("batch %0d mode 1", b));
-    eng_operational(all_links(), target);
+    if (others != 0) log_check(1'b1);
+    eng_run(selected, 1, $sformatf("batch %0d mode 1", b));
+    log_check(1'b0);
+    eng_check(selected, 1, target, $sformatf("batch %0d mode 1", b));
+    eng_check_untouched(others, $sformatf("batch %0d mode 1", b));
+    eng_operational(selected, target);
     for (int l = 0; l < nl; l++) log_dc(l, 1'b0);
     foreach (deltas[i]) sweep_point("target", b, deltas[i], 1'b1);
 
@@ -317,6 +383,28 @@ task test_cal_sweep();
                sweep_row[l].substr(5, 9));
   end
   $display("sweep: worst synchronization latency %.3f ns at %s", real'(sweep_worst_fs) / 1e6, sweep_worst_at);
+endtask
+
+task test_cal_sweep();
+  int batches;
+  batches = $test$plusargs("sweep_full") ? 20 : 2;
+  void'($value$plusargs("sweep_batches=%d", batches));
+  eng_sweep(all_links(), batches, 1'b1);
+endtask
+
+// LARGE BUILD
+// First and last link of each link type, which with link 95 puts a selected link in every
+// CAL_SEL word. Each selected link adds about 260 crossings per run, so the procedure
+// cross-check is left to sweep-cal-large.
+task test_cal_large();
+  linkset_t selected;
+  int picks[$];
+  picks = '{0, num_barrel - 1, num_barrel, 95, nl - 1};
+  selected = '0;
+  foreach (picks[i]) if (picks[i] < nl) selected[picks[i]] = 1'b1;
+  $display("caleng: %0d of %0d links selected, CAL_SEL %08h %08h %08h %08h", count_links(selected), nl,
+           selected[31:0], selected[63:32], selected[95:64], selected[103:96]);
+  eng_sweep(selected, 1, 1'b0);
 endtask
 
 // 20 PHY RESETS PER LINK AFTER ENGINE CALIBRATION

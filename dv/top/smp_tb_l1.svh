@@ -26,6 +26,8 @@ longint stall_until;
 int burst_left;
 int l1_slot = -1;  // cycle of this crossing's L1A
 longint l1_fired_crossing = -1;
+longint l1_fired;  // L1As driven since the start of the run
+longint l1_fired_edge = -1;
 int ecr_slot = -1;
 
 int l1_latency = 100;
@@ -66,7 +68,11 @@ function bit l1a_next(longint cycle, bit last_beat);
   fire = !l1_quiet && (grid_cycle(cycle) == l1_slot || (l1_at_last && last_beat));
   fire = fire || cycle == l1_force_edge;
   if (fire && grid_crossing(cycle) == l1_fired_crossing) fire = 1'b0;
-  if (fire) l1_fired_crossing = grid_crossing(cycle);
+  if (fire) begin
+    l1_fired_crossing = grid_crossing(cycle);
+    l1_fired++;
+    l1_fired_edge = cycle;
+  end
   return fire;
 endfunction
 
@@ -224,16 +230,233 @@ task test_l1_full();
   log_check(1'b0);
 endtask
 
-// SYSTEM RESET IN MID-READOUT
-task test_l1_reset();
+// OVERFLOW COUNTER SATURATION
+localparam longint L1_OVF_MAX = 65535;
+
+longint l1_stall_base;  // l1_fired when the stalled derandomizer was empty
+
+// Refused L1As since l1_stall_base, with ro_tready held low from there on.
+function longint l1_refused();
+  longint count;
+  count = l1_fired - l1_stall_base - 8;
+  return (count < 0) ? 0 : count;
+endfunction
+
+function longint l1_saturate(longint count);
+  return (count > L1_OVF_MAX) ? L1_OVF_MAX : count;
+endfunction
+
+// An L1A driven in the last few cycles before the read may not be counted yet.
+task l1_expect_ovf(input string where);
   logic [31:0] data;
-  int saved_orbit;
-  int saved_bc_load;
-  int saved_age;
-  int saved_phase;
-  int saved_delay[MAX_LINKS];
-  int saved_offset[MAX_LINKS];
-  int saved_bofs[MAX_LINKS];
+  longint low;
+  longint high;
+  low = l1_refused();
+  if (sys_edge - l1_fired_edge < 8 && low > 0) low--;
+  reg_read(REG_L1_OVF, data);
+  high = l1_refused();
+  low  = l1_saturate(low);
+  high = l1_saturate(high);
+  if (longint'(data) < low || longint'(data) > high)
+    tb_error($sformatf("%s: L1_OVF reads %0d, expected %0d to %0d", where, data, low, high));
+endtask
+
+task l1_wait_refused(input longint count);
+  while (l1_refused() < count) @(posedge vif.clk_sys);
+endtask
+
+task test_l1_ovf();
+  logic [31:0] data;
+  longint first_fired;
+  longint low;
+  longint high;
+  longint number;
+  longint advance;
+  bit slverr;
+  bit ok;
+  longint steps[8] = '{1000, 30000, 65000, 65533, 65534, 65535, 65536, 65537};
+  l1_setup(32);
+  wait_xings(132);
+  l1_wait_filled();
+  reg_write(REG_IRQ_MASK, 32'h80);
+  l1_config(2, 1, 1);
+  l1_expect(REG_L1_OVF, 32'h0, 32'hFFFF_FFFF, "L1_OVF before the stall");
+  l1_expect(REG_L1_STICKY, 32'h0, 32'h1, "L1_STICKY before the stall");
+  first_fired = l1_fired;
+  reg_read(REG_L1_EVCNT, data);
+  number = longint'(data);
+
+  // L1A in every crossing against a stalled stream
+  log_point("stall with an L1A in every crossing");
+  l1_traffic(65536, 0, 0, 0, 0);
+  ready_hold_low = 1'b1;
+  l1_stall_base = l1_fired;
+  l1_quiet = 1'b0;
+  wait_xings(12);
+  l1_expect(REG_L1_STATUS, 32'h38, 32'h3F, "full");
+  l1_expect_ovf("first refusals");
+  wait_xings(8);
+
+  // Saturation takes 65,535 crossings at one L1A each. The link clocks are stopped over that
+  // stretch, because the link domains and their frame log would take most of the run time.
+  log_check(1'b0);
+  log_point("link clocks stopped");
+  for (int l = 0; l < nl; l++) lk_stop[l] = 1'b1;
+  foreach (steps[i]) begin
+    l1_wait_refused(steps[i]);
+    l1_expect_ovf($sformatf("%0d refusals", steps[i]));
+  end
+  wait_xings(50);
+  l1_expect_ovf("past saturation");
+  l1_expect(REG_L1_STICKY, 32'h1, 32'h1, "overflow sticky");
+  l1_expect(REG_IRQ_STATUS, 32'h80, 32'h80, "IRQ_STATUS bit 7");
+  if (!vif.irq) tb_error("irq low with L1_STICKY.OVERFLOW set and unmasked");
+  low = l1_fired - first_fired - 1;
+  reg_read(REG_L1_EVCNT, data);
+  high = l1_fired - first_fired;
+  advance = (longint'(data) - number) & 64'hFF_FFFF;
+  if (advance < low || advance > high)
+    tb_error($sformatf("L1_EVCNT %0d after %0d L1As from %0d", data, high, number));
+  reg_write_status(REG_L1_OVF, 32'hFFFF_FFFF, 4'h0, slverr);
+  l1_expect_ovf("write without strobes");
+
+  // links realign on their own once their clocks return
+  for (int l = 0; l < nl; l++) lk_stop[l] = 1'b0;
+  log_point("link clocks restarted");
+  wait_up(all_links(), 40, ok);
+  if (!ok) tb_error("links not up after their clocks returned");
+  wait_xings(2);
+  clear_flags(all_links());
+  log_check(1'b1);
+  l1_expect_ovf("links up again");
+
+  // the first event stored after the refusals carries LOST and the advanced number
+  log_point("release");
+  l1_traffic(65536, 0, 0, 65536, 0);
+  ready_hold_low = 1'b0;
+  wait_xings(30);
+  l1_drain(20);
+  l1_expect(REG_L1_OVF, 32'(L1_OVF_MAX), 32'hFFFF_FFFF, "saturated after the release");
+
+  // a write with any strobe clears the saturated counter, and counting starts again from zero
+  log_point("clear at saturation");
+  reg_write_status(REG_L1_OVF, 32'hFFFF_FFFF, 4'h8, slverr);
+  l1_expect(REG_L1_OVF, 32'h0, 32'hFFFF_FFFF, "cleared from saturation");
+  l1_expect(REG_L1_STICKY, 32'h1, 32'h1, "flag kept by the L1_OVF clear");
+  ready_hold_low = 1'b1;
+  l1_stall_base = l1_fired;
+  l1_quiet = 1'b0;
+  l1_wait_refused(3);
+  l1_quiet = 1'b1;
+  wait_xings(1);
+  l1_expect_ovf("three refusals after the clear");
+  l1_drain(30);
+  reg_write(REG_L1_STICKY, 32'h1);
+  l1_expect(REG_L1_STICKY, 32'h0, 32'h1, "W1C");
+  repeat (4) @(posedge vif.clk_sys);
+  if (vif.irq) tb_error("irq high after L1_STICKY was cleared");
+  log_check(1'b0);
+endtask
+
+// SYSTEM RESET IN MID-READOUT
+// Settings kept across a system reset
+int l1_saved_orbit;
+int l1_saved_bc_load;
+int l1_saved_age;
+int l1_saved_phase;
+int l1_saved_delay[MAX_LINKS];
+int l1_saved_offset[MAX_LINKS];
+int l1_saved_bofs[MAX_LINKS];
+
+task l1_save_setup();
+  l1_saved_orbit = reg_orbit;
+  l1_saved_bc_load = reg_bc_load;
+  l1_saved_age = reg_trig_age;
+  l1_saved_phase = ttc_phase;
+  for (int l = 0; l < nl; l++) begin
+    l1_saved_delay[l] = cfg_delay[l];
+    l1_saved_offset[l] = cfg_offset[l];
+    l1_saved_bofs[l] = cfg_bofs[l];
+  end
+endtask
+
+// Timing restarts at the next BCR after a system reset.
+task l1_restart_timing();
+  reg_write(REG_TIM_CFG, 32'(l1_saved_phase));
+  set_global(l1_saved_orbit, l1_saved_bc_load, 0);
+  for (int i = 0; i < 2 * orbit_len + 4 && timing_start < 0; i++) wait_xings(1);
+  if (timing_start < 0) tb_error("no BCR after the system reset");
+endtask
+
+task l1_restore_links();
+  for (int e = 0; e < 2 * (num_barrel + 2 * num_endcap); e++)
+    reg_write(OVL_BASE + 16'(4 * e), 32'(ovl_shadow[e]));
+  for (int l = 0; l < nl; l++) begin
+    cfg_auto[l] = 1'b0;
+    cfg_delay[l] = l1_saved_delay[l];
+    cfg_offset[l] = l1_saved_offset[l];
+    cfg_bofs[l] = l1_saved_bofs[l];
+    lnk_cfg_apply(l);
+  end
+  go_operational(all_links(), l1_saved_age, '0);
+endtask
+
+// Fills the derandomizer against a stalled stream, then sends one more L1A, which is refused,
+// distance cycles before rst_sys_n is asserted. Reads in the first cycles after the release
+// expect the reset values. The first events after the reset are checked by the model, with
+// windows that reach before crossing 0 unless the links are restored first.
+task l1_refusal_before_reset(input int distance, input int window, input bit restore);
+  logic [31:0] data;
+  longint refusal_edge;
+  log_point($sformatf("refused L1A %0d cycles before rst_sys_n", distance));
+  l1_traffic(65536, 0, 0, 0, 0);
+  ready_hold_low = 1'b1;
+  l1_quiet = 1'b0;
+  wait_xings(12);
+  l1_quiet = 1'b1;
+  wait_xings(1);
+  l1_expect(REG_L1_STATUS, 32'h18, 32'h1F, "full before the reset");
+  l1_expect(REG_L1_STICKY, 32'h1, 32'h1, "overflow before the reset");
+  reg_read(REG_L1_OVF, data);
+  reg_read(REG_L1_EVCNT, data);
+
+  @(posedge vif.clk_sys);
+  refusal_edge = sys_edge + 1;
+  l1_force_edge = refusal_edge;
+  while (sys_edge < refusal_edge + longint'(distance)) @(posedge vif.clk_sys);
+  wait_until_fs(now_fs() + T_SYS_FS / 4);
+  sys_reset_assert();
+  wait_xings(2);
+  ready_hold_low = 1'b0;
+  sys_reset_release();
+  l1_expect(REG_L1_EVCNT, 32'h0, 32'hFFFF_FFFF, "event number after the reset");
+  l1_expect(REG_L1_OVF, 32'h0, 32'hFFFF_FFFF, "L1_OVF after the reset");
+  l1_expect(REG_L1_STICKY, 32'h0, 32'hFFFF_FFFF, "L1_STICKY after the reset");
+  l1_expect(REG_L1_STATUS, 32'h10, 32'h3F, "L1_STATUS after the reset");
+  l1_expect(REG_IRQ_STATUS, 32'h0, 32'h80, "IRQ_STATUS bit 7 after the reset");
+  l1_expect(REG_L1_CFG, L1_CFG_RESET, 32'hFFFF_FFFF, "L1_CFG after the reset");
+  l1_latency = 100;
+  l1_window = 1;
+  l1_threshold = 6;
+
+  l1_restart_timing();
+  if (restore) begin
+    l1_restore_links();
+    log_check(1'b1);
+    wait_xings(12);
+    l1_config(4 + tb_rand(8), window, 1 + tb_rand(7));
+  end else begin
+    l1_config(40 + tb_rand(80), window, 1 + tb_rand(7));
+  end
+  l1_traffic(30000, 0, 0, 40000, 0);
+  l1_quiet = 1'b0;
+  wait_xings(20);
+  l1_drain(60);
+  log_check(1'b0);
+endtask
+
+task test_l1_reset();
+  int distances[6] = '{1, 2, 3, 6, 11, 17};
   l1_setup(32);
   wait_xings(132);
   l1_wait_filled();
@@ -247,15 +470,7 @@ task test_l1_reset();
   log_point("system reset with the stream stalled");
   ready_hold_low = 1'b1;
   wait_xings(3);
-  saved_orbit = reg_orbit;
-  saved_bc_load = reg_bc_load;
-  saved_age = reg_trig_age;
-  saved_phase = ttc_phase;
-  for (int l = 0; l < nl; l++) begin
-    saved_delay[l] = cfg_delay[l];
-    saved_offset[l] = cfg_offset[l];
-    saved_bofs[l] = cfg_bofs[l];
-  end
+  l1_save_setup();
   @(posedge vif.clk_sys);
   wait_until_fs(now_fs() + T_SYS_FS / 4);
   sys_reset_assert();
@@ -276,30 +491,21 @@ task test_l1_reset();
   l1_expect(REG_L1_STATUS, 32'h10, 32'h3F, "status after reset");
   l1_expect(REG_L1_OVF, 32'h0, 32'hFFFF_FFFF, "L1_OVF after reset");
 
-  // timing restarts at the next BCR, windows reach before crossing 0 until crossing 127
-  reg_write(REG_TIM_CFG, 32'(saved_phase));
-  set_global(saved_orbit, saved_bc_load, 0);
+  // windows reach before crossing 0 until crossing 127
   l1_traffic(20000, 0, 0, 50000, 0);
   l1_quiet = 1'b0;
-  for (int i = 0; i < 2 * orbit_len + 4 && timing_start < 0; i++) wait_xings(1);
-  if (timing_start < 0) tb_error("no BCR after the system reset");
+  l1_restart_timing();
   wait_xings(100);
   l1_expect(REG_L1_STATUS, 32'h10, 32'h30, "busy before FILLED");
-  for (int e = 0; e < 2 * (num_barrel + 2 * num_endcap); e++)
-    reg_write(OVL_BASE + 16'(4 * e), 32'(ovl_shadow[e]));
-  for (int l = 0; l < nl; l++) begin
-    cfg_auto[l] = 1'b0;
-    cfg_delay[l] = saved_delay[l];
-    cfg_offset[l] = saved_offset[l];
-    cfg_bofs[l] = saved_bofs[l];
-    lnk_cfg_apply(l);
-  end
-  go_operational(all_links(), saved_age, '0);
+  l1_restore_links();
   log_check(1'b1);
   l1_wait_filled();
   wait_xings(60);
   l1_drain(150);
   log_check(1'b0);
+
+  // a refused L1A in the last crossings before the reset, the last run with the links restored
+  foreach (distances[i]) l1_refusal_before_reset(distances[i], 1 + i % 3, i == $size(distances) - 1);
 endtask
 
 // REGISTERS

@@ -116,7 +116,7 @@ module smp_tb_link #(
       end
       if (lk_stop[LINK]) begin
         log_line($sformatf("lstop %0d %0d", now_fs(), LINK));
-        while (lk_stop[LINK]) #1000;
+        wait (!lk_stop[LINK]);
         restart_count++;
         continue;
       end

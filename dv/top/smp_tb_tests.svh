@@ -1041,11 +1041,13 @@ task run_test(input string name);
     "cal_phyreset": test_cal_phyreset(20);
     "cal_corner": test_cal_corner();
     "cal_errors": test_cal_errors();
+    "cal_large": test_cal_large();
     "l1": test_l1(100);
     "l1_full": test_l1_full();
     "l1_reset": test_l1_reset();
     "l1_regs": test_l1_regs();
     "l1_large": test_l1(25);
+    "l1_ovf": test_l1_ovf();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -75,6 +75,7 @@ plan in `doc/verification.rst`.
 | `make pnr` | layout of the small build (not in CI, see known issues) |
 | `make sweep` | the full phase sweep with the software alignment procedure (not in CI) |
 | `make sweep-cal` | the full phase sweep with the calibration engine (not in CI) |
+| `make sweep-cal-large` | one batch of the phase sweep with the calibration engine on all 104 links of the large build (not in CI) |
 
 `BUILD=<folder>` puts every output under another folder than `build`.
 
@@ -97,7 +98,9 @@ requirements and the make target that measured it.
 | Running offsets free of errors at every calibration phase (software procedure) | -60 to +32 UI (one word is 20 UI) | one word either way | `make sweep` |
 | Trigger-path latency, strobe to first TX0 word, every crossing | 22 cycles (50.0 ns) large, 17 cycles small | at most 22 cycles, a new set every crossing | `make test` (`test-top-e2e-large`, `test-top-e2e`) |
 | Output BCID and frame age over 20 PHY resets per link | unchanged over 652 crossings (software alignment, target mode) and 1,251 crossings (engine, both modes) | identical | `make test` (`test-top-phyreset`, `test-top-cal-phyreset`) |
-| Calibration run time against the bound of the specification | 6,148 to 6,153 crossings for 24 links at `ORBIT_LEN` 16, against a bound of 62,018 | within the bound | `make test` (`test-top-cal-sweep`) |
+| BCID and CRC errors after engine calibration, large build, all 104 links, running phase within one word, both modes | 0 at 104 calibration points per mode, latency at most 33.21 ns | 0, at most 35 ns | `make sweep-cal-large` |
+| Calibration run time against the bound of the specification | 6,148 to 6,153 crossings for 24 links at `ORBIT_LEN` 16 (bound 62,018); 1,295 and 1,323 crossings for 5 links of the large build (bound 12,922); 26,628 to 26,635 crossings for 104 links (bound 268,738) | within the bound | `make test` (`test-top-cal-sweep`, `test-top-cal-large`), `make sweep-cal-large` |
+| `L1_OVF` over more than 65,600 refused L1As | holds at 65,535, cleared by a write with a byte strobe set | saturates at 65,535 | `make test` (`test-top-l1-ovf`) |
 | Line and branch coverage of `rtl/` | 99.2% of lines (244 of 246), 99.7% of branches (395 of 396), every cover point of the test plan hit | at least 90% | `make coverage` |
 | Large build, ASAP7 synthesis | 726,142 cells, 108,525 um2 (two fakeram7_256x256 and two fakeram7_64x256) | least area | `make synth` |
 | Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) on the pulse path (0.30 ns max delay), +210 ps in `clk_sys` (`apb_pslverr` port), +356 ps slot to system (1.77 ns max delay), +772 ps in the sorter, +2,070 ps in the link domain | no negative slack at 440 and 320 MHz | `make synth` |
@@ -140,9 +143,10 @@ runs in every CI run and is reported without failing it.
 - The readout proof covers control only: record content, the `LOST` and
   `UNWRITTEN` flags, the bunch counter and the upper event-number bits are
   left to simulation, and the pipeline is 8 crossings deep in the proof.
-- The calibration engine is tested at the top level in the small build only.
-  `L1_OVF` saturation at 65,535 and a refused L1A just before `rst_sys_n`
-  are not tested.
+- In the large build the calibration engine runs at the top level on five
+  selected links per run in `make test` (`test-top-cal-large`) and on all 104
+  links in one batch of `make sweep-cal-large`. Its error, reset and
+  corner-case tests run on the small build only.
 - Line coverage from Verilator counts statement blocks, and toggle,
   expression and FSM coverage are not collected. Three points of
   `rtl/smp_calib.v` are not covered.
