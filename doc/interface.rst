@@ -1203,13 +1203,15 @@ The target bound leaves one crossing at the old edge of the raw window,
 which the slot needs until the last slice has taken its keys, and keeps one
 word period of margin at the young edge through ``o_min``.
 
-A link that succeeds gets these values, ``MASK`` clear and ``CAL_RESULT``
-``DONE``, and the engine requests one more pulse and waits until
-``ALIGN_BUSY`` clears (timeout 16 crossings, then ``TIMEOUT``) before it moves
-on, so the link runs with its final settings when it leaves calibration. It
-is admitted when its ``BCID_OFS`` equals ``TRIG_AGE``. A link that fails
-gets ``MASK`` set and its result code, and keeps the ``WR_DELAY`` and
-``RD_OFFSET`` of its last step. ``CAL_LAST`` and ``CAL_AGES`` show the border,
+A link whose scan succeeds gets these values and ``MASK`` clear, and the
+engine requests one more pulse and waits until ``ALIGN_BUSY`` clears before
+it moves on, so the link runs with its final settings when it leaves
+calibration. ``CAL_RESULT`` then reads ``DONE``, and the link is admitted when
+its ``BCID_OFS`` equals ``TRIG_AGE``. If ``ALIGN_BUSY`` is still set 16
+crossings after that pulse, the link ends with ``TIMEOUT`` and ``MASK`` set,
+and keeps the values of the table. A link that fails in a step gets ``MASK``
+set and its result code, and keeps the ``WR_DELAY`` and ``RD_OFFSET`` of its
+last step. ``CAL_LAST`` and ``CAL_AGES`` show the border,
 scan map and ages of the link finished last. The border is the first
 write-side step whose BCID differed from step 0 (0 if none did). The ages
 read 0 when the scan map is 0.

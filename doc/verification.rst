@@ -404,9 +404,10 @@ the link phase, the label delay and the register values.
   has started to overwrite it by the end of cycle 0.
 - From that come the BCID of each write-side step, the border ``c``,
   ``WR_DELAY``, ``o_min``, the frame age of every scan step, the scan map,
-  ``age_min``, ``age_old`` and the result in both modes. A failed link is
-  expected with ``MASK`` set and the ``WR_DELAY`` and ``RD_OFFSET`` of its
-  last step.
+  ``age_min``, ``age_old`` and the result in both modes. A link that fails
+  in a step is expected with ``MASK`` set and the ``WR_DELAY`` and
+  ``RD_OFFSET`` of its last step, and one whose final pulse times out with
+  ``MASK`` set and the values of the result table.
 - On a phase that is a multiple of 20 UI both choices of ``E`` are accepted,
   the one that matches ``WR_DELAY`` is then held to every other field.
 - At every batch of ``test-top-cal-sweep`` the procedure of the testbench is
@@ -426,7 +427,10 @@ with ``ALIGN_BUSY`` already clear. ``test-calib`` starts a run with two
 selected links busy from an earlier pulse, one for longer than the 16-crossing
 timeout (``TIMEOUT``, no step) and one that clears inside it, and fails if the
 engine pulses either link or writes its ``WR_DELAY`` before that pulse has
-ended. The tests run with
+ended. In another run the final pulse of two fully scanned links never clears
+``ALIGN_BUSY``, and ``test-calib`` expects ``TIMEOUT`` with ``MASK`` set 16
+crossings after that pulse, no repeated pulse, and a normal calibration of the
+link that follows. The tests run with
 ``ORBIT_LEN`` 16 and ``OBSERVE`` 2, so that each step takes about one orbit.
 The labels are chosen from the prediction so that every link has the
 minimum-latency age 4 and no age wraps at the end of the orbit.

@@ -286,6 +286,29 @@ module tb_smp_calib;
     end
   end
 
+  // PULSE REQUESTS AND FAILURE WRITES
+  longint now = 0;
+  int request_count[NL];
+  longint request_cycle[NL];  // last pulse request
+  longint fail_cycle[NL];  // write that sets MASK
+  bit fail_irq[NL];
+
+  always @(posedge clk) begin
+    now <= now + 1;
+    if (rst_n) begin
+      for (int l = 0; l < NL; l++) begin
+        if (cal_align_req[l]) begin
+          request_count[l] <= request_count[l] + 1;
+          request_cycle[l] <= now;
+        end
+        if (cal_cfg_wr && cal_cfg_en[0] && cal_cfg_mask && int'(cal_cfg_link) == l) begin
+          fail_cycle[l] <= now;
+          fail_irq[l] <= cal_irq;
+        end
+      end
+    end
+  end
+
   // REFERENCE MODEL
   // Walks the procedure of the specification over the scenario of a link
   // and gives its result, its configuration and the CAL_LAST fields.
@@ -449,6 +472,8 @@ module tb_smp_calib;
       m_pulse[l] = 0;
       m_out[l] = GOOD;
       scan_phase[l] = 0;
+      request_count[l] = 0;
+      fail_cycle[l] = -1;
       cfg_mask[l] = 0;
       cfg_delay[l] = 0;
       cfg_offset[l] = 4;
@@ -663,6 +688,38 @@ module tb_smp_calib;
     sel[5] = 1'b1;
     run_and_check(sel, 0, 1, 1);
     check("no write or pulse under an earlier pulse", early_errors, 0);
+
+    // final pulse stays busy after a full scan
+    // With every offset error-free the link has 16 valid steps, so pulse 16 is
+    // the final pulse. Link 9 is followed by link 10, and link 12 ends the run.
+    orbit_len = 16;
+    bc_load = 5;
+    clear_scenarios();
+    sc_border[9] = 3;
+    sc_abase[9] = 2;
+    sc_border[10] = 6;
+    sc_abase[10] = 9;
+    sc_window[10] = 4;
+    sc_frame_bad[10] = 1;
+    sc_abase[12] = 15;
+    sc_pulse[9][16] = BAD_STUCK;
+    sc_pulse[12][16] = BAD_STUCK;
+    sel = '0;
+    sel[9] = 1'b1;
+    sel[10] = 1'b1;
+    sel[12] = 1'b1;
+    run_and_check(sel, 0, 1, 2);
+    for (int l = 9; l <= 12; l += 3) begin
+      longint wait_cycles;
+      wait_cycles = fail_cycle[l] - request_cycle[l];
+      $display("final pulse: link %0d, %0d requests, MASK set %0d cycles after the last", l,
+               request_count[l], wait_cycles);
+      check($sformatf("link %0d pulses with one final pulse", l), request_count[l], 17);
+      check($sformatf("link %0d final wait of 16 crossings", l),
+            int'(wait_cycles >= 16 * 11 && wait_cycles <= 17 * 11), 1);
+    end
+    check("no sticky flag while link 10 is left", int'(fail_irq[9]), 0);
+    check("no link active after the run", int'(cal_active), 0);
 
     // reset in mid-run, then an access in the first cycle after it
     mixed_scenarios(5);
