@@ -729,11 +729,9 @@ Results
 -------
 
 Runs of the small and large builds of this tree, each target on its fixed
-seed, in one ``make ci`` on a clean clone (``sweep`` and ``sweep-cal`` in
-their own runs). ``test-top-cal-large`` and ``sweep-cal-large`` were added
-later. They were run in their own make calls, together with the other
-``test-top-cal`` targets on the same tree, and not in that ``make ci``. Every
-target below passed, and none is on the known-issues list.
+seed, in one ``make ci`` on a clean clone (``sweep``, ``sweep-cal`` and
+``sweep-cal-large`` in their own runs). Every target below passed, and none
+is on the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -797,7 +795,11 @@ target below passed, and none is on the known-issues list.
      - 1,166 crossings, 44 events, 798 L1As refused
    * - ``test-top-l1-reset``
      - pass
-     - 375 crossings
+     - 471 crossings, 160 events, 46 L1As refused, 6 of them just before
+       ``rst_sys_n``
+   * - ``test-top-l1-ovf``
+     - pass
+     - 250 crossings compared, more than 65,600 L1As refused
    * - ``test-top-l1-regs``
      - pass
      - 327 crossings
@@ -924,7 +926,9 @@ usual. ``scripts/coverage.py`` then:
 - merges the points of ``rtl/`` from every data file by file, line, column
   and kind, so the two builds and the unit testbenches add up
 - removes the points listed in ``dv/coverage/exclusions.txt``, and fails when
-  a listed range no longer matches a point
+  a listed range no longer matches a point. A point is matched by its line or
+  by the lines of the arm it counts, because Verilator counts an ``else`` arm
+  on the line of its ``if``
 - writes ``merged.dat``, annotates the sources with ``verilator_coverage``
   into ``annotate/`` and fails unless its line and branch totals equal the
   table
@@ -980,8 +984,8 @@ a row have no points (``smp_top`` and ``smp_link`` only connect instances).
      - 1 of 1
      - 2 of 2
    * - ``rtl/smp_calib.v``
-     - 46 of 48
-     - 95 of 96
+     - 47 of 47
+     - 96 of 96
    * - ``rtl/smp_cand_dec.v``
      - 5 of 5
      - 8 of 8
@@ -1040,12 +1044,14 @@ a row have no points (``smp_top`` and ``smp_link`` only connect instances).
      - 12 of 12
      - 24 of 24
    * - total
-     - 244 of 246 (99.2%)
-     - 395 of 396 (99.7%)
+     - 245 of 245 (100%)
+     - 396 of 396 (100%)
 
-The points left are in ``rtl/smp_calib.v``: the clearing arms of the two
-view registers of the link multiplexer and the ``TIMEOUT`` arm of the final
-pulse wait. No test makes the final pulse of a calibrated link time out.
+No point is left. The clearing arm of the second view register of the
+engine's link multiplexer is excluded because it cannot be reached, and the
+clearing arm of the first is hit by ``test-top-cal-large``, whose links 31
+and 95 sit at positions that the last group of the large build (eight links)
+does not have.
 
 Every cover point that a target requires was hit in that run. The lowest
 counts were ``damaged_frame_dropped`` (19) among the model's points and

@@ -152,10 +152,21 @@ def read_exclusions(path, errors):
     return exclusions
 
 
+def span_within(span, first, last):
+    """Whether the source lines of a point (its S field, such as 184-185) lie in the range."""
+    match = re.match(r"^(\d+)(?:-(\d+))?$", span or "")
+    if not match:
+        return False
+    return first <= int(match.group(1)) and int(match.group(2) or match.group(1)) <= last
+
+
 def apply_exclusions(points, exclusions, errors):
+    # A point is named by its line, or by its span where the arm it counts lies
+    # below the line of its condition (an else arm is counted on the if line).
     excluded = {}
     for name, first, last, reason, number in exclusions:
-        keys = [k for k in points if k[0] == name and first <= k[1] <= last]
+        keys = [k for k in points
+                if k[0] == name and (first <= k[1] <= last or span_within(points[k][1], first, last))]
         if not keys:
             errors.append(f"exclusion of {name} {first}-{last} matches no coverage point")
         for key in keys:

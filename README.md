@@ -101,7 +101,7 @@ requirements and the make target that measured it.
 | BCID and CRC errors after engine calibration, large build, all 104 links, running phase within one word, both modes | 0 at 104 calibration points per mode, latency at most 33.21 ns | 0, at most 35 ns | `make sweep-cal-large` |
 | Calibration run time against the bound of the specification | 6,148 to 6,153 crossings for 24 links at `ORBIT_LEN` 16 (bound 62,018); 1,295 and 1,323 crossings for 5 links of the large build (bound 12,922); 26,628 to 26,635 crossings for 104 links (bound 268,738) | within the bound | `make test` (`test-top-cal-sweep`, `test-top-cal-large`), `make sweep-cal-large` |
 | `L1_OVF` over more than 65,600 refused L1As | holds at 65,535, cleared by a write with a byte strobe set | saturates at 65,535 | `make test` (`test-top-l1-ovf`) |
-| Line and branch coverage of `rtl/` | 99.2% of lines (244 of 246), 99.7% of branches (395 of 396), every cover point of the test plan hit | at least 90% | `make coverage` |
+| Line and branch coverage of `rtl/` | 100% of lines (245 of 245), 100% of branches (396 of 396), five exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make coverage` |
 | Large build, ASAP7 synthesis | 726,142 cells, 108,525 um2 (two fakeram7_256x256 and two fakeram7_64x256) | least area | `make synth` |
 | Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) on the pulse path (0.30 ns max delay), +210 ps in `clk_sys` (`apb_pslverr` port), +356 ps slot to system (1.77 ns max delay), +772 ps in the sorter, +2,070 ps in the link domain | no negative slack at 440 and 320 MHz | `make synth` |
 | Small build, ASAP7 synthesis | 179,202 cells, 29,057 um2 (one fakeram7_256x256 and one fakeram7_64x256) | least area | `make synth-small` |
@@ -148,7 +148,6 @@ runs in every CI run and is reported without failing it.
   links in one batch of `make sweep-cal-large`. Its error, reset and
   corner-case tests run on the small build only.
 - Line coverage from Verilator counts statement blocks, and toggle,
-  expression and FSM coverage are not collected. Three points of
-  `rtl/smp_calib.v` are not covered.
+  expression and FSM coverage are not collected.
 - Metastability of the pulse synchronizer is modelled in the buffer proof
   only. Simulation resolves a sample on the edge one fixed way.
