@@ -64,6 +64,14 @@ ifeq ($(COVER),1)
 $(shell mkdir -p $(BUILD)/data)
 endif
 
+# Every Verilator binary depends on this file, which is rewritten only when
+# the coverage or mutant flags change, so that switching COVER in one build
+# folder rebuilds the binaries instead of running stale ones.
+VLT_FLAGS_FILE := $(BUILD)/vlt-flags.txt
+VLT_FLAGS_TEXT := $(VLT_COVER_FLAGS) $(VLT_MUTANT_FLAGS)
+$(shell mkdir -p $(BUILD) && { echo '$(VLT_FLAGS_TEXT)' | cmp -s - $(VLT_FLAGS_FILE) || \
+  echo '$(VLT_FLAGS_TEXT)' > $(VLT_FLAGS_FILE); })
+
 # Verilator jobs of one testbench, for verilation and its C++ build. Alone a
 # target takes the whole machine. make test runs NPROC targets at once, so it
 # gives each TEST_VLT_JOBS to keep the machine from thrashing, and
@@ -97,7 +105,7 @@ define VLT_TEST
 .PHONY: $(1) $(1)-build
 $(1)-build: $(BUILD)/$(1)/V$(2)
 
-$(BUILD)/$(1)/V$(2): $(filter-out -f -v,$(3)) $(RTL_SOURCES) $(SIM_MODELS)
+$(BUILD)/$(1)/V$(2): $(filter-out -f -v,$(3)) $(RTL_SOURCES) $(SIM_MODELS) $(VLT_FLAGS_FILE)
 	@mkdir -p $(BUILD)/$(1)
 	$(VERILATOR) $(VLT_FLAGS) $(4) --top-module $(2) -Mdir $(BUILD)/$(1) -o V$(2) $(3)
 

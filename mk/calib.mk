@@ -13,7 +13,7 @@ CALIB_DEPS := $(CALIB_SOURCES) dv/checkers/smp_calib_bound.svh $(wildcard rtl/in
 
 .PHONY: test-calib test-calib-build formal-calib
 
-$(CALIB_OUT)/test-calib/Vtb_smp_calib: $(CALIB_DEPS)
+$(CALIB_OUT)/test-calib/Vtb_smp_calib: $(CALIB_DEPS) $(VLT_FLAGS_FILE)
 	@mkdir -p $(@D)
 	$(CALIB_VERILATOR) $(CALIB_VLT_FLAGS) --top-module tb_smp_calib -Mdir $(@D) -o Vtb_smp_calib \
 	  $(CALIB_SOURCES)

@@ -22,7 +22,7 @@ L1_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(L1_SEED)
 
 test-l1-build: $(foreach b,$(L1_BUILDS),$(L1_BUILD)/$(b)/Vtb_smp_l1)
 
-$(foreach b,$(L1_BUILDS),$(L1_BUILD)/$(b)/Vtb_smp_l1): $(L1_BUILD)/%/Vtb_smp_l1: $(L1_DEPS)
+$(foreach b,$(L1_BUILDS),$(L1_BUILD)/$(b)/Vtb_smp_l1): $(L1_BUILD)/%/Vtb_smp_l1: $(L1_DEPS) $(VLT_FLAGS_FILE)
 	@mkdir -p $(@D)
 	$(L1_VERILATOR) $(L1_VLT_FLAGS) $(L1_PARAMS_$*) -GSEED=$(L1_SEED) --top-module tb_smp_l1 \
 	  -Mdir $(@D) -o Vtb_smp_l1 $(L1_SOURCES) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }

@@ -22,14 +22,14 @@ LINK_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(LINK_SEED)
 
 .PHONY: test-link test-link-build test-sync-buf test-sync-buf-build formal-sync-buf formal-link-rx-eqv
 
-$(LINK_OUT)/test-link/Vtb_smp_link: $(LINK_DEPS) dv/unit/link/tb_smp_link.sv
+$(LINK_OUT)/test-link/Vtb_smp_link: $(LINK_DEPS) dv/unit/link/tb_smp_link.sv $(VLT_FLAGS_FILE)
 	@mkdir -p $(@D)
 	$(LINK_VERILATOR) $(LINK_VLT_FLAGS) --top-module tb_smp_link -Mdir $(@D) -o Vtb_smp_link \
 	  $(LINK_RTL) $(LINK_DV) dv/unit/link/tb_smp_link.sv
 
 # The model functions are inlined into one large process, which takes longer
 # to compile at -Os than the whole test takes to run at -O1.
-$(LINK_OUT)/test-sync-buf/Vtb_smp_sync_buf: $(LINK_DEPS) dv/unit/sync_buf/tb_smp_sync_buf.sv
+$(LINK_OUT)/test-sync-buf/Vtb_smp_sync_buf: $(LINK_DEPS) dv/unit/sync_buf/tb_smp_sync_buf.sv $(VLT_FLAGS_FILE)
 	@mkdir -p $(@D)
 	$(LINK_VERILATOR) $(LINK_VLT_FLAGS) --top-module tb_smp_sync_buf -Mdir $(@D) -o Vtb_smp_sync_buf \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \

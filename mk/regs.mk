@@ -17,7 +17,7 @@ REGS_BINS := $(REGS_OUT)/regs-small/Vtb_smp_regs $(REGS_OUT)/regs-large/Vtb_smp_
 
 .PHONY: test-regs test-regs-build test-regs-header test-regs-header-build
 
-$(REGS_OUT)/regs-%/Vtb_smp_regs: $(REGS_DEPS)
+$(REGS_OUT)/regs-%/Vtb_smp_regs: $(REGS_DEPS) $(VLT_FLAGS_FILE)
 	@mkdir -p $(@D)
 	$(REGS_VERILATOR) $(REGS_VLT_FLAGS) $(REGS_PARAMS_$*) --top-module tb_smp_regs \
 	  -Mdir $(@D) -o Vtb_smp_regs $(REGS_SOURCES)

@@ -15,7 +15,7 @@ TIMING_BINS := $(TIMING_OUT)/timing-small/Vtb_smp_timing $(TIMING_OUT)/timing-la
 
 .PHONY: test-timing test-timing-build
 
-$(TIMING_OUT)/timing-%/Vtb_smp_timing: $(TIMING_DEPS)
+$(TIMING_OUT)/timing-%/Vtb_smp_timing: $(TIMING_DEPS) $(VLT_FLAGS_FILE)
 	@mkdir -p $(@D)
 	$(TIMING_VERILATOR) $(TIMING_VLT_FLAGS) $(TIMING_PARAMS_$*) --top-module tb_smp_timing \
 	  -Mdir $(@D) -o Vtb_smp_timing $(TIMING_SOURCES)

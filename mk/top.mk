@@ -27,12 +27,12 @@ TOP_MODEL_DEPS := $(wildcard dv/model/*.py)
 
 # Every test of a build shares one binary, and make test runs the tests in separate makes,
 # so the build runs under a lock and is redone only if the first build left it stale.
-$(TOP_OUT)/%/Vtb_smp_top: $(TOP_TB_DEPS)
+$(TOP_OUT)/%/Vtb_smp_top: $(TOP_TB_DEPS) $(VLT_FLAGS_FILE)
 	@mkdir -p $(TOP_OUT)
 	@flock $(TOP_OUT)/$*.lock $(MAKE) -f mk/top.mk $(TOP_OUT)/$*/built.stamp \
-	  TOP_VERILATOR='$(TOP_VERILATOR)' TOP_VLT_EXTRA='$(TOP_VLT_EXTRA)' VLT_MUTANT_FLAGS='$(VLT_MUTANT_FLAGS)' VLT_COVER_FLAGS='$(VLT_COVER_FLAGS)'
+	  TOP_VERILATOR='$(TOP_VERILATOR)' VLT_FLAGS_FILE='$(VLT_FLAGS_FILE)' TOP_VLT_EXTRA='$(TOP_VLT_EXTRA)' VLT_MUTANT_FLAGS='$(VLT_MUTANT_FLAGS)' VLT_COVER_FLAGS='$(VLT_COVER_FLAGS)'
 
-$(TOP_OUT)/%/built.stamp: $(TOP_TB_DEPS)
+$(TOP_OUT)/%/built.stamp: $(TOP_TB_DEPS) $(VLT_FLAGS_FILE)
 	@mkdir -p $(@D)
 	$(TOP_VERILATOR) $(TOP_VLT_FLAGS) -j $(TOP_JOBS_$*) $(TOP_PARAMS_$*) --top-module tb_smp_top -Mdir $(@D) \
 	  -o Vtb_smp_top $(TOP_TB) -f rtl/smp_$*.f $(wildcard dv/models/*.v) \

@@ -22,7 +22,7 @@ define TRIG_TEST
 
 test-$(1)-build: $(foreach b,$(TRIG_BUILDS),$(TRIG_BUILD)/test-$(1)/$(b)/V$(2))
 
-$(foreach b,$(TRIG_BUILDS),$(TRIG_BUILD)/test-$(1)/$(b)/V$(2)): $(TRIG_BUILD)/test-$(1)/%/V$(2): $(3) $(TRIG_INCLUDES)
+$(foreach b,$(TRIG_BUILDS),$(TRIG_BUILD)/test-$(1)/$(b)/V$(2)): $(TRIG_BUILD)/test-$(1)/%/V$(2): $(3) $(TRIG_INCLUDES) $(VLT_FLAGS_FILE)
 	@mkdir -p $$(@D)
 	$(TRIG_VERILATOR) $(TRIG_VLT_FLAGS) $$(TRIG_PARAMS_$$*) -GSEED=$(TRIG_SEED) --top-module $(2) \
 	  -Mdir $$(@D) -o V$(2) $(3) > $$(@D)/build.log 2>&1 || { cat $$(@D)/build.log; exit 1; }
