@@ -876,7 +876,12 @@ Mutant proofs
   design by ``formal-calib-eqv``, an eqy run of a two-link engine against the
   mutated copy from a reset in the first cycle, for any later input sequence,
   with ``abc pdr``. The flag is cleared when a selected link is taken up and
-  is read only in that link's write-side steps.
+  is read only in that link's write-side steps. The run time of ``abc pdr``
+  on this miter depends on elapsed time inside the tool: eight runs ended in
+  224 to 627 s, and two were stopped unfinished after 942 s and 1,715 s. The
+  proof therefore runs outside ``make formal`` (``make formal-calib-eqv``),
+  and ``make mutants`` reports M038 as a known survivor from
+  ``dv/known_issues.txt``.
 
 ``make mutants`` accepts such a survivor only when its proof target passes,
 in the ``make formal`` of the same tree or in the mutant run itself

@@ -44,6 +44,10 @@ TEST_TARGETS += test-calib
 FORMAL_TARGETS += formal-calib
 
 # Equivalence of surviving mutant M038 with the design, two links from reset.
+# Not in make formal: abc pdr took from 224 s to more than 28 minutes on the
+# same miter in repeated runs, because its schedule depends on elapsed time,
+# so the run cannot be held to the time of CI. M038 is listed in
+# dv/known_issues.txt until the proof is made fast.
 CALIB_EQY ?= eqy
 CALIB_EQV_OUT := $(CALIB_OUT)/formal-calib-eqv
 
@@ -62,4 +66,3 @@ formal-calib-eqv:
 	  tail -n 5 eqy.log; echo "FAIL: formal-calib-eqv"; exit 1; \
 	fi
 
-FORMAL_TARGETS += formal-calib-eqv
