@@ -873,15 +873,21 @@ Mutant proofs
   the first cycle, for any later input and reset sequence, in one partition
   with ``abc pdr``.
 - M038 (reset value of ``cal_broken_r`` set to 1) is proved equivalent to the
-  design by ``formal-calib-eqv``, an eqy run of a two-link engine against the
-  mutated copy from a reset in the first cycle, for any later input sequence,
-  with ``abc pdr``. The flag is cleared when a selected link is taken up and
-  is read only in that link's write-side steps. The run time of ``abc pdr``
-  on this miter depends on elapsed time inside the tool: eight runs ended in
-  224 to 627 s, and two were stopped unfinished after 942 s and 1,715 s. The
-  proof therefore runs outside ``make formal`` (``make formal-calib-eqv``),
-  and ``make mutants`` reports M038 as a known survivor from
-  ``dv/known_issues.txt``.
+  design by ``formal-calib-m038``. Its harness
+  (``formal/calib_m038/smp_calib_m038_fv.sv``) holds a two-link engine and
+  the mutated copy on the same inputs, with a reset in the first cycle and
+  any later input sequence, and asserts that the outputs are equal, that
+  every other register is equal in both copies, and that the two flags differ
+  only in ``ST_IDLE``, ``ST_SEEK`` and ``ST_END``. The flag is cleared when a
+  selected link is taken up and is read only in that link's write-side steps,
+  so these assertions are inductive, and SymbiYosys proves them by
+  k-induction at depth 2 in a few seconds. A copy with an output inverted
+  fails the base case, and a copy that sets the flag when a link is taken up
+  is not proved.
+- ``make formal-calib-eqv`` proves the same equivalence with eqy from the
+  ports alone. It is not in ``make formal`` because ``abc pdr`` on that miter
+  ended in 224 to 627 s in eight runs and two runs were stopped unfinished
+  after 942 s and 1,715 s.
 
 ``make mutants`` accepts such a survivor only when its proof target passes,
 in the ``make formal`` of the same tree or in the mutant run itself

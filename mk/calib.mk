@@ -43,11 +43,34 @@ formal-calib:
 TEST_TARGETS += test-calib
 FORMAL_TARGETS += formal-calib
 
-# Equivalence of surviving mutant M038 with the design, two links from reset.
-# Not in make formal: abc pdr took from 224 s to more than 28 minutes on the
-# same miter in repeated runs, because its schedule depends on elapsed time,
-# so the run cannot be held to the time of CI. M038 is listed in
-# dv/known_issues.txt until the proof is made fast.
+# Equivalence of surviving mutant M038 with the design, two links from reset,
+# by k-induction on a miter of both copies with the invariant that relates
+# their registers (formal/calib_m038).
+CALIB_M038_OUT := $(CALIB_OUT)/formal-calib-m038
+
+.PHONY: formal-calib-m038
+
+formal-calib-m038:
+	@rm -rf $(CALIB_M038_OUT)
+	@mkdir -p $(CALIB_M038_OUT)
+	@ln -s $(CURDIR)/rtl $(CALIB_M038_OUT)/rtl
+	@cp formal/calib_m038/m038.sby formal/calib_m038/smp_calib_m038_fv.sv $(CALIB_M038_OUT)/
+	@python3 scripts/mutants.py apply --id M038 --out $(CALIB_M038_OUT)/smp_calib_m038.v
+	@sed -i 's/^module smp_calib #/module smp_calib_m038 #/' $(CALIB_M038_OUT)/smp_calib_m038.v
+	@grep -q '^module smp_calib_m038 #' $(CALIB_M038_OUT)/smp_calib_m038.v || \
+	  { echo "FAIL: formal-calib-m038 module of the mutant copy not renamed"; exit 1; }
+	@cd $(CALIB_M038_OUT) && $(CALIB_SBY) -f m038.sby > sby.log 2>&1; \
+	if grep -q "DONE (PASS, rc=0)" sby.log; then \
+	  echo "PASS: formal-calib-m038"; \
+	else \
+	  tail -n 5 sby.log; echo "FAIL: formal-calib-m038"; exit 1; \
+	fi
+
+FORMAL_TARGETS += formal-calib-m038
+
+# The same equivalence by eqy, from the ports alone. Not in make formal:
+# abc pdr took from 224 s to more than 28 minutes on this miter in repeated
+# runs, because its schedule depends on elapsed time.
 CALIB_EQY ?= eqy
 CALIB_EQV_OUT := $(CALIB_OUT)/formal-calib-eqv
 

@@ -70,7 +70,7 @@ plan in `doc/verification.rst`.
 | `make coverage` | line and branch coverage of `rtl/` over every test, and the test plan's cover points |
 | `make formal` | SymbiYosys proofs and the eqy equivalence proofs of surviving mutants |
 | `make mutants` | the mutant table against its tests |
-| `make formal-calib-eqv` | the eqy proof that mutant M038 is equivalent to the design (not in CI, see known issues) |
+| `make formal-calib-eqv` | the eqy proof that mutant M038 is equivalent to the design (not in CI, see known issues; `make formal` proves it by k-induction) |
 | `make synth` | flip-flop count, synthesis and timing of the synthesized large build (not in CI) |
 | `make synth-small` | synthesis of the small build for its cell count (not in CI) |
 | `make pnr` | layout of the small build (not in CI, see known issues) |
@@ -117,19 +117,19 @@ Proofs (`make formal`):
 | Output timing depends only on the strobe count | unbounded (abc pdr), both builds |
 | Readout: accepted events leave in L1A order, none lost or duplicated, busy before any refusal | unbounded (k-induction, depth 4), small and large build, pipeline of 8 crossings |
 | Calibration ends within the bound of the specification | unbounded (k-induction, depth 2), 2 links, `ORBIT_LEN` 16, three settings of retries and observation window |
-| Surviving mutants M023 (`formal-link-rx-eqv`) and M038 (`make formal-calib-eqv`, not in `make formal`, see known issues) are equivalent to the design | unbounded eqy proofs from reset |
+| Surviving mutant M023 is equivalent to the design (`formal-link-rx-eqv`) | unbounded eqy proof from reset |
+| Surviving mutant M038 is equivalent to the design (`formal-calib-m038`) | unbounded, k-induction on a miter of both copies with an invariant relating their registers (the eqy proof `make formal-calib-eqv` runs outside CI) |
 
 ## Known issues
 
-No test is listed in `dv/known_issues.txt` on this tree, and one mutant is.
-A test or mutant listed there runs in every CI run and is reported without
-failing it.
+No test or mutant is listed in `dv/known_issues.txt` on this tree. A test
+or mutant listed there runs in every CI run and is reported without failing
+it.
 
-- Mutant M038 (reset value of the engine's border flag) is equivalent to the
-  design by `make formal-calib-eqv`, but the proof is not in CI. Its `abc pdr`
-  run ended in 224 to 627 s in eight runs on the same miter and was stopped
-  unfinished after 942 s and 1,715 s in two others, so `make mutants` reports
-  M038 as a known survivor.
+- The eqy proof of mutant M038 (`make formal-calib-eqv`) is not in CI. Its
+  `abc pdr` run ended in 224 to 627 s in eight runs on the same miter and was
+  stopped unfinished after 942 s and 1,715 s in two others. CI proves the same
+  equivalence by k-induction in `formal-calib-m038`.
 
 - The flip-flop count of receivers, buffers and monitors is 80,000, exactly at
   the limit, so any further per-link flop must be paid for inside the link
