@@ -106,7 +106,7 @@ requirements and the make target that measured it.
 | Large build, ASAP7 synthesis | 726,142 cells, 108,525 um2 (two fakeram7_256x256 and two fakeram7_64x256) | least area | `make synth` |
 | Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) on the pulse path (0.30 ns max delay), +210 ps in `clk_sys` (`apb_pslverr` port), +356 ps slot to system (1.77 ns max delay), +772 ps in the sorter, +2,070 ps in the link domain | no negative slack at 440 and 320 MHz | `make synth` |
 | Small build, ASAP7 synthesis | 179,202 cells, 29,057 um2 (one fakeram7_256x256 and one fakeram7_64x256) | least area | `make synth-small` |
-| CI run (`bash .ci/run`) | 16 min 21 s in all, of which lint, test and elab under 5 minutes (clean clone, 8 cores) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
+| CI run (`bash .ci/run`) | 13 min 4 s in all, of which lint, test and elab 3 min 52 s (clean clone, 8 cores); build output at most about 1.8 GB during the run and 644 MB at its end | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 Proofs (`make formal`):
 
