@@ -137,7 +137,9 @@ it.
 - `make pnr` has not been run. The small build synthesizes to about 179,000
   cells (`make synth-small`), far more than routes in about an hour, so the
   layout must move to reduced sizes or to unit-by-unit runs from the one
-  config and SDC. That flow is not written yet.
+  config and SDC. That flow is not written yet. A reduced size of the whole
+  block is not available as it stands: the overlap boundary table exists for
+  the two builds only, so other link counts do not elaborate.
 - Timing is checked before placement only (`make synth`), without wire delay,
   with reset recovery left out because resets are not buffered before
   placement, and with hold only reported. The slot-to-system and pulse-path
