@@ -139,10 +139,13 @@ module smp_regs #(
   // APB TRANSFER
   // Address, direction and write data are taken in the setup phase, so the
   // decode and the wide read multiplexers start from registers. A transfer
-  // whose setup phase fell into reset is taken in its first access cycle
-  // after the release and completes one cycle later.
+  // acts in its first access cycle and completes in the second, so PREADY,
+  // PSLVERR and PRDATA all leave from registers. A transfer whose setup phase
+  // fell into reset is taken in its first access cycle after the release and
+  // completes two cycles later.
   reg apb_taken_r;  // setup of the current transfer registered
-  reg apb_rd_ready_r;  // read data registered, completes in this cycle
+  reg apb_ready_r;  // acted in the last cycle, completes in this one
+  reg apb_slverr_r;
   reg apb_write_r;
   reg [31:0] apb_wdata_r;
   reg [3:0] apb_strb_r;
@@ -161,14 +164,15 @@ module smp_regs #(
   wire addr_l1 = apb_paddr[15:12] == REGION_L1;
 
   wire apb_access = apb_psel & apb_penable & apb_taken_r;
-  wire apb_wr = apb_access & apb_write_r;
-  wire apb_rd_first = apb_access & ~apb_write_r & ~apb_rd_ready_r;
-  wire apb_done = apb_access & (apb_write_r | apb_rd_ready_r);
+  wire apb_first = apb_access & ~apb_ready_r;
+  wire apb_wr = apb_first & apb_write_r;
+  wire apb_rd_first = apb_first & ~apb_write_r;
+  wire apb_done = apb_access & apb_ready_r;
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
       apb_taken_r <= 1'b0;
-      apb_rd_ready_r <= 1'b0;
+      apb_ready_r <= 1'b0;
       apb_write_r <= 1'b0;
       apb_wdata_r <= 32'd0;
       apb_strb_r <= 4'd0;
@@ -180,7 +184,7 @@ module smp_regs #(
       sel_l1_r <= 1'b0;
     end else begin
       apb_taken_r <= apb_psel & ~apb_done;
-      apb_rd_ready_r <= apb_rd_first;
+      apb_ready_r <= apb_first;
       if (!apb_taken_r) begin
         apb_write_r <= apb_pwrite;
         apb_wdata_r <= apb_pwdata;
@@ -419,6 +423,11 @@ module smp_regs #(
       (wr_lnk_cfg && refuse_lnk_cfg) || (sel_cal_r && rbus_cal_refuse) ||
       (sel_l1_r && rbus_l1_refuse);
 
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) apb_slverr_r <= 1'b0;
+    else apb_slverr_r <= apb_wr & refuse;
+  end
+
   // GLOBAL REGISTER UPDATE
   wire [1:0] sticky_set = {tim_bcr_orbit_err, tim_bcr_phase_err};
   wire [1:0] sticky_clr = wr_sticky ? apb_wdata_r[1:0] : 2'd0;
@@ -446,10 +455,10 @@ module smp_regs #(
   end
 
   // PER-LINK UPDATE AND COMMANDS
-  // An accepted LNK_CFG write is stored one cycle after its access cycle, so
-  // that the refusal check through the link multiplexer does not also drive
-  // the enables of every link. Address, data and the old value are unchanged
-  // in that cycle, because the next setup phase is registered at its end.
+  // An accepted LNK_CFG write is stored one cycle after its first access
+  // cycle, so that the refusal check through the link multiplexer does not
+  // also drive the enables of every link. Address, data and the old value are
+  // unchanged in that cycle, which is the completing access cycle.
   reg cfg_write_r;
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
@@ -490,7 +499,10 @@ module smp_regs #(
             if (cal_cfg_en[CAL_EN_OFFSET]) lnk_rd_offset_r[3*l+:3] <= cal_cfg_rd_offset;
             if (cal_cfg_en[CAL_EN_BCID_OFS]) lnk_bcid_ofs_r[12*l+:12] <= cal_cfg_bcid_ofs;
           end
-          lnk_admit_r[l] <= !lnk_mask_r[l] && lnk_bcid_ofs_r[12*l+:12] == trig_age_r;
+          // Held low while the engine holds the link, because a MASK that
+          // the engine writes as it lets go would otherwise reach this
+          // register one cycle after the link is released.
+          lnk_admit_r[l] <= !lnk_mask_r[l] && lnk_bcid_ofs_r[12*l+:12] == trig_age_r && !cal_active[l];
         end
       end
 
@@ -518,8 +530,8 @@ module smp_regs #(
 
   // OUTPUTS
   assign apb_prdata = apb_prdata_r;
-  assign apb_pready = apb_done;
-  assign apb_pslverr = apb_wr & refuse;
+  assign apb_pready = apb_ready_r;
+  assign apb_pslverr = apb_slverr_r;
   assign irq = irq_r;
 
   assign cfg_phase_adj = phase_adj_r;

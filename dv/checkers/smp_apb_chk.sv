@@ -11,6 +11,7 @@ module smp_apb_chk #(
     input logic apb_pwrite,
     input logic [31:0] apb_pwdata,
     input logic [3:0] apb_pstrb,
+    input logic [31:0] apb_prdata,
     input logic apb_pready,
     input logic apb_pslverr
 );
@@ -36,8 +37,8 @@ module smp_apb_chk #(
 
   // TRANSFER TRACKING
   // setup_seen marks a transfer whose setup phase was sampled out of reset.
-  // Only such a transfer has the fixed wait states. One that began in reset
-  // may take one more access cycle after the release.
+  // Such a transfer has one wait state. One whose setup phase fell into reset
+  // has two, counted from the release.
   logic setup_seen;
   int   waits;
 
@@ -70,25 +71,61 @@ module smp_apb_chk #(
   a_error_on_write :
   assert property (@(posedge clk_sys) disable iff (!slave_rst_n) apb_pslverr |-> apb_pwrite);
 
+  // A register behind a reset synchronizer whose output starts low sees no
+  // reset edge at power-up, so in simulation it keeps its random start value
+  // until the first clock edge in reset. The reset checks start after that
+  // edge.
+  logic reset_applied;
+
+  initial reset_applied = 1'b0;
+
+  always @(posedge clk_sys) begin
+    if (!slave_rst_n) reset_applied <= 1'b1;
+  end
+
   a_ready_low_in_reset :
-  assert property (@(posedge clk_sys) !slave_rst_n |-> !apb_pready && !apb_pslverr);
+  assert property (@(posedge clk_sys) !slave_rst_n && reset_applied |-> !apb_pready && !apb_pslverr);
 
   always @(negedge rst_sys_n) begin
     #1;
-    a_ready_drops_with_reset : assert (!rst_sys_n -> !apb_pready && !apb_pslverr);
+    if (reset_applied) begin
+      a_ready_drops_with_reset : assert (!rst_sys_n -> !apb_pready && !apb_pslverr);
+    end
   end
 
-  a_write_no_wait :
+  a_one_wait :
   assert property (@(posedge clk_sys) disable iff (!slave_rst_n)
-    apb_psel && apb_penable && apb_pwrite && setup_seen |-> apb_pready);
+    apb_psel && apb_penable && setup_seen |-> apb_pready == (waits == 1));
 
-  a_read_one_wait :
+  a_two_waits_after_reset :
   assert property (@(posedge clk_sys) disable iff (!slave_rst_n)
-    apb_psel && apb_penable && !apb_pwrite && setup_seen |-> apb_pready == (waits == 1));
+    apb_psel && apb_penable && !setup_seen |-> apb_pready == (waits == 2));
 
   a_no_hang :
   assert property (@(posedge clk_sys) disable iff (!slave_rst_n)
     apb_psel && apb_penable |-> waits <= 2);
+
+  a_ready_one_cycle :
+  assert property (@(posedge clk_sys) disable iff (!slave_rst_n) apb_pready |=> !apb_pready);
+
+  // OUTPUTS FROM REGISTERS
+  // The outputs are sampled just after each rising edge and again at the
+  // falling edge. Out of reset they can only differ through a combinational
+  // path from an input that the master moved in between.
+  logic [33:0] outputs_after_edge;
+  logic out_of_reset_after_edge;
+
+  always @(posedge clk_sys) begin
+    #1;
+    outputs_after_edge <= {apb_pready, apb_pslverr, apb_prdata};
+    out_of_reset_after_edge <= slave_rst_n;
+  end
+
+  always @(negedge clk_sys) begin
+    if (out_of_reset_after_edge && slave_rst_n) begin
+      a_outputs_registered : assert ({apb_pready, apb_pslverr, apb_prdata} == outputs_after_edge);
+    end
+  end
 
   // MASTER SIDE
   a_enable_with_select :

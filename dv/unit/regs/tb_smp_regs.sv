@@ -54,7 +54,7 @@ module tb_smp_regs #(
 
   // DUT
   logic clk_sys;
-  logic rst_sys_n = 1'b0;
+  logic rst_sys_n = 1'b1;
   logic [15:0] apb_paddr = '0;
   logic apb_psel = 1'b0;
   logic apb_penable = 1'b0;
@@ -181,6 +181,7 @@ module tb_smp_regs #(
       .apb_pwrite (apb_pwrite),
       .apb_pwdata (apb_pwdata),
       .apb_pstrb  (apb_pstrb),
+      .apb_prdata (apb_prdata),
       .apb_pready (apb_pready),
       .apb_pslverr(apb_pslverr)
   );
@@ -339,7 +340,7 @@ module tb_smp_regs #(
     return '0;
   endfunction
 
-  // Expected effects of a write that completes in this cycle
+  // Expected effects of a write that acts in this cycle
   bit x_err;
   logic [NL-1:0] x_align;
   logic [NL-1:0] x_snap;
@@ -420,9 +421,16 @@ module tb_smp_regs #(
 
   // BUS MONITOR
   // Sampled late in every cycle. The outputs of the cycle are compared with
-  // the model, then the model takes the effects of the coming edge.
+  // the model, then the model takes the effects of the coming edge. The
+  // monitor follows the phase of the transfer itself: a transfer acts in its
+  // first access cycle, or in its second after a reset release that found it
+  // in its access phase, and completes in the cycle after it acts.
   logic [31:0] read_expect;  // read data the register file registers at this edge
   logic [31:0] read_expect_prev;
+  bit m_setup_seen;
+  int m_access;  // access cycles of the transfer before this one
+  bit m_complete;  // the transfer acted in the last cycle
+  bit m_refused;  // and was a refused write
   int n_reads;
   int n_writes;
   int n_refused;
@@ -430,8 +438,16 @@ module tb_smp_regs #(
   int n_align_pulses;
   int n_sticky_collisions;
 
+  task automatic transfer_reset();
+    m_setup_seen = 1'b0;
+    m_access = 0;
+    m_complete = 1'b0;
+    m_refused = 1'b0;
+  endtask
+
   initial begin
     model_reset();
+    transfer_reset();
     read_expect = '0;
     read_expect_prev = '0;
     forever begin
@@ -444,7 +460,7 @@ module tb_smp_regs #(
   end
 
   task automatic monitor_cycle();
-    bit done;
+    bit act;
     logic [1:0] set;
     logic irq_next;
     logic [NL-1:0] admit_next;
@@ -452,6 +468,7 @@ module tb_smp_regs #(
       `CHECK("PREADY and PSLVERR in reset", {apb_pready, apb_pslverr}, 2'b00)
       `CHECK("irq in reset", irq, 1'b0)
       model_reset();
+      transfer_reset();
       check_config();
       read_expect_prev = '0;
       return;
@@ -464,7 +481,6 @@ module tb_smp_regs #(
     x_sticky_clr = '0;
     x_table_wr = 1'b0;
     x_sticky_clear = 2'd0;
-    done = apb_psel && apb_penable && apb_pready;
 
     `CHECK("irq", irq, m_irq)
     `CHECK("cfg_admit", cfg_admit, m_admit)
@@ -475,15 +491,31 @@ module tb_smp_regs #(
     irq_next = |(irq_status() & m_irq_mask);
     admit_next = admit_now();
 
-    if (done && !apb_pwrite) begin
-      n_reads++;
-      `CHECK($sformatf("read data of 0x%04h", apb_paddr), apb_prdata, read_expect_prev)
-      `CHECK("PSLVERR of a read", apb_pslverr, 1'b0)
+    // Transfer phase, from the master's signals only
+    act = 1'b0;
+    `CHECK("PREADY", apb_pready, m_complete)
+    `CHECK($sformatf("PSLVERR of a transfer to 0x%04h", apb_paddr), apb_pslverr, m_refused)
+    if (m_complete) begin
+      if (!apb_pwrite) begin
+        n_reads++;
+        `CHECK($sformatf("read data of 0x%04h", apb_paddr), apb_prdata, read_expect_prev)
+      end
+      m_setup_seen = 1'b0;
+      m_access = 0;
+    end else if (apb_psel && !apb_penable) begin
+      m_setup_seen = 1'b1;
+      m_access = 0;
+    end else if (apb_psel && apb_penable) begin
+      act = m_access == (m_setup_seen ? 0 : 1);
+      m_access++;
     end
-    if (done && apb_pwrite) begin
+    m_complete = act;
+    m_refused  = 1'b0;
+
+    if (act && apb_pwrite) begin
       n_writes++;
       model_write(apb_paddr, apb_pwdata, apb_pstrb);
-      `CHECK($sformatf("PSLVERR of a write to 0x%04h", apb_paddr), apb_pslverr, x_err)
+      m_refused = x_err;
       if (x_err) n_refused++;
       if (x_table_wr) n_table_writes++;
     end
@@ -571,8 +603,7 @@ module tb_smp_regs #(
     end
     rdata = apb_prdata;
     err   = apb_pslverr;
-    if (write && waits != 0) fail($sformatf("write to 0x%04h took %0d wait states", addr, waits));
-    if (!write && waits != 1) fail($sformatf("read of 0x%04h took %0d wait states", addr, waits));
+    if (waits != 1) fail($sformatf("transfer to 0x%04h took %0d wait states", addr, waits));
     next_cycle();
     apb_psel = 1'b0;
     apb_penable = 1'b0;
@@ -906,74 +937,57 @@ module tb_smp_regs #(
     end
   endtask
 
-  task automatic sc_reset_cases();
-    bit done;
-    // PREADY stays low through a reset that hits a write in its access phase,
-    // and the write completes after the release.
-    wr(R_IRQ_MASK, 32'h3F);
+  // A transfer held over a reset that is asserted in its access cycle cut
+  // (cut 1 is the completing cycle, with PREADY high). After the release the
+  // transfer takes its address again and completes in its third access cycle.
+  task automatic xfer_over_reset(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                                 input int cut, input bit expect_err, output logic [31:0] rdata);
     apb_psel = 1'b1;
     apb_penable = 1'b0;
-    apb_pwrite = 1'b1;
-    apb_paddr = R_IRQ_MASK;
-    apb_pwdata = 32'h15;
+    apb_pwrite = write;
+    apb_paddr = addr;
+    apb_pwdata = data;
     apb_pstrb = 4'hF;
     next_cycle();
     apb_penable = 1'b1;
-    #(realtime'($urandom_range(100, 1500)));
-    rst_sys_n = 1'b0;
-    for (int k = 0; k < 4; k++) begin
-      @(posedge clk_sys);
-      #(CHECK_AT);
-      if (apb_pready) fail("PREADY high in reset");
-    end
-    @(posedge clk_sys);
-    #(RELEASE_AT);
-    rst_sys_n = 1'b1;
-    #(DRIVE_AT - RELEASE_AT);
-    // the transfer takes one access cycle for its address, then completes
-    done = 1'b0;
-    for (int k = 0; k < 4 && !done; k++) begin
+    for (int k = 0; k < cut; k++) next_cycle();
+    reset_block($urandom_range(0, 3));
+    for (int k = 0; k < 3; k++) begin
       #(CHECK_AT - DRIVE_AT);
-      if (apb_pready) begin
-        done = 1'b1;
-        if (apb_pslverr) fail("write over reset refused");
-      end
+      if (apb_pready !== (k == 2))
+        fail($sformatf("PREADY %0b in access cycle %0d after the release", apb_pready, k));
+      if (apb_pslverr !== (k == 2 && expect_err))
+        fail($sformatf("PSLVERR %0b in access cycle %0d after the release", apb_pslverr, k));
+      rdata = apb_prdata;
       next_cycle();
     end
-    if (!done) fail("write over reset never completes");
     apb_psel = 1'b0;
     apb_penable = 1'b0;
-    rd_expect(R_IRQ_MASK, 32'h15);
+  endtask
 
-    // A read held over a reset returns the reset value
-    wr(R_TIM_CFG, 32'd9);
-    apb_psel = 1'b1;
-    apb_penable = 1'b0;
-    apb_pwrite = 1'b0;
-    apb_paddr = R_TIM_CFG;
-    next_cycle();
-    apb_penable = 1'b1;
-    #(realtime'($urandom_range(100, 1500)));
-    rst_sys_n = 1'b0;
-    @(posedge clk_sys);
-    #(CHECK_AT);
-    if (apb_pready) fail("PREADY high in reset");
-    @(posedge clk_sys);
-    #(RELEASE_AT);
-    rst_sys_n = 1'b1;
-    #(DRIVE_AT - RELEASE_AT);
-    for (int k = 0; k < 4; k++) begin
-      #(CHECK_AT - DRIVE_AT);
-      if (apb_pready) begin
-        if (apb_prdata !== 32'd0) fail("read over reset did not return the reset value");
-        break;
-      end
-      if (k == 3) fail("read over reset never completes");
-      next_cycle();
+  task automatic sc_reset_cases();
+    logic [31:0] data;
+    // Writes and reads hit by a reset in either access cycle. The reset
+    // values are back after the release, and the held transfer is served.
+    for (int k = 0; k < 12; k++) begin
+      wr(R_IRQ_MASK, 32'h3F);
+      wr(R_TIM_CFG, 32'd9);
+      case (k % 3)
+        0: begin
+          xfer_over_reset(1'b1, R_IRQ_MASK, 32'h15, k % 2, 1'b0, data);
+          rd_expect(R_IRQ_MASK, 32'h15);
+        end
+        1: begin
+          xfer_over_reset(1'b1, R_TIM_CFG, 32'd11, k % 2, 1'b1, data);
+          rd_expect(R_TIM_CFG, 32'd0);
+        end
+        default: begin
+          xfer_over_reset(1'b0, R_TIM_CFG, 32'd0, k % 2, 1'b0, data);
+          if (data !== 32'd0) fail("read over reset did not return the reset value");
+        end
+      endcase
+      rd_expect(R_IRQ_MASK, (k % 3 == 0) ? 32'h15 : 32'd0);
     end
-    next_cycle();
-    apb_psel = 1'b0;
-    apb_penable = 1'b0;
 
     // Transfers whose setup phase is the first cycle after the release
     for (int k = 0; k < 8; k++) begin
@@ -1027,6 +1041,10 @@ module tb_smp_regs #(
   initial begin
     hw_phase_in_access = 1'b0;
     hw_orbit_in_access = 1'b0;
+    // Power-up reset with a falling edge, so that the asynchronous reset
+    // clears the registers before the first clock edge.
+    #1;
+    rst_sys_n = 1'b0;
     repeat (3) @(posedge clk_sys);
     #(RELEASE_AT);
     rst_sys_n = 1'b1;
