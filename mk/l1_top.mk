@@ -1,22 +1,25 @@
 # LEVEL-1 TOP-LEVEL TESTS
-# Each run also checks the readout log against the level-1 model. The TOP_TEST calls
-# are queued because mk/top.mk, which defines TOP_TEST, is read after this fragment.
+# Each run also checks the readout log against the level-1 model. The rules are queued
+# because mk/top.mk, which defines TOP_OUT and the binaries, is read after this fragment.
 L1_COVER := record_compared,event_checked,busy_from_threshold,busy_low
 L1_COVER_FULL := derandomizer_full,l1a_refused,lost_flag,l1a_refused_inside_previous_window,l1a_refused_as_last_beat_leaves,busy_from_threshold
 L1_COVER_RESET := event_cut_by_reset,unwritten_flag,unwritten_record,l1a_ignored_stopped,busy_before_filled,event_checked,l1a_refused_before_reset,l1a_refused_last_cycle_before_reset,first_event_after_reset,record_compared,lost_flag
 L1_COVER_OVF := record_compared,event_checked,l1a_refused,lost_flag,ovf_saturated,read_300c_max,lost_after_saturation,ovf_cleared_at_max,read_3008,read_3010,read_0038
 L1_COVER_REGS := l1_cfg_refused,l1_cfg_written,read_3000,read_3004,read_3008,read_300c,read_3010,read_0038,lost_flag
 
+# Every run also checks the offer rule of the readout in the testbench (+ro_rate) and prints
+# its beat rate. The rate test fails unless events of every window were measured.
 define L1_TOP_RULES
-$(eval $(call TOP_TEST,test-top-l1,small,31,l1,1200000,--constant-age --readout --require $(L1_COVER)))
-$(eval $(call TOP_TEST,test-top-l1-full,small,32,l1_full,1200000,--constant-age --readout --require $(L1_COVER_FULL)))
-$(eval $(call TOP_TEST,test-top-l1-reset,small,33,l1_reset,1200000,--readout --require $(L1_COVER_RESET)))
-$(eval $(call TOP_TEST,test-top-l1-regs,small,34,l1_regs,400000,--readout --require $(L1_COVER_REGS)))
-$(eval $(call TOP_TEST,test-top-l1-ovf,small,36,l1_ovf,900000,--constant-age --readout --require $(L1_COVER_OVF)))
-$(eval $(call TOP_TEST,test-top-l1-large,large,35,l1_large,600000,--constant-age --readout --require $(L1_COVER)))
+$(eval $(call TOP_TEST,test-top-l1-rate,small,42,l1_rate,300000,--constant-age --readout --require $(L1_COVER),+ro_rate +ro_rate_require))
+$(eval $(call TOP_TEST,test-top-l1,small,31,l1,1200000,--constant-age --readout --require $(L1_COVER),+ro_rate))
+$(eval $(call TOP_TEST,test-top-l1-full,small,32,l1_full,1200000,--constant-age --readout --require $(L1_COVER_FULL),+ro_rate))
+$(eval $(call TOP_TEST,test-top-l1-reset,small,33,l1_reset,1200000,--readout --require $(L1_COVER_RESET),+ro_rate))
+$(eval $(call TOP_TEST,test-top-l1-regs,small,34,l1_regs,400000,--readout --require $(L1_COVER_REGS),+ro_rate))
+$(eval $(call TOP_TEST,test-top-l1-ovf,small,36,l1_ovf,900000,--constant-age --readout --require $(L1_COVER_OVF),+ro_rate))
+$(eval $(call TOP_TEST,test-top-l1-large,large,35,l1_large,600000,--constant-age --readout --require $(L1_COVER),+ro_rate))
 endef
 TOP_LATE_RULES += L1_TOP_RULES
 
-TEST_TARGETS += test-top-l1 test-top-l1-full test-top-l1-reset test-top-l1-regs test-top-l1-ovf test-top-l1-large
+TEST_TARGETS += test-top-l1-rate test-top-l1 test-top-l1-full test-top-l1-reset test-top-l1-regs test-top-l1-ovf test-top-l1-large
 # The saturation run is the longest of the small testbench.
 TEST_FIRST += test-top-l1-ovf

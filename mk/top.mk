@@ -51,7 +51,7 @@ $(1): $(1)-build $(TOP_MODEL_DEPS)
 	@mkdir -p $(TOP_OUT)/$(1)
 	@$(TOP_OUT)/$(2)/Vtb_smp_top +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
 	  +test=$(4) +watchdog=$(5) +logdir=$(TOP_OUT)/$(1) $(7) $(call COVER_FILE,$(1)) > $(TOP_OUT)/$(1)/sim.log 2>&1 || true
-	@grep -E '^(ERROR|SIM-|cal:|map:|sweep:|oldest:|corner:|admit:|stopclk:|calerr:|%Error|%Warning)' \
+	@grep -E '^(ERROR|SIM-|cal:|map:|sweep:|oldest:|corner:|admit:|stopclk:|calerr:|rate:|%Error|%Warning)' \
 	  $(TOP_OUT)/$(1)/sim.log || true
 	@$(TOP_PYTHON) $(TOP_MODEL) $(TOP_OUT)/$(1) --name $(1) $(6)
 endef

@@ -70,23 +70,24 @@ module smp_l1_ro #(
     end
   endfunction
 
-  // OUTPUT STAGE
-  // Two entries. A beat is issued only while at most one entry is taken or
-  // in flight, so the stage never waits on ro_tready to accept the beat that
-  // lands one cycle after its memory read.
-  reg ro_out_valid_q;
-  reg ro_skid_valid_q;
+  // OUTPUT QUEUE
+  // Three entries, entry 0 drives the port. A beat is issued only while at
+  // most two entries are taken or in flight, so the beat that lands one cycle
+  // after its memory read always finds room and ro_tready reaches no memory
+  // control. With ro_tready high one entry holds the beat being sent and one
+  // the beat in flight, so the third keeps one beat per cycle going.
+  reg [2:0] ro_valid_q;  // entries taken, entry 0 first
+  reg [2:0] ro_last_q;
+  reg [SMP_TX_W-1:0] ro_data0_q;
+  reg [SMP_TX_W-1:0] ro_data1_q;
+  reg [SMP_TX_W-1:0] ro_data2_q;
   reg ro_fly_q;  // issued in the previous cycle, lands now
-  reg [SMP_TX_W-1:0] ro_out_data_q;
-  reg [SMP_TX_W-1:0] ro_skid_data_q;
-  reg ro_out_last_q;
-  reg ro_skid_last_q;
   reg [1:0] ro_fly_kind_q;
   reg [3:0] ro_fly_beat_q;
   reg ro_fly_last_q;
 
-  wire ro_space = !ro_skid_valid_q && !(ro_out_valid_q && ro_fly_q);
-  wire ro_pop_out = ro_out_valid_q && ro_tready;
+  wire ro_space = !ro_valid_q[2] && !(ro_valid_q[1] && ro_fly_q);
+  wire ro_pop_out = ro_valid_q[0] && ro_tready;
 
   // ISSUE
   reg ro_header_q;  // the header of the head event goes next
@@ -187,38 +188,35 @@ module smp_l1_ro #(
       (ro_fly_kind_q == KIND_DATA) ? ro_data_beat : {SMP_TX_W{1'b0}};
 
   // OUTPUT REGISTERS
+  // Entries move down on a transfer, and the landing beat takes the first
+  // free entry after the move.
+  wire [2:0] ro_kept_valid = ro_pop_out ? {1'b0, ro_valid_q[2:1]} : ro_valid_q;
+  wire [2:0] ro_kept_last = ro_pop_out ? {1'b0, ro_last_q[2:1]} : ro_last_q;
+  wire [SMP_TX_W-1:0] ro_kept_data0 = ro_pop_out ? ro_data1_q : ro_data0_q;
+  wire [SMP_TX_W-1:0] ro_kept_data1 = ro_pop_out ? ro_data2_q : ro_data1_q;
+  wire [2:0] ro_land_at = {ro_kept_valid[1], ro_kept_valid[0], 1'b1} & ~ro_kept_valid &
+      {3{ro_fly_q}};
+
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
-      ro_out_valid_q  <= 1'b0;
-      ro_skid_valid_q <= 1'b0;
-      ro_out_last_q   <= 1'b0;
-      ro_skid_last_q  <= 1'b0;
+      ro_valid_q <= 3'd0;
+      ro_last_q  <= 3'd0;
     end else begin
-      if (!ro_out_valid_q || ro_pop_out) begin
-        ro_out_valid_q  <= ro_skid_valid_q || ro_fly_q;
-        ro_out_last_q   <= ro_skid_valid_q ? ro_skid_last_q : ro_fly_last_q;
-        ro_skid_valid_q <= ro_skid_valid_q && ro_fly_q;
-        ro_skid_last_q  <= ro_fly_last_q;
-      end else if (ro_fly_q) begin
-        ro_skid_valid_q <= 1'b1;
-        ro_skid_last_q  <= ro_fly_last_q;
-      end
+      ro_valid_q <= ro_kept_valid | ro_land_at;
+      ro_last_q  <= (ro_kept_last & ro_kept_valid) | (ro_land_at & {3{ro_fly_last_q}});
     end
   end
 
   always @(posedge clk_sys) begin
-    if (!ro_out_valid_q || ro_pop_out) begin
-      ro_out_data_q  <= ro_skid_valid_q ? ro_skid_data_q : ro_land_data;
-      ro_skid_data_q <= ro_land_data;
-    end else if (ro_fly_q) begin
-      ro_skid_data_q <= ro_land_data;
-    end
+    ro_data0_q <= ro_kept_valid[0] ? ro_kept_data0 : ro_land_data;
+    ro_data1_q <= ro_kept_valid[1] ? ro_kept_data1 : ro_land_data;
+    ro_data2_q <= ro_kept_valid[2] ? ro_data2_q : ro_land_data;
   end
 
   assign l1_ro_pop = ro_issue && ro_event_end;
-  assign l1_ro_last_xfer = ro_pop_out && ro_out_last_q;
-  assign ro_tdata = ro_out_data_q;
-  assign ro_tvalid = ro_out_valid_q;
-  assign ro_tlast = ro_out_last_q;
+  assign l1_ro_last_xfer = ro_pop_out && ro_last_q[0];
+  assign ro_tdata = ro_data0_q;
+  assign ro_tvalid = ro_valid_q[0];
+  assign ro_tlast = ro_last_q[0];
 
 endmodule

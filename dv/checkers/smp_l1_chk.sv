@@ -1,4 +1,4 @@
-// Checker of smp_l1: stream handshake, descriptor pointers, copy schedule, event order and busy.
+// Checker of smp_l1: stream handshake, descriptor pointers, copy schedule, readout rate, event order and busy.
 /* verilator lint_off SYNCASYNCNET */
 /* verilator lint_off PROCASSINIT */
 module smp_l1_chk #(
@@ -25,7 +25,8 @@ module smp_l1_chk #(
     input logic l1_copy_q,
     input logic l1_pm_rd,
     input logic l1_dm_wr,
-    input logic l1_ro_pop
+    input logic l1_ro_pop,
+    input logic l1_head_ready
 );
 
   localparam int RB = (NUM_LINKS > 64) ? 11 : 10;  // beats per record
@@ -86,6 +87,13 @@ module smp_l1_chk #(
   a_copy_writes :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
       l1_dm_wr |-> tim_phase >= 4'd3 && tim_phase <= 4'd8);
+
+  // READOUT RATE
+  // A cycle without a beat offered comes two cycles after a cycle in which no
+  // copied beat was left to issue or the copy wrote the data memory.
+  a_rate :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      !ro_tvalid |-> $past(!l1_head_ready || l1_dm_wr, 2));
 
   // BUSY BEFORE FULL
   a_refuse_busy :

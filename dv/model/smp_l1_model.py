@@ -313,8 +313,7 @@ class L1Model:
                     self.cover["l1a_ignored_stopped"] += 1
                     continue
                 if first is None or cycle < first:
-                    self.error("tb", f"L1A at cycle {cycle} between the first BCR and the first strobe, "
-                               "where no crossing is defined")
+                    self.cover["l1a_ignored_before_crossing_0"] += 1
                     continue
                 crossing = (cycle - first) // CYC_PER_XING
                 if previous is not None and previous[0] == crossing:

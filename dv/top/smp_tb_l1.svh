@@ -66,6 +66,10 @@ function bit l1a_next(longint cycle, bit last_beat);
     end
   end
   fire = !l1_quiet && (grid_cycle(cycle) == l1_slot || (l1_at_last && last_beat));
+
+  // none between the BCR that starts the timing unit and its first strobe, where the model
+  // has no crossing
+  if (timing_start >= 0 && cycle > timing_start && cycle <= timing_start + longint'(ttc_phase)) fire = 1'b0;
   fire = fire || cycle == l1_force_edge;
   if (fire && grid_crossing(cycle) == l1_fired_crossing) fire = 1'b0;
   if (fire) begin
@@ -457,6 +461,7 @@ endtask
 
 task test_l1_reset();
   int distances[6] = '{1, 2, 3, 6, 11, 17};
+  longint stall_crossing;
   l1_setup(32);
   wait_xings(132);
   l1_wait_filled();
@@ -468,6 +473,16 @@ task test_l1_reset();
 
   // the stream stalls in the middle of an event, then rst_sys_n alone
   log_point("system reset with the stream stalled");
+  l1_quiet = 1'b1;
+  l1_traffic(0, 0, 0, 65536, 0);
+  wait_xings(40);
+
+  // One L1A in cycle 1 of crossing t. Its header is offered in cycle 9 of crossing t + 1 and its
+  // 21 beats run into crossing t + 3, so a stall from cycle 5 of crossing t + 2 is inside the event.
+  while (grid_cycle(sys_edge + 1) != 1) @(posedge vif.clk_sys);
+  l1_force_edge = sys_edge + 1;
+  stall_crossing = grid_crossing(sys_edge + 1) + 2;
+  while (grid_crossing(sys_edge + 1) != stall_crossing || grid_cycle(sys_edge + 1) != 5) @(posedge vif.clk_sys);
   ready_hold_low = 1'b1;
   wait_xings(3);
   l1_save_setup();
@@ -618,5 +633,31 @@ task test_l1_regs();
   l1_drain(40);
   reg_write(REG_L1_STICKY, 32'h1);
   l1_expect(REG_L1_STICKY, 32'h0, 32'h1, "final W1C");
+  log_check(1'b0);
+endtask
+
+// READOUT RATE
+// ro_tready held high, windows 1 to 3, an L1A in every crossing and random L1A streams. The
+// offer rule is checked by smp_tb_romon (+ro_rate) and the content by the readout model.
+task test_l1_rate(input int xings);
+  int latency;
+  l1_setup(32);
+  wait_xings(132);
+  l1_wait_filled();
+  for (int window = 1; window <= 3; window++) begin
+    for (int pick = 0; pick < 3; pick++) begin
+      latency = (pick == 0) ? window + 1 : window + 1 + tb_rand(127 - window);
+      l1_config(latency, window, 1 + tb_rand(7));
+      case (pick)
+        0: l1_traffic(65536, 0, 0, 65536, 0);  // one in every crossing
+        1: l1_traffic(24000, 8000, 0, 65536, 0);  // bursts
+        default: l1_traffic(12000, 0, 0, 65536, 0);  // sparse
+      endcase
+      log_point($sformatf("rate window %0d latency %0d", window, latency));
+      l1_quiet = 1'b0;
+      wait_xings(xings);
+      l1_drain(60);
+    end
+  end
   log_check(1'b0);
 endtask

@@ -190,33 +190,76 @@ module smp_l1_fv #(
   wire [3:0] head_evn = u_dut.l1_desc_q[rd_ptr[2:0]][3:0];
   wire [1:0] copy_win = u_dut.l1_desc_q[copy_ptr[2:0]][37:36];
 
-  wire out_valid = u_dut.u_ro.ro_out_valid_q;
-  wire out_last = u_dut.u_ro.ro_out_last_q;
-  wire [63:0] out_data = u_dut.u_ro.ro_out_data_q;
-  wire skid_valid = u_dut.u_ro.ro_skid_valid_q;
-  wire skid_last = u_dut.u_ro.ro_skid_last_q;
-  wire [63:0] skid_data = u_dut.u_ro.ro_skid_data_q;
+  wire [2:0] ent_valid = u_dut.u_ro.ro_valid_q;
+  wire [2:0] ent_last = u_dut.u_ro.ro_last_q;
+  wire [63:0] ent_data[3] = '{u_dut.u_ro.ro_data0_q, u_dut.u_ro.ro_data1_q, u_dut.u_ro.ro_data2_q};
   wire fly = u_dut.u_ro.ro_fly_q;
   wire fly_last = u_dut.u_ro.ro_fly_last_q;
   wire fly_header = u_dut.u_ro.ro_fly_kind_q == KIND_HEADER;
   wire issue_header = u_dut.u_ro.ro_header_q;
   wire [5:0] issue_pos = 6'd1 + 6'(u_dut.u_ro.ro_rec_q) * 6'(RB) + 6'(u_dut.u_ro.ro_beat_q);
 
-  // Beats held in the output stage, oldest first: out, skid, then the one
-  // in flight. An event has more beats than the stage holds, so at most one
-  // event boundary lies inside it.
-  wire [1:0] held = 2'(out_valid) + 2'(skid_valid) + 2'(fly);
-  wire out_header = out_valid && !in_event;
-  wire skid_header = skid_valid && out_last;
-  wire out_pos_last = skid_valid ? skid_last : fly && fly_last;
+  // Beats held in the output queue, oldest first: the taken entries, then
+  // the one in flight. An event has more beats than the queue holds, so at
+  // most one event boundary lies inside it.
+  wire [1:0] taken = 2'(ent_valid[0]) + 2'(ent_valid[1]) + 2'(ent_valid[2]);
+  wire [2:0] held = 3'(taken) + 3'(fly);
   wire [5:0] out_pos = in_event ? beats : 6'd0;
-  wire [5:0] out_event_beats = in_event ? event_beats : 6'd1 + 6'(out_data[37:36]) * 6'(RB);
+  wire [5:0] out_event_beats = in_event ? event_beats : 6'd1 + 6'(ent_data[0][37:36]) * 6'(RB);
   wire [5:0] head_event_beats = 6'd1 + 6'(head_win) * 6'(RB);
-  wire [2:0] held_lasts = 3'(out_valid && out_last) + 3'(skid_valid && skid_last) +
-      3'(fly && fly_last);
-  wire [2:0] held_headers = 3'(out_header) + 3'(skid_header) + 3'(fly && fly_header);
-  wire youngest_last = fly ? fly_last : skid_valid ? skid_last : out_valid && out_last;
-  wire [1:0] after_boundary = (out_valid && out_last) ? held - 2'd1 : held;
+
+  logic [3:0] held_valid;
+  logic [3:0] held_last;
+  logic [3:0] held_header;
+  logic [3:0] held_after_last;  // a last beat is held ahead of this one
+  logic [2:0] held_lasts;
+  logic [2:0] held_headers;
+  logic [2:0] after_boundary;
+  logic youngest_last;
+
+  always_comb begin
+    held_lasts = 3'd0;
+    held_headers = 3'd0;
+    after_boundary = held;
+    youngest_last = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      held_valid[k] = (k < 3 && 2'(k) < taken) || (3'(k) == 3'(taken) && fly);
+      held_last[k] = (k < 3 && 2'(k) < taken) ? ent_last[k] : fly_last;
+      held_header[k] = (k == 0) ? !in_event : held_last[k-1];
+      held_after_last[k] = (k == 0) ? 1'b0 :
+          held_after_last[k-1] || (held_valid[k-1] && held_last[k-1]);
+      if (held_valid[k]) begin
+        held_lasts = held_lasts + 3'(held_last[k]);
+        held_headers = held_headers + 3'(held_header[k]);
+        youngest_last = held_last[k];
+        if (held_last[k]) after_boundary = held - 3'(k) - 3'd1;
+      end
+    end
+  end
+
+  // READOUT RATE
+  // A copied beat left to issue while the copy does not write the data
+  // memory is issued or finds the queue full, so two cycles later a beat is
+  // offered.
+  logic could_issue_d1;
+  logic could_issue_d2;
+
+  always @(posedge clk_sys) begin
+    if (!rst_sys_n) begin
+      could_issue_d1 <= 1'b0;
+      could_issue_d2 <= 1'b0;
+    end else begin
+      could_issue_d1 <= u_dut.l1_head_ready && !u_dut.l1_dm_wr;
+      could_issue_d2 <= could_issue_d1;
+    end
+  end
+
+  always @(posedge clk_sys) begin
+    if (rst_sys_n) begin
+      a_rate : assert (!could_issue_d2 || ro_tvalid);
+      i_rate : assert (!could_issue_d1 || fly || taken >= 2'd2);
+    end
+  end
 
   // INVARIANTS
   // Relations between the reference, the descriptor FIFO, the copy state and
@@ -245,38 +288,50 @@ module smp_l1_fv #(
                              (tim_phase >= 4'd1 && tim_phase <= 4'd2 * copy_win + 4'd2));
       i_head_copied : assert (issue_header || rd_ptr != copy_ptr);
 
-      // output stage
-      i_stage : assert (!(skid_valid && fly) && (out_valid || !skid_valid));
+      // output queue
+      i_stage : assert (!(ent_valid[2] && fly) && (ent_valid[0] || !ent_valid[1]) &&
+                        (ent_valid[1] || !ent_valid[2]));
       i_fly_header : assert (!(fly && fly_header) || !fly_last);
+      i_fly_kind : assert (!fly || fly_header == held_header[taken]);
+      i_one_boundary : assert (held_lasts <= 3'd1);
 
       // headers
       i_headers : assert (4'(sh_rd + 4'(held_headers)) == 4'(rd_ptr + 4'(!issue_header)));
       i_read_range : assert (4'(sh_rd - rd_ptr) <= in_fifo);
-      i_out_header : assert (!out_header || (!out_last && out_data[3:0] == head_evn &&
-                                             out_data[37:36] == head_win));
-      i_skid_header : assert (!skid_header || (!skid_last && skid_data[3:0] == head_evn &&
-                                               skid_data[37:36] == head_win));
 
       // beats
       i_event : assert (!in_event ? beats == 6'd0 : (beats != 6'd0 && beats < event_beats &&
                                       (held_lasts != 3'd0 || event_beats == head_event_beats)));
       i_event_len : assert (!in_event || event_beats == 6'(1 + RB) ||
                             event_beats == 6'(1 + 2 * RB) || event_beats == 6'(1 + 3 * RB));
-      i_out_last : assert (!out_valid || out_last == (in_event && beats + 6'd1 == event_beats));
-      i_skid_last : assert (!skid_valid || out_last ||
-                            skid_last == (out_pos + 6'd2 == out_event_beats));
-      i_fly_after_out : assert (!(fly && out_valid) ||
-                                (out_last ? fly_header :
-                                 (!fly_header && fly_last == (out_pos + 6'd2 == out_event_beats))));
-      i_fly_alone : assert (!(fly && !out_valid) ||
-                            (fly_header ? !in_event :
-                             (in_event && fly_last == (beats + 6'd1 == event_beats))));
-      i_issue_idle : assert (!issue_header || youngest_last || (held == 2'd0 && !in_event));
+      i_issue_idle : assert (!issue_header || youngest_last || (held == 3'd0 && !in_event));
       i_issue_pos : assert (issue_header || (!youngest_last &&
                                              u_dut.u_ro.ro_rec_q < head_win &&
                                              u_dut.u_ro.ro_beat_q < 4'(RB) &&
                                              issue_pos == 6'(after_boundary) +
                                              ((held_lasts == 3'd0) ? out_pos : 6'd0)));
+    end
+  end
+
+  // Each held beat is last exactly at the end of its event, and a held
+  // header carries the head descriptor.
+  genvar k;
+  for (k = 0; k < 4; k++) begin : g_held
+    always @(posedge clk_sys) begin
+      if (rst_sys_n) begin
+        i_held_last : assert (!held_valid[k] || held_last[k] ==
+                              (!held_header[k] && !held_after_last[k] &&
+                               out_pos + 6'(k) + 6'd1 == out_event_beats));
+      end
+    end
+  end
+
+  for (k = 0; k < 3; k++) begin : g_entry
+    always @(posedge clk_sys) begin
+      if (rst_sys_n) begin
+        i_held_header : assert (!(ent_valid[k] && held_header[k]) ||
+                                (ent_data[k][3:0] == head_evn && ent_data[k][37:36] == head_win));
+      end
     end
   end
 

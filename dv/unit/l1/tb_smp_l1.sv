@@ -106,6 +106,14 @@ module tb_smp_l1 #(
   endfunction
 
   task automatic finish();
+    for (int w = 1; w <= 3; w++) begin
+      $display("%s: rate W=%0d, %0d events, %0d beats in %0d cycles with ro_tready high and a copied beat waiting (%0.4f per cycle), %0d cycles in copy shadows, %0.4f per cycle outside them",
+               NAME, w, rate_events[w], rate_beats[w], rate_cycles[w],
+               real'(rate_beats[w]) / rate_cycles[w], rate_excused[w],
+               real'(rate_beats[w]) / (rate_cycles[w] - rate_excused[w]));
+      if (rate_events[w] < 100) error($sformatf("only %0d events measured at W=%0d",
+                                                rate_events[w], w));
+    end
     if (errors == 0) begin
       $display("%s: %0d events, %0d refused, %0d beats checked, %0d register reads in traffic",
                NAME, events_out, refused_total, beats_out, live_reads);
@@ -230,6 +238,8 @@ module tb_smp_l1 #(
   typedef struct {
     logic [63:0] data;
     logic last;
+    logic mem;  // record beat of a written record
+    int window;
   } beat_t;
 
   beat_t expected[$];
@@ -255,6 +265,12 @@ module tb_smp_l1 #(
   int accepted_total = 0;
   bit port_l1a = 1'b0;
   bit port_ecr = 1'b0;
+
+  // Copy schedule of stored events: the cycle each one is copied in, its
+  // beats, and its copy cycles
+  int copy_done_at[$];
+  int copy_beats[$];
+  bit copy_cycle_at[int];
 
   function automatic int cur_xing();
     return (run_cycle < 0) ? -1 : run_cycle / XING;
@@ -283,14 +299,20 @@ module tb_smp_l1 #(
         b.data[48] = lost;
         b.data[49] = (t - act_latency) < 0;
         b.last = 1'b0;
+        b.mem = 1'b0;
+        b.window = act_window;
         expected.push_back(b);
         for (int r = 0; r < act_window; r++) begin
           for (int k = 0; k < RB; k++) begin
             b.data = record_beat(t - act_latency + r, k);
             b.last = (r == act_window - 1) && (k == RB - 1);
+            b.mem = (t - act_latency + r) >= 0;
             expected.push_back(b);
           end
         end
+        for (int k = 3; k <= 2 * act_window + 2; k++) copy_cycle_at[xing_cycle(t + 1, k)] = 1'b1;
+        copy_done_at.push_back(xing_cycle(t + 1, 2 * act_window + 3));
+        copy_beats.push_back(1 + act_window * RB);
         lost = 1'b0;
         accepted_prev = 1;
         accepted_total++;
@@ -376,6 +398,67 @@ module tb_smp_l1 #(
   bit ovf_write_d1 = 1'b0;
   int live_reads = 0;
 
+  // READOUT RATE
+  // ro_tvalid must be high in cycle c when the events copied by cycle c - 2
+  // have more beats than were transferred before c, unless c - 2 is a copy
+  // cycle and the next beat is a record beat of a written record. Cycle c is
+  // then in the shadow of that copy cycle. Otherwise ro_tvalid must be low.
+  int copied = 0;  // beats of the events copied by this cycle, since reset
+  int copied_d1 = 0;
+  int copied_d2 = 0;
+  bit copy_now;
+  bit copy_d1 = 1'b0;
+  bit copy_d2 = 1'b0;
+  int sent = 0;  // beats transferred since reset before this cycle
+  bit measure = 1'b0;
+  int rate_cycles[1:3] = '{0, 0, 0};  // ro_tready high and a copied beat waiting
+  int rate_beats[1:3] = '{0, 0, 0};
+  int rate_excused[1:3] = '{0, 0, 0};  // of those, cycles a copy may cost
+  int rate_events[1:3] = '{0, 0, 0};
+
+  task automatic reset_rate();
+    copy_done_at.delete();
+    copy_beats.delete();
+    copy_cycle_at.delete();
+    copied = 0;
+    copied_d1 = 0;
+    copied_d2 = 0;
+    copy_d1 = 1'b0;
+    copy_d2 = 1'b0;
+    sent = 0;
+  endtask
+
+  task automatic check_rate();
+    bit waiting;
+    bit excused;
+    while (copy_done_at.size() != 0 && copy_done_at[0] <= cycle) begin
+      void'(copy_done_at.pop_front());
+      copied += copy_beats.pop_front();
+    end
+    copy_now = copy_cycle_at.exists(cycle);
+    if (copy_now) copy_cycle_at.delete(cycle);
+    waiting = copied_d2 > sent;
+    excused = copy_d2 && expected.size() != 0 && expected[0].mem;
+    if (waiting && !excused && ro_tvalid !== 1'b1) begin
+      error($sformatf("no beat offered with %0d copied beats two cycles ago and %0d sent",
+                      copied_d2, sent));
+    end
+    if (!waiting && ro_tvalid !== 1'b0) begin
+      error($sformatf("beat offered with %0d copied beats two cycles ago and %0d sent", copied_d2,
+                      sent));
+    end
+    if (measure && waiting && ro_tready) begin
+      rate_cycles[expected[0].window]++;
+      if (ro_tvalid) rate_beats[expected[0].window]++;
+      if (excused) rate_excused[expected[0].window]++;
+      if (ro_tvalid && ro_tlast) rate_events[expected[0].window]++;
+    end
+    copied_d2 = copied_d1;
+    copied_d1 = copied;
+    copy_d2 = copy_d1;
+    copy_d1 = copy_now;
+  endtask
+
   // A refusal reaches L1_OVF two cycles after its port sample, and a write
   // clears it one cycle after the access.
   task automatic check_live_read(input logic [9:0] addr, input logic [31:0] rdata,
@@ -434,7 +517,9 @@ module tb_smp_l1 #(
       if (ro_tvalid !== 1'b0) error("ro_tvalid in reset");
       if (busy !== 1'b1) error("busy low in reset");
       held = 1'b0;
+      reset_rate();
     end else begin
+      check_rate();
       if (held && (ro_tvalid !== 1'b1 || ro_tdata !== held_data || ro_tlast !== held_last)) begin
         error("beat changed while it waited");
       end
@@ -538,6 +623,7 @@ module tb_smp_l1 #(
                           b.last));
         end
         beats_out++;
+        sent++;
         if (b.last) begin
           events_out++;
           last_prev = 1;
@@ -583,6 +669,7 @@ module tb_smp_l1 #(
     act_window = 1;
     thr_prev = 6;
     filled_prev = 1'b0;
+    reset_rate();
   endtask
 
   // STATUS, EVCNT or OVF, checked against the model in the cycle of the read
@@ -697,6 +784,16 @@ module tb_smp_l1 #(
       segment(w, $urandom_range(126 - w) + w + 1, $urandom_range(6) + 1, 1000, 1'b1, 1000, 0, 0, 0,
               40);
     end
+
+    // READOUT RATE WITH ro_tready HIGH
+    // An L1A in every crossing keeps the stream busy and the copies falling
+    // inside events, and a sparse rate leaves the stream idle between events.
+    measure = 1'b1;
+    for (int w = 1; w <= 3; w++) begin
+      segment(w, $urandom_range(126 - w) + w + 1, 7, 1000, 1'b1, 1000, 0, 0, 0, 200);
+      segment(w, $urandom_range(126 - w) + w + 1, 7, 150, 1'b0, 1000, 0, 0, 0, 400);
+    end
+    measure = 1'b0;
 
     // FURTHER L1As IN ONE CROSSING
     // Cycles 0, 5 and 10 of one crossing give one event. Cycle 10 and the
