@@ -46,8 +46,8 @@ test-link: test-link-build
 test-sync-buf: test-sync-buf-build
 	cd $(LINK_OUT)/test-sync-buf && ./Vtb_smp_sync_buf $(LINK_RUN_FLAGS) $(call COVER_FILE,test-sync-buf)
 
-# Unbounded proofs (abc pdr) for both link types, and cover traces that show
-# the assumptions leave the window edges reachable.
+# Unbounded proofs (k-induction) for both link types, and cover traces that
+# show the assumptions leave the window edges reachable.
 formal-sync-buf:
 	@rm -rf $(LINK_OUT)/formal-sync-buf
 	@mkdir -p $(LINK_OUT)/formal-sync-buf

@@ -39,19 +39,20 @@ $(eval $(call VLT_TEST,test-sort-tables,smp_sort_net_tb,$(SORT_TB)/smp_sort_net_
 
 TEST_TARGETS += test-sort-large test-sort-small test-sort-tables
 
-# Bounded proof at 24 candidates to 4 outputs
-SORT_FORMAL_DEPTH := $(shell sed -n 's/^depth //p' formal/sort/smp_sort.sby)
-
+# Unbounded proof at 24 candidates to 4 outputs (k-induction) and a cover
+# task that shows a full output list
 .PHONY: formal-sort
 formal-sort:
+	@rm -rf $(BUILD)/formal-sort
 	@mkdir -p $(BUILD)/formal-sort
-	@if $(SBY) -f -d $(BUILD)/formal-sort/run formal/sort/smp_sort.sby > $(BUILD)/formal-sort/sby.log 2>&1; then \
-	  echo "formal-sort: every assertion holds to depth $(SORT_FORMAL_DEPTH)"; \
+	@$(SBY) -f --prefix $(BUILD)/formal-sort/sort formal/sort/smp_sort.sby > $(BUILD)/formal-sort/sby.log 2>&1; \
+	grep -E "DONE|ERROR" $(BUILD)/formal-sort/sby.log; \
+	tasks=$$(grep -c "DONE (PASS" $(BUILD)/formal-sort/sby.log); \
+	if [ "$$tasks" -eq 2 ] && ! grep -qE "DONE \((FAIL|UNKNOWN|ERROR|TIMEOUT)" $(BUILD)/formal-sort/sby.log; then \
 	  echo "PASS: formal-sort"; \
 	else \
 	  tail -n 20 $(BUILD)/formal-sort/sby.log; \
-	  echo "FAIL: formal-sort not proven to depth $(SORT_FORMAL_DEPTH), see $(BUILD)/formal-sort/sby.log"; \
-	  exit 1; \
+	  echo "FAIL: formal-sort $$tasks of 2 tasks passed, see $(BUILD)/formal-sort/sby.log"; exit 1; \
 	fi
 
 FORMAL_TARGETS += formal-sort

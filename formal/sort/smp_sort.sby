@@ -1,14 +1,19 @@
-# Bounded proof, 36 cycles: reset, then three crossings loaded into the final
-# register. smtbmc with yices did not decide the first checked step within ten
-# minutes, abc bmc3 decides all 36 in about four. A failure names its frame,
-# and smtbmc at that depth gives the trace.
+# k-induction. The helper invariants in the harness check every network
+# boundary, so the step needs only four cycles of input. The depth of 14
+# lets the base case reach the first output, so a fault there gives a trace.
+# A cover task shows a full output list in crossing 1.
+[tasks]
+prove
+reach
+
 [options]
-mode bmc
-depth 36
-aigsmt none
+prove: mode prove
+prove: depth 14
+reach: mode cover
+reach: depth 16
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_verilog -formal smp_sort_fv_free.v

@@ -5,38 +5,56 @@ module smp_sync_buf_fv #(
 
   // TIME BASE
   // One global step is 1/88 of a crossing: eleven steps per link word and
-  // eight per system cycle. The phase of the link clock is free.
-  (* gclk *) wire formal_clk;
+  // eight per system cycle. The system clock, the phase and the link clock
+  // are decoded from the step within the crossing, and the link clock is
+  // shifted by a free constant, so both clocks keep their ratio and any
+  // relative phase.
+  localparam [6:0] STEPS = 7'd88;
 
-  reg [2:0] sys_sub = 3'd0;
-  (* anyconst *) reg [3:0] lnk_start;
-  reg [3:0] lnk_sub = 4'd0;
-  reg lnk_sub_valid = 1'b0;
+  wire [6:0] sys_time;  // step within the crossing
+  wire [2:0] xing_age;  // crossings since power-up, saturating at 7
+  wire [2:0] xing_count;  // crossings since power-up, modulo 8
+  wire [6:0] lnk_shift;
+  wire [2:0] delay;
+  wire [3:0] n_read;
+  wire meta;  // first pulse sample resolves low
 
-  wire [3:0] lnk_now = lnk_sub_valid ? lnk_sub : lnk_start;
-  wire [3:0] lnk_next = (lnk_now == 4'd10) ? 4'd0 : lnk_now + 4'd1;
+  smp_sync_buf_fv_time u_time (
+      .sys_time  (sys_time),
+      .xing_age  (xing_age),
+      .xing_count(xing_count),
+      .lnk_shift (lnk_shift),
+      .delay     (delay),
+      .n_read    (n_read),
+      .meta      (meta)
+  );
 
-  always @(posedge formal_clk) begin
-    sys_sub <= sys_sub + 3'd1;
-    lnk_sub <= lnk_next;
-    lnk_sub_valid <= 1'b1;
+  always @* assume (lnk_shift < STEPS);
+
+  wire [7:0] lnk_sum = {1'b0, sys_time} + {1'b0, lnk_shift};
+  wire [6:0] lnk_time = (lnk_sum >= {1'b0, STEPS}) ? lnk_sum[6:0] - STEPS : lnk_sum[6:0];
+  reg  [3:0] lnk_sub;
+  reg  [2:0] pos_now;
+
+  always @* begin
+    pos_now = 3'd0;
+    lnk_sub = lnk_time[3:0];
+    for (int w = 1; w < 8; w++) begin
+      if (lnk_time >= 7'(11 * w)) begin
+        pos_now = 3'(w);
+        lnk_sub = 4'(lnk_time - 7'(11 * w));
+      end
+    end
   end
 
-  wire clk_sys = sys_sub < 3'd4;
-  wire lnk_clk = lnk_now < 4'd5;
-  wire lnk_rise_next = lnk_next == 4'd0;
-
-  always @* assume (lnk_start <= 4'd10);
+  wire [3:0] phase = sys_time[6:3];
+  wire clk_sys = sys_time[2:0] < 3'd4;
+  wire lnk_clk = lnk_sub < 4'd5;
+  wire lnk_rise_next = lnk_sub == 4'd10;
 
   // RESETS
   // Both domains are in reset for the first 12 steps.
-  reg [3:0] rst_count = 4'd0;
-
-  always @(posedge formal_clk) begin
-    if (rst_count != 4'd15) rst_count <= rst_count + 4'd1;
-  end
-
-  wire rst_n = rst_count >= 4'd12;
+  wire rst_n = xing_age != 3'd0 || sys_time >= 7'd12;
 
   // CONFIGURATION
   // n is the number of crossings from the pulse to the read of slot 0. The
@@ -44,10 +62,6 @@ module smp_sync_buf_fv #(
   // its end-of-frame word written at E + (11 + d + j) word periods, with E
   // within one word after the pulse and j from 2 to 4. The slot is read
   // from the strobe to the end of cycle 4, 40/11 word periods later.
-  (* anyconst *) reg [2:0] delay;
-  (* anyconst *) reg [3:0] n_read;
-  (* anyconst *) reg meta;  // first pulse sample resolves low
-
   wire [3:0] n_min = (delay == 3'd0) ? 4'd2 : 4'd3;
   wire [11:0] n_max_num = 12'd11 * (12'd76 + {9'd0, delay} - NUM_CAND) - 12'd40;
   wire [11:0] n_max_full = n_max_num / 12'd88;
@@ -58,43 +72,17 @@ module smp_sync_buf_fv #(
   always @* assume (n_read >= n_min && n_read <= n_max);
 
   // TIMING UNIT
-  // The pulse is requested in the first crossing after the reset, so the
-  // pulse crossing is crossing 1. The crossing count stops at 15.
-  reg [3:0] phase;
-  reg [3:0] xing;
-  reg pulse;
-
-  always @(posedge clk_sys or negedge rst_n) begin
-    if (!rst_n) begin
-      phase <= 4'd0;
-      xing  <= 4'd0;
-      pulse <= 1'b0;
-    end else begin
-      phase <= (phase == 4'd10) ? 4'd0 : phase + 4'd1;
-      if (phase == 4'd10 && xing != 4'd15) xing <= xing + 4'd1;
-      if (phase == 4'd10 && xing == 4'd0) pulse <= 1'b1;
-      else if (phase == 4'd3) pulse <= 1'b0;
-    end
-  end
-
+  // The pulse is requested in crossing 0, so the pulse crossing is crossing
+  // 1 and the pulse is high in its cycles 0 to 3.
   wire tim_last = phase == 4'd10;
-  wire tim_align_start = tim_last && xing == 4'd0;
+  wire tim_align_start = tim_last && xing_age == 3'd0;
+  wire pulse = xing_age == 3'd1 && phase < 4'd4;
 
   // RECEIVER
   // A locked link with its end-of-frame word at a free position.
   localparam [2:0] EOF_POS = NUM_CAND + 1;
-  (* anyconst *) reg [2:0] pos_start;
-  reg [2:0] pos = 3'd0;
-  reg pos_valid = 1'b0;
-
-  wire [2:0] pos_now = pos_valid ? pos : pos_start;
   wire eof_now = pos_now == EOF_POS;
   wire [NUM_CAND:0] field_en;
-
-  always @(posedge lnk_clk) begin
-    pos <= pos_now + 3'd1;
-    pos_valid <= 1'b1;
-  end
 
   genvar k;
   generate
@@ -105,34 +93,30 @@ module smp_sync_buf_fv #(
   endgenerate
 
   // ARMING POSITION
-  // The harness finds E from its own sample of the pulse, counts link edges
-  // from it and takes j from the first end-of-frame word at E + 2 + d + j.
-  reg seen;
-  reg [4:0] since_e;
-  reg arm_known;
-  reg [4:0] arm_pos;
+  // E is the first link edge that samples the pulse, at step 89 to 99 of
+  // the run, since an edge takes the value of the step before it. The word
+  // after E is e_word, and j is the distance from E + 2 + d to the first
+  // end-of-frame word.
+  reg [3:0] e_wait;
 
-  always @(posedge lnk_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seen <= 1'b0;
-      since_e <= 5'd0;
-      arm_known <= 1'b0;
-      arm_pos <= 5'd0;
-    end else begin
-      if (!seen && pulse) seen <= 1'b1;
-      if (seen && since_e != 5'd31) since_e <= since_e + 5'd1;
-      if (seen && !arm_known && eof_now && since_e >= 5'd2 + {2'd0, delay}) begin
-        arm_known <= 1'b1;
-        arm_pos   <= since_e - 5'd2 - {2'd0, delay};
-      end
+  always @* begin
+    e_wait = 4'd0;
+    for (int i = 10; i >= 0; i--) begin
+      if ((8'd89 + 8'(i) + {1'b0, lnk_shift}) % 8'd11 == 8'd0) e_wait = 4'(i);
     end
   end
 
+  wire [6:0] e_step = 7'd1 + {3'd0, e_wait};  // step of E within crossing 1
+  wire [7:0] e_sum = {1'b0, e_step} + {1'b0, lnk_shift};
+  wire [6:0] e_time = (e_sum >= {1'b0, STEPS}) ? e_sum[6:0] - STEPS : e_sum[6:0];
+  wire [2:0] e_word = 3'(e_time / 7'd11);
+  wire [2:0] arm_pos = EOF_POS - e_word - 3'd2 - delay;
+
   // Calibration leaves j = 3, and a PHY reset moves it by one either way.
-  always @* assume (!arm_known || (arm_pos >= 5'd2 && arm_pos <= 5'd4));
+  always @* assume (arm_pos >= 3'd2 && arm_pos <= 3'd4);
 
   // A metastable first sample hides the pulse from the design at E.
-  wire pulse_to_design = pulse && !(meta && !seen);
+  wire pulse_to_design = pulse && !(meta && sys_time < e_step);
 
   // DESIGN
   // The slot model returns the write address, any write enable and the read
@@ -165,7 +149,7 @@ module smp_sync_buf_fv #(
       .clk_sys        (clk_sys),
       .rst_sys_n      (rst_n),
       .tim_last       (tim_last),
-      .tim_tick     (1'b0),
+      .tim_tick       (1'b0),
       .tim_align_pulse(pulse_to_design),
       .tim_align_start(tim_align_start),
       .tim_align_pend (1'b0),
@@ -189,58 +173,78 @@ module smp_sync_buf_fv #(
   wire wr_any = sbf_rd_cand[3];
   wire [2:0] rd_addr = sbf_rd_cand[6:4];
 
+  // LINK WORD COUNT
+  // Words since power-up, taken from the crossing count and the link time,
+  // so it needs no counter of its own. word_mod wraps at 64 words.
+  wire lnk_carry = lnk_sum >= {1'b0, STEPS};
+  wire [6:0] word_abs = {xing_age, pos_now} + (lnk_carry ? 7'd8 : 7'd0);
+  wire [5:0] word_mod = {xing_count, pos_now} + (lnk_carry ? 6'd8 : 6'd0);
+
+  // Words that follow edge E, the edge that loads the arm count and the
+  // start edge. From crossing 5 on every configuration of the window has
+  // started and word_abs no longer counts.
+  wire e_carry = e_sum >= {1'b0, STEPS};
+  wire [6:0] word_e = 7'd8 + {4'd0, e_word} + (e_carry ? 7'd8 : 7'd0);
+  wire [6:0] word_load = word_e + 7'd2 + {6'd0, meta};
+  wire [6:0] word_start = word_e + 7'd3 + {4'd0, delay} + {4'd0, arm_pos};
+  wire started = xing_age >= 3'd5 || word_abs >= word_start;
+  wire [5:0] since_start = word_mod - word_start[5:0];
+
+  // PULSE SAMPLES
+  // Sample n is the value that the n-th latest link edge took, from the
+  // step before that edge. Only crossing 1 carries the pulse.
+  function automatic logic pulse_sample(input integer n);
+    integer at;
+    begin
+      at = integer'(sys_time) - integer'(lnk_sub) - 1 - 11 * (n - 1);
+      pulse_sample = xing_age == 3'd1 && at >= (meta ? integer'(e_step) : 0) && at < 32;
+    end
+  endfunction
+
+  // HELPER INVARIANTS
+  // Each register of the pointer paths as a function of the time base and
+  // the configuration. With them the property holds at depth 1.
+  wire [2:0] rd_expect = (xing_age == 3'd0) ? 3'd0 : offset + xing_count - 3'd1;
+  wire [3:0] arm_expect = (!started && word_abs >= word_load) ?
+      4'd8 + {1'b0, delay} - 4'(word_abs - word_load) : 4'd0;
+  wire [2:0] wr_expect = started ? since_start[5:3] : 3'd0;
+
+  always @* begin
+    a_time : assert (sys_time < STEPS);
+    a_count : assert (xing_age == 3'd7 || xing_count == xing_age);
+    if (rst_n) begin
+      a_sync_meta : assert (u_dut.u_pulse_sync.sync_meta_r == pulse_sample(1));
+      a_sync_q : assert (u_dut.u_pulse_sync.sync_q_r == pulse_sample(2));
+      a_pulse_seen : assert (u_dut.sbf_pulse_seen_r == pulse_sample(3));
+      a_arm_count : assert (u_dut.sbf_arm_cnt_r == arm_expect);
+      a_run : assert (u_dut.sbf_run_r == started);
+      a_wr_ptr : assert (u_dut.sbf_wr_ptr_r == wr_expect);
+      a_rd_ptr : assert (u_dut.sbf_rd_ptr_r == rd_expect);
+    end
+  end
+
   // PROPERTY
   // Values are those before the next global step. A link edge at that step
   // writes the slot when any write enable is set. The read of a crossing
   // lasts from its strobe edge to the edge that ends cycle 4. A write at the
   // strobe edge itself is allowed, one at the edge that ends cycle 4 is not.
   wire write_next = lnk_rise_next && wr_any;
-  wire in_read = xing != 4'd0 && phase <= 4'd4;
+  wire in_read = xing_age != 3'd0 && phase <= 4'd4;
 
   always @* begin
-    if (rst_n) assert (!(write_next && wr_addr == rd_addr && in_read));
-  end
-
-  // PERIOD
-  // From crossing 4 on the write side has started, whatever the window
-  // position. Both pointers then advance once per crossing, so the distance
-  // of the pointers at each strobe is the same in every later crossing. The
-  // checked depth reaches the first read of slot 0 for every offset and the
-  // crossings after it, which stand for all later ones.
-  reg [2:0] dist_prev;
-  reg dist_valid;
-  wire [2:0] dist_now = wr_addr - rd_addr;
-  wire dist_sample = tim_last && xing >= 4'd4;
-
-  always @(posedge clk_sys or negedge rst_n) begin
-    if (!rst_n) begin
-      dist_prev  <= 3'd0;
-      dist_valid <= 1'b0;
-    end else if (dist_sample) begin
-      dist_prev  <= dist_now;
-      dist_valid <= 1'b1;
-    end
-  end
-
-  // Compared in the last step before the edge that takes the sample.
-  always @* begin
-    if (rst_n) assert (!(dist_sample && sys_sub == 3'd7 && dist_valid && dist_now != dist_prev));
+    if (rst_n) a_no_meet : assert (!(write_next && wr_addr == rd_addr && in_read));
   end
 
   // REACHABILITY
-  // The assumptions leave both ends of the arming positions, the metastable
-  // sample and the oldest offset of the largest delay open.
-  reg wrote = 1'b0;
-
-  always @(posedge lnk_clk) begin
-    if (wr_any) wrote <= 1'b1;
-  end
+  // Both ends of the arming positions, the metastable sample and the oldest
+  // offset of the largest delay are left open by the assumptions.
+  wire writing = u_dut.sbf_run_r && write_next;
 
   always @* begin
     if (rst_n) begin
-      cover (wrote && arm_pos == 5'd2 && meta);
-      cover (wrote && arm_pos == 5'd4 && !meta);
-      cover (wrote && n_read == n_max && delay == 3'd7);
+      c_early : cover (writing && arm_pos == 3'd2 && meta);
+      c_late : cover (writing && arm_pos == 3'd4 && !meta);
+      c_oldest : cover (writing && n_read == n_max && delay == 3'd7);
     end
   end
 

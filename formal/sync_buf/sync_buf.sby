@@ -1,3 +1,6 @@
+# k-induction at depth 1. The helper invariants give every register of the
+# pulse, arm, write pointer and read pointer paths as a function of the time
+# base, so the proof covers every later crossing.
 [tasks]
 barrel_proof proof barrel
 endcap_proof proof endcap
@@ -5,20 +8,19 @@ barrel_reach reach barrel
 endcap_reach reach endcap
 
 [options]
-proof: mode bmc
-proof: depth 1100
+proof: mode prove
+proof: depth 1
 reach: mode cover
 reach: depth 320
 multiclock on
 
 [engines]
-proof: abc bmc3
-reach: smtbmc yices
+smtbmc yices
 
 [script]
-read_verilog -formal -sv -I . smp_sync_buf.v smp_sync.v smp_ram_2c_fv.v smp_sync_buf_fv.sv
-barrel: chparam -set NUM_CAND 2 smp_sync_buf_fv
-endcap: chparam -set NUM_CAND 4 smp_sync_buf_fv
+read_verilog -formal smp_sync_buf_fv_time.v
+barrel: read_slang -I . -G NUM_CAND=2 smp_sync_buf.v smp_sync.v smp_ram_2c_fv.v smp_sync_buf_fv.sv --top smp_sync_buf_fv
+endcap: read_slang -I . -G NUM_CAND=4 smp_sync_buf.v smp_sync.v smp_ram_2c_fv.v smp_sync_buf_fv.sv --top smp_sync_buf_fv
 prep -top smp_sync_buf_fv
 
 [files]
@@ -28,3 +30,4 @@ prep -top smp_sync_buf_fv
 ../../rtl/include/smp_regmap.vh
 smp_ram_2c_fv.v
 smp_sync_buf_fv.sv
+smp_sync_buf_fv_time.v
