@@ -105,7 +105,9 @@ module tb_smp_top #(
   // BOUND CHECKERS
   // Every instance of a unit gets its checker, in both builds. Verilator stops
   // at the first failed assertion, so the run ends without SIM-PASS and the
-  // model reports the test as failed.
+  // model reports the test as failed. A gate-level run has no units to bind
+  // to and keeps only the checkers on the ports of the top.
+`ifndef SMP_GLS
   bind smp_timing smp_timing_chk #(
       .NUM_BARREL(NUM_BARREL),
       .NUM_ENDCAP(NUM_ENDCAP)
@@ -138,6 +140,7 @@ module tb_smp_top #(
       .NL      (SMP_NL),
       .NCAND   (SMP_NCAND)
   ) u_out_fmt_chk (.*);
+`endif
 
   // The APB checker watches the ports of the top. The register file leaves
   // reset two edges after rst_sys_n rises, and the checker counts them.
@@ -148,7 +151,9 @@ module tb_smp_top #(
 
   // CALIBRATION AND LEVEL-1 CHECKERS
   // smp_calib_chk carries its own bind to smp_calib.
+`ifndef SMP_GLS
   bind smp_l1 smp_l1_chk #(.NUM_LINKS(NUM_BARREL + NUM_ENDCAP)) u_l1_chk (.*);
+`endif
 
   // READOUT MONITOR
   smp_tb_romon u_romon (
