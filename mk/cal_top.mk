@@ -32,6 +32,15 @@ $(eval $(call CAL_TOP_TEST,sweep-cal,small,35,cal_sweep,30000000,--latency-label
 $(eval $(call CAL_TOP_TEST,test-top-cal-large,large,36,cal_large,150000,--latency-label min --max-latency-ns 35 --require calibrated_link_used))
 $(eval $(call CAL_TOP_TEST,sweep-cal-large,large,37,cal_sweep,3000000,--latency-label min --max-latency-ns 35,+sweep_batches=1))
 
-TEST_TARGETS += test-top-cal-sweep test-top-cal-phyreset test-top-cal-corner test-top-cal-errors test-top-cal-large
+# Errors, resets, software settings and corner cases of the engine on the large build, with
+# selected links in all four CAL_SEL words. The admission probe at the end of a failed link
+# runs on both builds.
+$(eval $(call CAL_TOP_TEST,test-top-cal-errors-large,large,40,cal_errors_large,100000,))
+$(eval $(call CAL_TOP_TEST,test-top-cal-corner-large,large,41,cal_corner_large,150000,))
+$(eval $(call CAL_TOP_TEST,test-top-cal-admit-large,large,43,cal_admission,60000,))
+$(eval $(call CAL_TOP_TEST,test-top-cal-admit,small,44,cal_admission,60000,))
+
+TEST_TARGETS += test-top-cal-sweep test-top-cal-phyreset test-top-cal-corner test-top-cal-errors test-top-cal-large \
+                test-top-cal-errors-large test-top-cal-corner-large test-top-cal-admit-large test-top-cal-admit
 # The large testbench runs slowest, about 1,000 cycles a second.
-TEST_FIRST += test-top-cal-large
+TEST_FIRST += test-top-cal-large test-top-cal-errors-large test-top-cal-corner-large test-top-cal-admit-large

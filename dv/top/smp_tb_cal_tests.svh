@@ -18,6 +18,7 @@ int eng_runs;
 int eng_overruns;
 int eng_expect[MAX_LINKS];  // forced result code, or -1 for the prediction
 int eng_expect_delay[MAX_LINKS];  // WR_DELAY of the last step of a failed link, or -1
+int eng_expect_offset[MAX_LINKS];  // RD_OFFSET of a failed link, or -1 for 4
 int eng_result[MAX_LINKS];
 int eng_last_link;
 string eng_map_row[MAX_LINKS];
@@ -63,6 +64,7 @@ task eng_start(input linkset_t links, input int mode);
   for (int l = 0; l < nl; l++) begin
     eng_expect[l] = -1;
     eng_expect_delay[l] = -1;
+    eng_expect_offset[l] = -1;
     if (links[l]) eng_last_link = l;
   end
   if (sys_edge % CYC > 8) wait_cycle(1);
@@ -115,7 +117,7 @@ function void eng_expect_cfg(int l, int e, output logic [31:0] want, output logi
     care[27:16] = '0;
     if (eng_expect[l] >= 0) begin
       want[6:4] = 3'(eng_expect_delay[l]);
-      want[10:8] = 3'd4;
+      want[10:8] = 3'((eng_expect_offset[l] >= 0) ? eng_expect_offset[l] : 4);
       if (eng_expect_delay[l] < 0) care[10:4] = '0;
     end else if (code == RES_NO_BORDER) begin
       want[10:8] = 3'd4;
@@ -127,7 +129,7 @@ endfunction
 
 // RESULT CHECK
 // Takes the prediction of either edge choice that matches WR_DELAY, so that a link edge on the
-// strobe edge (metastable first sample) may go either way.
+// strobe edge or within the pulse path budget after it may go either way.
 task eng_check(input linkset_t links, input int mode, input int target, input string where);
   logic [31:0] data;
   logic [31:0] want;
@@ -144,18 +146,18 @@ task eng_check(input linkset_t links, input int mode, input int target, input st
     result = int'(data[2:0]);
     eng_result[l] = result;
 
-    // on a link edge at the strobe edge the model takes the prediction only after the first read
-    if (pos_mod(lk_phase[l], UI_PER_WORD) == 0)
+    // on an open link edge the model takes the prediction only after the first read
+    if (pulse_edge_open(l))
       log_line($sformatf("calcfg %0d %0d %08h %08h", now_fs(), l, 32'h0, 32'h0));
     e = 0;
     for (int pass = 0; pass < 2; pass++) begin
-      if (pass == 1 && pos_mod(lk_phase[l], UI_PER_WORD) != 0) break;
+      if (pass == 1 && !pulse_edge_open(l)) break;
       if (pass == 0) eng_expect_cfg(l, 0, want, care);
       else eng_expect_cfg(l, e, want, care);
-      if (pass == 1 || pos_mod(lk_phase[l], UI_PER_WORD) != 0)
+      if (pass == 1 || !pulse_edge_open(l))
         log_line($sformatf("calcfg %0d %0d %08h %08h", now_fs(), l, want, care));
       reg_read(lnk_addr(l, LNK_CFG), data);
-      if (pos_mod(lk_phase[l], UI_PER_WORD) == 0 && int'(data[6:4]) == pre_delay[l][1] &&
+      if (pulse_edge_open(l) && int'(data[6:4]) == pre_delay[l][1] &&
           int'(data[6:4]) != pre_delay[l][0])
         e = 1;
     end
@@ -242,7 +244,7 @@ task eng_cross_check(input linkset_t links, input string where);
   for (int l = 0; l < nl; l++) begin
     if (!links[l]) continue;
     predict_engine(l, 0, 0);
-    e = (pos_mod(lk_phase[l], UI_PER_WORD) == 0 && cal_change[l] == pre_border[l][1] &&
+    e = (pulse_edge_open(l) && cal_change[l] == pre_border[l][1] &&
          cal_change[l] != pre_border[l][0]) ? 1 : 0;
     for (int d = 0; d < 8; d++) if (cal_sample[l][d] != pre_bcid[l][e][d]) mismatches++;
     if (cal_change[l] != pre_border[l][e] || cal_age_min[l] != pre_age_min[l][e]) mismatches++;
@@ -761,4 +763,534 @@ task test_cal_errors();
   wait_xings(2);
   reg_read(REG_CAL_STATUS, data);
   if (data[0]) tb_error("BUSY set again after the system reset");
+endtask
+
+// LARGE BUILD: ERRORS, RESETS, OVERRIDES AND CORNERS
+// Every run selects links in all four CAL_SEL words. The links left out carry the predicted
+// settings by hand and are checked by the model while the engine runs.
+int eng_steps_seen[MAX_LINKS];  // bit s set when CAL_STATUS showed step s of the link
+
+function linkset_t link_set(int picks[$]);
+  linkset_t set;
+  set = '0;
+  foreach (picks[i]) if (picks[i] < nl) set[picks[i]] = 1'b1;
+  return set;
+endfunction
+
+function string cal_sel_words(linkset_t links);
+  return $sformatf("CAL_SEL %08h %08h %08h %08h", links[31:0], links[63:32], links[95:64], links[103:96]);
+endfunction
+
+// Selected links unmasked with BCID_OFS at TRIG_AGE, so that only calibration keeps them out.
+task eng_prepare(input linkset_t links);
+  logic [31:0] data;
+  for (int l = 0; l < nl; l++) begin
+    if (!links[l]) continue;
+    reg_read(lnk_addr(l, LNK_CFG), data);
+    cfg_mask[l] = 1'b0;
+    cfg_auto[l] = 1'b0;
+    cfg_delay[l] = int'(data[6:4]);
+    cfg_offset[l] = int'(data[10:8]);
+    cfg_bofs[l] = reg_trig_age;
+    lnk_cfg_apply(l);
+    read_status(l, data);
+    if (!data[ST_ADMITTED]) tb_error($sformatf("link %0d: ADMITTED clear before the run", l));
+  end
+endtask
+
+// Polls once per crossing until BUSY clears. The link under calibration must rise through the
+// selected links and show the steps of its result. Then the checks of eng_wait.
+task eng_watch(input linkset_t links, input string where);
+  logic [31:0] status;
+  linkset_t seen;
+  longint limit;
+  int last;
+  int link;
+  int step;
+  seen = '0;
+  last = -1;
+  for (int l = 0; l < nl; l++) eng_steps_seen[l] = 0;
+  limit = eng_start_edge + (eng_bound_xings(links) + 50) * CYC;
+  forever begin
+    reg_read(REG_CAL_STATUS, status);
+    if (!status[0] || sys_edge > limit) break;
+    eng_busy_edge = sys_edge;
+    link = int'(status[14:8]);
+    step = int'(status[19:16]);
+    // before its first link the engine may still name the last link of the previous run
+    if (last < 0 && (link >= nl || !links[link])) begin
+      wait_xings(1);
+      continue;
+    end
+    if (link >= nl || !links[link] || link < last) begin
+      tb_error($sformatf("%s: CAL_STATUS %08h names link %0d after link %0d", where, status, link, last));
+    end else begin
+      seen[link] = 1'b1;
+      eng_steps_seen[link] |= 1 << step;
+    end
+    last = link;
+    wait_xings(1);
+  end
+  eng_wait(links, where);
+  for (int l = 0; l < nl; l++) begin
+    if (!links[l]) continue;
+    if (!seen[l]) tb_error($sformatf("%s: CAL_STATUS never named link %0d", where, l));
+    if (eng_expect[l] < 0 && (eng_steps_seen[l][7:0] != 8'hFF || eng_steps_seen[l][15:8] == 0))
+      tb_error($sformatf("%s: link %0d showed steps %04h", where, l, eng_steps_seen[l]));
+    if (eng_expect_delay[l] == 0 && eng_steps_seen[l] != 1)
+      tb_error($sformatf("%s: link %0d failed in step 0 but showed steps %04h", where, l, eng_steps_seen[l]));
+  end
+endtask
+
+// A link that failed before its scan leaves border 0, scan map 0 and ages 0.
+task eng_check_last_empty(input string where);
+  logic [31:0] data;
+  reg_read(REG_CAL_LAST, data);
+  if (data[23:12] != 0) tb_error($sformatf("%s: CAL_LAST %08h, expected border 0 and scan map 0", where, data));
+  reg_read(REG_CAL_AGES, data);
+  if (data != 0) tb_error($sformatf("%s: CAL_AGES %08h, expected 0", where, data));
+endtask
+
+// CAL_STICKY reaches irq through IRQ_STATUS bit 6, and its W1C takes irq down again.
+task eng_check_irq(input string where);
+  logic [31:0] data;
+  reg_read(REG_IRQ_STATUS, data);
+  if (!data[6]) tb_error($sformatf("%s: IRQ_STATUS %08h without the calibration bit", where, data));
+  if (!vif.irq) tb_error($sformatf("%s: irq low with CAL_STICKY set and unmasked", where));
+  reg_write(REG_CAL_STICKY, 32'h3);
+  repeat (4) @(posedge vif.clk_sys);
+  reg_read(REG_CAL_STICKY, data);
+  if (data[1:0] != 0) tb_error($sformatf("%s: CAL_STICKY %0b after its W1C", where, data[1:0]));
+  reg_read(REG_IRQ_STATUS, data);
+  if (data[6]) tb_error($sformatf("%s: IRQ_STATUS %08h after CAL_STICKY was cleared", where, data));
+  if (vif.irq) tb_error($sformatf("%s: irq high after CAL_STICKY was cleared", where));
+endtask
+
+// The model stops checking first, then configuration may change.
+task checks_off();
+  log_check(1'b0);
+  wait_xings(4);
+endtask
+
+task eng_expect_fail(input linkset_t links, input int code, input int delay, input int offset);
+  for (int l = 0; l < nl; l++) begin
+    if (!links[l]) continue;
+    eng_expect[l] = code;
+    eng_expect_delay[l] = delay;
+    eng_expect_offset[l] = offset;
+  end
+endtask
+
+task test_cal_errors_large();
+  linkset_t bcr_links;
+  linkset_t fault_links;
+  linkset_t run_links;
+  linkset_t reset_links;
+  linkset_t others;
+  linkset_t overridden;
+  linkset_t up;
+  logic [31:0] data;
+  logic [31:0] want;
+  int picks[$];
+  int dead;
+  int held;
+  int stopped;
+  int noisy;
+  int good;
+  bit found;
+  bit slverr;
+  bit ok;
+  picks = '{3, 40, 70, 100};
+  bcr_links = link_set(picks);
+  dead = 9;
+  held = num_barrel + 1;
+  stopped = 94;
+  noisy = 98;
+  good = nl - 1;
+  picks = '{dead, held, stopped, noisy};
+  fault_links = link_set(picks);
+  run_links = fault_links | single(good);
+  picks = '{2, 50, 66, 101};
+  reset_links = link_set(picks);
+  others = all_links() & ~bcr_links & ~run_links;
+
+  random_phases(1'b1);
+  bring_up(16, 0, 0, 0, 1'b0);
+  log_check(1'b0);
+  eng_set_labels(all_links(), eng_common_age);
+  for (int l = 0; l < nl; l++) log_dc(l, 1'b1);
+
+  eng_hand_config(others, 0, 0);
+  for (int l = 0; l < nl; l++) if (others[l]) log_dc(l, 1'b0);
+  reg_write(REG_IRQ_MASK, 32'h40);
+
+  // A short link reset takes the selected links down until their next pulse, so they are
+  // admitted but not up, and a link waiting for its turn cannot contribute.
+  for (int l = 0; l < nl; l++) begin
+    if (!(bcr_links[l] || run_links[l])) continue;
+    lk_rst_edges[l] = 4;
+    lk_rst_req[l]++;
+  end
+  wait_xings(3);
+  read_linkset(REG_LINK_UP, up);
+  if ((up & (bcr_links | run_links)) != 0) tb_error("selected links still up after their reset");
+  eng_prepare(bcr_links | run_links);
+  wait_xings(2);
+  clear_flags(all_links());
+
+  // missing BCR: every link ends with TIMEOUT after its step 0, in link order
+  log_point("missing BCR");
+  $display("calerr: missing BCR, %s", cal_sel_words(bcr_links));
+  log_check(1'b1);
+  ttc_bcr_enable = 1'b0;
+  eng_start(bcr_links, 0);
+  eng_expect_fail(bcr_links, RES_TIMEOUT, 0, -1);
+  if (vif.irq) tb_error("missing BCR: irq high with CAL_STICKY cleared");
+  for (int l = 0; l < nl; l++) begin
+    if (!bcr_links[l]) continue;
+    reg_read(REG_CAL_RESULT + 16'(4 * l), data);
+    if (data[2:0] != 3'(RES_PENDING)) tb_error($sformatf("missing BCR: link %0d result %0d, not PENDING", l, data[2:0]));
+  end
+  eng_watch(bcr_links, "missing BCR");
+  ttc_bcr_enable = 1'b1;
+  eng_check(bcr_links, 0, 0, "missing BCR");
+  eng_check_last_empty("missing BCR");
+  eng_check_irq("missing BCR");
+  eng_check_untouched(others, "missing BCR");
+  wait_xings(2 * orbit_len);
+  checks_off();
+
+  // a dead line, a link held in reset, a stopped clock and lasting code errors, then a good link
+  log_point("dead link, link in reset, stopped clock and code errors");
+  $display("calerr: dead link %0d, link %0d in reset, link %0d without clock, link %0d with errors, link %0d good, %s",
+           dead, held, stopped, noisy, good, cal_sel_words(run_links));
+  lk_idle[dead] = 1'b1;
+  lk_err_every[noisy] = 5;
+  lk_rst_edges[held] = 1_000_000;
+  lk_rst_req[held]++;
+  lk_stop[stopped] = 1'b1;
+  wait_xings(4);
+  clear_flags(all_links());
+  log_check(1'b1);
+  eng_start(run_links, 0);
+  eng_expect_fail(fault_links, RES_LINK_ERRORS, 0, -1);
+  eng_watch(run_links, "faulty links");
+  log_check(1'b0);
+  eng_check(run_links, 0, 0, "faulty links");
+  eng_check_irq("faulty links");
+  eng_check_untouched(others, "faulty links");
+
+  // software settings over every result code: TIMEOUT, LINK_ERRORS and DONE
+  log_point("software override");
+  lk_idle[dead] = 1'b0;
+  lk_err_every[noisy] = 0;
+  lk_rst_edges[held] = 1;
+  lk_rst_req[held]++;
+  lk_stop[stopped] = 1'b0;
+  wait_xings(8);
+  overridden = bcr_links | run_links;
+  cfg_mask[good] = 1'b1;
+  cfg_delay[good] = (cfg_delay[good] + 3) % 8;
+  cfg_offset[good] = (cfg_offset[good] + 7) % 8;
+  cfg_bofs[good] = (cfg_bofs[good] + 5) % reg_orbit;
+  lnk_cfg_apply(good);
+  want = {4'h0, 12'(cfg_bofs[good]), 5'h0, 3'(cfg_offset[good]), 1'b0, 3'(cfg_delay[good]), 2'b00,
+          cfg_auto[good], 1'b1};
+  reg_read(lnk_addr(good, LNK_CFG), data);
+  if (data != want) tb_error($sformatf("software override of link %0d: LNK_CFG %08h, expected %08h", good, data, want));
+  for (int l = 0; l < nl; l++) begin
+    if (!overridden[l]) continue;
+    reg_write(REG_CAL_RESULT + 16'(4 * l), 32'h0);
+    reg_read(REG_CAL_RESULT + 16'(4 * l), data);
+    if (int'(data[2:0]) != eng_result[l])
+      tb_error($sformatf("link %0d: CAL_RESULT %0d after a write, was %0d", l, data[2:0], eng_result[l]));
+    predict_engine(l, 0, 0);
+    if (pre_result[l][0] != RES_DONE)
+      tb_error($sformatf("link %0d phase %0d: no software settings, prediction %s", l, lk_phase[l],
+                         res_name(pre_result[l][0])));
+    cfg_mask[l] = 1'b0;
+    cfg_auto[l] = 1'b1;
+    cfg_delay[l] = pre_delay[l][0];
+    cfg_offset[l] = pre_offset[l][0];
+    cfg_bofs[l] = pre_bofs[l][0];
+    lnk_cfg_apply(l);
+  end
+  align_links(overridden);
+  wait_up(overridden, 40, ok);
+  if (!ok) tb_error("links with software settings not up");
+  wait_xings(2);
+  clear_flags(all_links());
+  for (int l = 0; l < nl; l++) if (overridden[l]) log_dc(l, 1'b0);
+  run_checked(20);
+  for (int l = 0; l < nl; l++) begin
+    if (!overridden[l]) continue;
+    if (!tx_last_map[l]) tb_error($sformatf("link %0d with software settings not in the used-link map", l));
+    expect_flags(l, 4'h0, 4'hF, "software settings");
+  end
+  $display("calerr: %0d links with software settings over TIMEOUT, LINK_ERRORS and DONE in the trigger",
+           count_links(overridden));
+
+  // system reset in the write sweep of link 50, and a read of CAL_STATUS in the first cycle.
+  // Links 2 and 66 go idle first, so they have lost lock when the reset ends.
+  log_point("system reset during a run");
+  checks_off();
+  for (int l = 0; l < nl; l++) if (reset_links[l]) log_dc(l, 1'b1);
+  lk_idle[2] = 1'b1;
+  lk_idle[66] = 1'b1;
+  eng_start(reset_links, 0);
+  forever begin
+    eng_wait_link(50, reset_links, found);
+    if (!found) break;
+    reg_read(REG_CAL_STATUS, data);
+    if (!data[0] || int'(data[19:16]) >= 2) break;
+    wait_xings(4);
+  end
+  if (!found || !data[0] || int'(data[14:8]) != 50) tb_error("engine never reached step 2 of link 50");
+  $display("calerr: system reset at CAL_STATUS %08h, %s", data, cal_sel_words(reset_links));
+  ttc_bcr_enable = 1'b0;
+  sys_reset_assert();
+  wait_xings(3);
+  sys_reset_release();
+  reg_read(REG_CAL_STATUS, data);
+  if (data != 0) tb_error($sformatf("CAL_STATUS %08h in the first cycle after the system reset", data));
+  reg_read(REG_CAL_CFG, data);
+  if (data != CAL_CFG_RESET) tb_error($sformatf("CAL_CFG %08h after the system reset", data));
+  for (int w = 0; w < 4; w++) begin
+    reg_read(REG_CAL_SEL + 16'(4 * w), data);
+    if (data != 0) tb_error($sformatf("CAL_SEL[%0d] %08h after the system reset", w, data));
+  end
+  reg_read(REG_CAL_STICKY, data);
+  if (data != 0) tb_error($sformatf("CAL_STICKY %08h after the system reset", data));
+  reg_read(REG_CAL_LAST, data);
+  if (data != 0) tb_error($sformatf("CAL_LAST %08h after the system reset", data));
+  reg_read(REG_CAL_AGES, data);
+  if (data != 0) tb_error($sformatf("CAL_AGES %08h after the system reset", data));
+  for (int l = 0; l < nl; l++) begin
+    if (!(reset_links[l] || overridden[l])) continue;
+    reg_read(REG_CAL_RESULT + 16'(4 * l), data);
+    if (data != 0) tb_error($sformatf("CAL_RESULT of link %0d %08h after the system reset", l, data));
+    reg_read(lnk_addr(l, LNK_CFG), data);
+  end
+  if (vif.irq) tb_error("irq high after the system reset");
+
+  // Without a BCR the timing unit stays stopped, so no pulse is issued. Links 50 and 101 are
+  // locked and not up, so auto-realign has a request pending and ALIGN_BUSY set, and they time
+  // out before their first step. Links 2 and 66 lost lock and time out in step 0.
+  log_point("run with the timing unit stopped");
+  wait_xings(6);
+  eng_retries = 0;
+  eng_start(reset_links, 0);
+  eng_expect_fail(reset_links & ~single(50) & ~single(101), RES_TIMEOUT, 0, -1);
+  eng_expect_fail(single(50) | single(101), RES_TIMEOUT, 4, 5);
+  eng_watch(reset_links, "timing unit stopped");
+  eng_check(reset_links, 0, 0, "timing unit stopped");
+  eng_check_last_empty("timing unit stopped");
+
+  // second system reset while the engine works on link 66, and a CAL_SEL write in the first cycle
+  log_point("second system reset during a run");
+  eng_start(reset_links, 0);
+  eng_wait_link(66, reset_links, found);
+  if (!found) tb_error("engine never worked on link 66");
+  sys_reset_assert();
+  wait_xings(2);
+  sys_reset_release();
+  reg_write_status(REG_CAL_SEL + 16'd12, 32'h0000_0020, 4'hF, slverr);
+  if (slverr) tb_error("CAL_SEL write refused in the first cycle after the system reset");
+  for (int w = 0; w < 4; w++) begin
+    reg_read(REG_CAL_SEL + 16'(4 * w), data);
+    if (data != ((w == 3) ? 32'h20 : 32'h0)) tb_error($sformatf("CAL_SEL[%0d] %08h after the first-cycle write", w, data));
+  end
+  reg_read(REG_CAL_STATUS, data);
+  if (data != 0) tb_error($sformatf("CAL_STATUS %08h after the second system reset", data));
+  reg_read(REG_CAL_RESULT + 16'(4 * 66), data);
+  if (data != 0) tb_error($sformatf("CAL_RESULT of link 66 %08h after the second system reset", data));
+  eng_retries = 3;
+  ttc_bcr_enable = 1'b1;
+  for (int l = 0; l < nl; l++) lk_idle[l] = 1'b0;
+  wait_xings(4);
+endtask
+
+// ADMISSION AROUND THE END OF A FAILED LINK
+// A selected link starts unmasked with BCID_OFS at TRIG_AGE. Once the engine has taken it, it
+// is under calibration and then masked by its failure, so ADMITTED must read 0 from then on.
+// LNK_STATUS is read back to back, every third cycle, with one CAL_STATUS read in seven, and the
+// link taken before is read as well for a while after the engine moves on.
+task eng_probe_admission(input linkset_t links, input string where, output int hits);
+  logic [31:0] status;
+  logic [31:0] data;
+  int first;
+  int current;
+  int previous;
+  int since;
+  int link;
+  int target;
+  hits = 0;
+  first = -1;
+  for (int l = nl - 1; l >= 0; l--) if (links[l]) first = l;
+  current = -1;
+  previous = -1;
+  since = 0;
+  forever begin
+    reg_read(REG_CAL_STATUS, status);
+    if (!status[0]) break;
+    eng_busy_edge = sys_edge;
+    link = int'(status[14:8]);
+    if (link < nl && links[link] && (current < 0 ? link == first : link > current)) begin
+      previous = current;
+      current = link;
+      since = 0;
+    end
+    if (current < 0) continue;
+    for (int i = 0; i < 6; i++) begin
+      target = (previous >= 0 && since < 4 && i % 2 == 1) ? previous : current;
+      read_status(target, data);
+      if (data[ST_ADMITTED]) begin
+        hits++;
+        tb_error($sformatf("%s: link %0d reads ADMITTED at edge %0d, taken by the engine and not finished DONE", where,
+                           target, sys_edge));
+      end
+    end
+    since++;
+  end
+  eng_wait(links, where);
+endtask
+
+task test_cal_admission();
+  linkset_t selected;
+  linkset_t others;
+  int picks[$];
+  int hits;
+  int total;
+  if (nl > 32) picks = '{5, 45, 80, 99};
+  else picks = '{1, 9, 17, 23};
+  selected = link_set(picks);
+  others = all_links() & ~selected;
+  random_phases(1'b1);
+  bring_up(16, 0, 0, 0, 1'b0);
+  log_check(1'b0);
+  eng_set_labels(all_links(), eng_common_age);
+  for (int l = 0; l < nl; l++) log_dc(l, selected[l]);
+  eng_hand_config(others, 0, 0);
+  total = 0;
+  eng_retries = 0;
+  ttc_bcr_enable = 1'b0;
+  for (int run = 0; run < 4; run++) begin
+    checks_off();
+
+    // down until the engine pulses them, so that no link waiting for its turn is used
+    for (int l = 0; l < nl; l++) begin
+      if (!selected[l]) continue;
+      lk_rst_edges[l] = 4;
+      lk_rst_req[l]++;
+    end
+    wait_xings(3);
+    eng_prepare(selected);
+    wait_xings(4);
+    log_point($sformatf("admission probe run %0d", run));
+    log_check(1'b1);
+    eng_start(selected, 0);
+    eng_expect_fail(selected, RES_TIMEOUT, 0, -1);
+    eng_probe_admission(selected, $sformatf("run %0d", run), hits);
+    log_check(1'b0);
+    eng_check(selected, 0, 0, $sformatf("run %0d", run));
+    total += hits;
+  end
+  ttc_bcr_enable = 1'b1;
+  eng_retries = 3;
+  $display("calerr: %0d reads of ADMITTED 1 over %0d failed links, %s", total, 4 * count_links(selected),
+           cal_sel_words(selected));
+endtask
+
+// Corner cases of test_cal_corner on two links of each CAL_SEL word.
+task test_cal_corner_large();
+  linkset_t selected;
+  linkset_t others;
+  int picks[$];
+  int frames;
+  int wraps;
+  int on_eof[2];
+  int moves[4] = '{1, -1, -1, 1};
+  int offset_words;
+  int links[2];
+  int e;
+  longint lat_before[MAX_LINKS];
+  longint lat;
+  bit ok;
+  picks = '{1, num_barrel - 2, num_barrel, 63, 64, 95, 96, nl - 1};
+  selected = link_set(picks);
+  others = all_links() & ~selected;
+  for (int l = 0; l < nl; l++) lk_phase[l] = UI_PER_WORD * (l % 8) + ((l % 2 == 1) ? 1 : 19);
+  bring_up(16, 6, 0, 0, 1'b0);
+  log_check(1'b0);
+  eng_set_labels(others, eng_common_age);
+
+  // step 0 BCID at ORBIT_LEN - 2, ORBIT_LEN - 1 or 0, so the border falls on either side of the wrap
+  for (int l = 0; l < nl; l++) begin
+    if (!selected[l]) continue;
+    frames = predict_slot_age(l, 0, 4, 1'b0, ok, e);
+    lk_label[l] = pos_mod(-frames - (orbit_len - 2 + l % 3), orbit_len);
+    phase_cal[l] = lk_phase[l];
+    log_dc(l, 1'b1);
+  end
+  eng_hand_config(others, 0, 0);
+  log_point("engine calibration across the orbit wrap");
+  $display("corner: %s", cal_sel_words(selected));
+  log_check(1'b1);
+  eng_run(selected, 0, "wrap");
+  log_check(1'b0);
+  eng_check(selected, 0, 0, "wrap");
+  eng_check_untouched(others, "wrap");
+  check_arm_position(selected);
+  wraps = 0;
+  on_eof[0] = 0;
+  on_eof[1] = 0;
+  for (int l = 0; l < nl; l++) begin
+    if (!selected[l]) continue;
+    predict_engine(l, 0, 0);
+    if (pre_bcid[l][0][0] == orbit_len - 1 && pre_bcid[l][0][pre_border[l][0]] == 0) wraps++;
+    for (int d = 0; d < 8; d++) if (pre_arm[l][0][d] == 0) on_eof[(l < num_barrel) ? 0 : 1]++;
+    if (pre_border[l][0] > 0 && pre_arm[l][0][pre_border[l][0]-1] != 0)
+      tb_error($sformatf("link %0d: border %0d does not follow the pulse on the end-of-frame word", l,
+                         pre_border[l][0]));
+  end
+  $display("corner: %0d links cross the wrap at their border, pulse on the end-of-frame word %0d barrel and %0d endcap steps",
+           wraps, on_eof[0], on_eof[1]);
+  if (wraps == 0 || on_eof[0] == 0 || on_eof[1] == 0) tb_error("wrap or pulse on the end-of-frame word not reached");
+
+  // selected links on the common age, then latency moves both ways after PHY resets
+  for (int l = 0; l < nl; l++) begin
+    if (!selected[l]) continue;
+    lk_label[l] = pos_mod(lk_label[l] + reg_orbit + eng_common_age - cfg_bofs[l], reg_orbit);
+    cfg_bofs[l] = eng_common_age;
+  end
+  eng_operational(selected, eng_common_age);
+  for (int l = 0; l < nl; l++) log_dc(l, 1'b0);
+  links[0] = num_barrel - 2;
+  links[1] = 96;
+  log_check(1'b1);
+  wait_xings(4);
+  for (int i = 0; i < 2; i++) lat_before[links[i]] = last_latency(links[i]);
+  offset_words = 0;
+  foreach (moves[m]) begin
+    offset_words += moves[m];
+    log_point($sformatf("latency move %0d", offset_words));
+    for (int i = 0; i < 2; i++) begin
+      log_dc(links[i], 1'b1);
+      phy_reset(links[i], phase_cal[links[i]] + UI_PER_WORD * offset_words, 40, 0);
+    end
+    wait_xings(2);
+    wait_up(all_links(), 40, ok);
+    if (!ok) tb_error("links not up after a latency move");
+    wait_xings(3);
+    for (int i = 0; i < 2; i++) begin
+      log_dc(links[i], 1'b0);
+      lat = last_latency(links[i]);
+      if (lat != lat_before[links[i]] - longint'(offset_words) * WORD_FS)
+        tb_error($sformatf("link %0d moved by %0d words: latency %.3f ns, expected %.3f ns", links[i],
+                           offset_words, real'(lat) / 1e6,
+                           real'(lat_before[links[i]] - longint'(offset_words) * WORD_FS) / 1e6));
+    end
+    wait_xings(4);
+  end
+  log_check(1'b0);
 endtask

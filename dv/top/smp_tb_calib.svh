@@ -335,7 +335,7 @@ localparam int RES_LINK_ERRORS = 5;
 localparam int RES_TIMEOUT = 6;
 localparam int RES_PENDING = 7;
 
-int pre_result[MAX_LINKS][2];  // second index: E one edge early (link edge on the strobe edge)
+int pre_result[MAX_LINKS][2];  // second index: E on the other edge of an open link
 int pre_border[MAX_LINKS][2];
 int pre_delay[MAX_LINKS][2];
 int pre_offset_min[MAX_LINKS][2];
@@ -365,10 +365,18 @@ function longint slot_write_fs(int link, longint bunch, int word);
   return (8 * bunch + longint'(word) + 1) * WORD_FS + longint'(lk_phase[link]) * UI_FS;
 endfunction
 
+// A link edge on the strobe edge may take the pulse there in simulation, and one less than the
+// pulse path budget after it may take the pulse one edge later.
+localparam longint PULSE_BUDGET_FS = 64'd300_000;
+
+function bit pulse_edge_open(int link);
+  return longint'(pos_mod(lk_phase[link], UI_PER_WORD)) * UI_FS < PULSE_BUDGET_FS;
+endfunction
+
 // Frame age in crossings (reading crossing less sender crossing) of the slot read in cycle 0,
 // long after a pulse at a strobe edge, and whether the next frame of that slot has started
-// to overwrite it by the end of cycle 0.
-function int predict_slot_age(int link, int delay, int offset, bit early, output bit overlap,
+// to overwrite it by the end of cycle 0. With other_edge set, an open link takes its other edge.
+function int predict_slot_age(int link, int delay, int offset, bit other_edge, output bit overlap,
                               output int arm_position);
   int eof_pos;
   int whole;
@@ -381,7 +389,8 @@ function int predict_slot_age(int link, int delay, int offset, bit early, output
   eof_pos = (link < num_barrel) ? 3 : 5;
   whole = floor_div(lk_phase[link], UI_PER_WORD);
   part = pos_mod(lk_phase[link], UI_PER_WORD);
-  first_edge = ((part > 0 || early) ? 0 : 1) + 2 + longint'(delay);
+  first_edge = ((part > 0) ? 0 : 1) + 2 + longint'(delay);
+  if (other_edge && pulse_edge_open(link)) first_edge += (part > 0) ? 1 : -1;
   arm_bunch = longint'(floor_div(int'(first_edge) - eof_pos - whole + 7, 8));
   arm_position = 8 * int'(arm_bunch) + eof_pos + whole - int'(first_edge);
   read_xing = 16;

@@ -1042,12 +1042,19 @@ task run_test(input string name);
     "cal_corner": test_cal_corner();
     "cal_errors": test_cal_errors();
     "cal_large": test_cal_large();
+    "meta_phyreset": test_meta_phyreset(20, 1'b0);
+    "meta_pulse_path": test_meta_phyreset(20, 1'b1);
+    "meta_corner": test_meta_corner();
+    "cal_errors_large": test_cal_errors_large();
+    "cal_corner_large": test_cal_corner_large();
+    "cal_admission": test_cal_admission();
     "l1": test_l1(100);
     "l1_full": test_l1_full();
     "l1_reset": test_l1_reset();
     "l1_regs": test_l1_regs();
     "l1_large": test_l1(25);
     "l1_ovf": test_l1_ovf();
+    "l1_rate": test_l1_rate(150);
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
