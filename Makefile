@@ -119,7 +119,7 @@ include $(sort $(wildcard mk/*.mk))
         pnr ci format clean FORCE
 
 help:
-	@echo "targets: lint test elab coverage formal mutants synth synth-small pnr sweep sweep-cal sweep-cal-large ci format clean"
+	@echo "targets: lint test elab coverage formal mutants synth synth-small pnr gls sweep sweep-cal sweep-cal-large ci format clean"
 
 # LINT
 lint:
@@ -187,47 +187,8 @@ coverage:
 	  --exclusions dv/coverage/exclusions.txt $(addprefix --filelist ,$(foreach b,$(BUILDS),rtl/smp_$(b).f)) \
 	  $(TEST_TARGETS)
 
-# SYNTHESIS
-# Flop count of the receivers, buffers and monitors, then ORFS synthesis and
-# timing of the synthesized large build at both corners.
-FLOP_LIMIT := 80000
-FLOP_MODULES := smp_link_rx smp_sync_buf smp_frame_mon
-ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/$(1)/config.mk \
-            WORK_HOME=$(CURDIR)/$(BUILD)/$(2) SMP_ROOT=$(CURDIR)
-
-synth: synth-flops synth-timing
-
-synth-flops:
-	@$(PYTHON) scripts/flops.py --filelist rtl/smp_large.f $(addprefix --param ,$(PARAMS_large)) \
-	  --limit $(FLOP_LIMIT) --out $(BUILD)/synth/flops.txt $(FLOP_MODULES)
-
-# Cell count and area of a synthesized build: $(1) work folder, $(2) build.
-SYNTH_STAT = awk '/ cells$$/ { cells = $$1 } /Chip area for module/ { area = $$NF } \
-  END { if (cells == "" || area == "") { print "synth $(2): FAIL no cell count in $(1)"; exit 1 } \
-  printf "synth $(2): %d cells, %.0f um2\n", cells, area }' \
-  $(1)/reports/asap7/smp_$(2)/base/synth_stat.txt
-
-# The synthesized netlist is timed as it is. The floorplan step of the flow
-# adds nothing before placement but an hour of repair on the unbuffered reset
-# network of the large build, whose recovery is not timed before placement.
-synth-timing:
-	@test -d "$(FLOW_HOME)" || { echo "synth: FAIL FLOW_HOME does not name an OpenROAD-flow-scripts flow directory"; exit 1; }
-	$(call ORFS_MAKE,large,synth/orfs) synth
-	@$(call SYNTH_STAT,$(BUILD)/synth/orfs,large)
-	@bash scripts/sta.sh large $(BUILD)/synth/orfs synth $(BUILD)/synth/timing.txt
-
-# Synthesis of the small build alone, for its cell count before layout.
-synth-small:
-	@test -d "$(FLOW_HOME)" || { echo "synth: FAIL FLOW_HOME does not name an OpenROAD-flow-scripts flow directory"; exit 1; }
-	$(call ORFS_MAKE,small,synth-small/orfs) synth
-	@$(call SYNTH_STAT,$(BUILD)/synth-small/orfs,small)
-
-# LAYOUT
-# Stock ORFS flow on the small build, up to detailed routing.
-pnr:
-	@test -d "$(FLOW_HOME)" || { echo "pnr: FAIL FLOW_HOME does not name an OpenROAD-flow-scripts flow directory"; exit 1; }
-	$(call ORFS_MAKE,small,pnr/orfs) route
-	@bash scripts/sta.sh small $(BUILD)/pnr/orfs route $(BUILD)/pnr/timing.txt
+# SYNTHESIS AND LAYOUT
+# Targets synth, synth-small and pnr are defined in mk/pnr.mk.
 
 # CI
 # Each step must pass before the next one runs.

@@ -265,8 +265,15 @@ module smp_calib #(
   wire wr_sel = rbus_cal_wr && rbus_addr[9:2] == 8'd1;
   wire start_req = wr_cmd && rbus_wmask[SMP_CAL_CMD_START] && rbus_wdata[SMP_CAL_CMD_START];
   wire refuse_cfg = wr_cfg && (cal_busy || cfg_merged[SMP_CAL_CFG_OBSERVE_LSB+:8] == 8'd0);
-  wire refuse = refuse_cfg || (wr_sel && cal_busy) || (start_req && cal_busy);
   wire start = start_req && !cal_busy;
+
+  // The write strobe arrives late in the cycle, so the refusal is decoded
+  // from address and data first and gated by the strobe last.
+  wire refuse_cfg_data = cal_busy || cfg_merged[SMP_CAL_CFG_OBSERVE_LSB+:8] == 8'd0;
+  wire refuse_start = rbus_wmask[SMP_CAL_CMD_START] && rbus_wdata[SMP_CAL_CMD_START] && cal_busy;
+  wire refuse_any = (rbus_addr == A_CFG && refuse_cfg_data) ||
+      (rbus_addr[9:2] == 8'd1 && cal_busy) || (rbus_addr == A_CMD && refuse_start);
+  wire refuse = rbus_cal_wr && refuse_any;
 
   // ENGINE
   // Every wait has a timeout, and every other state is left in one cycle, so

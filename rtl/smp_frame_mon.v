@@ -111,8 +111,13 @@ module smp_frame_mon #(
   end
 
   // OUTPUTS
+  // The error events leave from the held check results in cycle 1, not from
+  // the CRC in cycle 0, so that the calibration engine does not sit at the
+  // end of the slot path.
+  localparam [3:0] EVENT_PHASE = 4'd1;
+
   assign fmn_frame_good = fmn_frame_good_r;
-  assign fmn_err_evt = fmn_check_evt;
+  assign fmn_err_evt = (tim_phase == EVENT_PHASE) ? fmn_check_q : 3'b000;
   assign fmn_sticky = fmn_sticky_r;
   assign fmn_bcid = {fmn_latch_valid_r, fmn_latch_ok_r, fmn_latch_bcid_r};
 

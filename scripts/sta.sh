@@ -1,66 +1,97 @@
 #!/usr/bin/env bash
 set -uo pipefail
 
-build=$1
+name=$1
 work=$(realpath -m "$2")
 stage=$3
 report=$(realpath -m "$4")
 root=$(pwd)
-config=${SMP_CONFIG:-$root/syn/$build/config.mk}
 flow=${FLOW_HOME:?FLOW_HOME is not set}
-results=$work/results/asap7/smp_$build/base
-logs=$work/logs/asap7/smp_$build/base
+results=$work/results/asap7/smp_$name/base
+logs=$work/logs/asap7/smp_$name/base
 mkdir -p "$(dirname "$report")"
 rm -f "$report"
+
+# A build has its own config, and a unit of the small build takes the shared
+# unit config.
+if [ -f "$root/syn/$name/config.mk" ]; then
+  config=$root/syn/$name/config.mk
+  unit=
+else
+  config=$root/syn/unit/config.mk
+  unit=$name
+fi
 
 case $stage in
   synth) odb=1_synth.odb ;;
   floorplan) odb=2_floorplan.odb ;;
   route) odb=5_route.odb ;;
+  final) odb=6_final.odb ;;
   *) echo "sta: FAIL unknown stage $stage"; exit 1 ;;
 esac
 if [ ! -f "$results/$odb" ]; then
-  echo "sta $build: FAIL $results/$odb missing"
+  echo "sta $name: FAIL $results/$odb missing"
   exit 1
 fi
+routed=0
+if [ "$stage" = route ] || [ "$stage" = final ]; then
+  routed=1
+fi
 
-# The ORFS open step loads the database, both corners and the stage SDC, then
-# takes our reports on standard input.
+# The ORFS open step loads the database, both corners, the stage SDC and, for
+# the final database, the extracted parasitics, then takes our reports on
+# standard input.
 echo "source $root/syn/sta.tcl" | SMP_STA_REPORT=$report SMP_STA_STAGE=$stage \
   make -C "$flow" DESIGN_CONFIG="$config" WORK_HOME="$work" \
-  SMP_ROOT="$root" GUI_TIMING=1 "open_$odb" > "${report%.txt}-paths.txt" 2>&1
+  SMP_ROOT="$root" SMP_UNIT="$unit" GUI_TIMING=1 "open_$odb" > "${report%.txt}-paths.txt" 2>&1
 status=$?
 
-if [ $status -ne 0 ] || [ "$(grep -c ' wns ' "$report" 2> /dev/null)" != 4 ]; then
-  echo "sta $build: FAIL no slack report (see ${report%.txt}-paths.txt)"
+if [ $status -ne 0 ] || [ "$(grep -c ' wns ' "$report" 2> /dev/null)" != 4 ] ||
+  [ "$(grep -c '^design ' "$report" 2> /dev/null)" != 3 ]; then
+  echo "sta $name: FAIL no slack report (see ${report%.txt}-paths.txt)"
   exit 1
 fi
+if [ $routed = 1 ] && [ "$stage" = final ] && ! grep -q 'read_spef' "${report%.txt}-paths.txt"; then
+  echo "sta $name: FAIL the final database was timed without extracted parasitics"
+  exit 1
+fi
+
 failed=0
 while read -r corner check _ wns _ tns; do
   # Hold is repaired after clock tree synthesis, so before it hold is only reported.
-  if [ "$stage" != route ] && [ "$check" = hold ]; then
-    echo "sta $build $stage $corner $check: INFO wns $wns ps, tns $tns ps (not checked before CTS)"
+  if [ $routed = 0 ] && [ "$check" = hold ]; then
+    echo "sta $name $stage $corner $check: INFO wns $wns ps, tns $tns ps (not checked before CTS)"
   elif awk "BEGIN { exit !($wns < 0) }"; then
-    echo "sta $build $stage $corner $check: FAIL wns $wns ps, tns $tns ps"
+    echo "sta $name $stage $corner $check: FAIL wns $wns ps, tns $tns ps"
     failed=1
   else
-    echo "sta $build $stage $corner $check: PASS wns $wns ps, tns $tns ps"
+    echo "sta $name $stage $corner $check: PASS wns $wns ps, tns $tns ps"
   fi
-done < "$report"
+done < <(grep ' wns ' "$report")
+
+# A count that must be zero: $1 step, $2 count, $3 what it counts, $4 where it comes from.
+check_zero() {
+  if [ -z "$2" ]; then
+    echo "sta $name $1: FAIL no count of $3 in $4"
+    failed=1
+  elif [ "$2" -ne 0 ]; then
+    echo "sta $name $1: FAIL $2 $3"
+    failed=1
+  else
+    echo "sta $name $1: PASS 0 $3"
+  fi
+}
+
+unconstrained=$(awk '$1 == "unconstrained" { print $2 }' "$report")
+check_zero "$stage" "$unconstrained" "unconstrained endpoints" "$report"
 
 # ROUTING
-if [ "$stage" = route ]; then
+if [ $routed = 1 ]; then
   drc=$(grep -hoE 'Number of violations = [0-9]+' "$logs"/5_2_route.log 2> /dev/null | tail -1 | grep -oE '[0-9]+$')
-  if [ -z "$drc" ]; then
-    echo "sta $build route: FAIL no DRC count in $logs/5_2_route.log"
-    failed=1
-  elif [ "$drc" -ne 0 ]; then
-    echo "sta $build route: FAIL $drc DRC violations"
-    failed=1
-  else
-    echo "sta $build route: PASS 0 DRC violations"
-  fi
-  echo "route DRC $drc" >> "$report"
+  unrouted=$(awk '$1 == "route" && $2 == "unrouted" { print $3 }' "$report")
+  check_zero route "$drc" "DRC violations" "$logs/5_2_route.log"
+  check_zero route "$unrouted" "unrouted nets" "$report"
+  echo "route drc $drc" >> "$report"
 fi
 
 exit $failed

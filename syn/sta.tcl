@@ -1,5 +1,5 @@
 # Resets are not buffered before placement, so earlier stages time data pins only.
-if {$::env(SMP_STA_STAGE) ne "route"} {
+if {$::env(SMP_STA_STAGE) ne "route" && $::env(SMP_STA_STAGE) ne "final"} {
   set sta_recovery_removal_checks_enabled 0
 }
 
@@ -11,6 +11,48 @@ foreach corner {WC BC} {
     set tns [sta::total_negative_slack -$min_max -corner $corner]
     puts $report [format "%s %s wns %.1f tns %.1f" $corner $check $wns $tns]
   }
+}
+
+# Size from the database: instances, their area and the share of the core.
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set cells 0
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP" || [$master getType] eq "ENDCAP"} {
+    continue
+  }
+  incr cells
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+puts $report [format "design cells %d" $cells]
+puts $report [format "design area %.1f" $cell_area]
+puts $report [format "design utilization %.1f" \
+  [expr {$core_area > 0 ? 100.0 * $cell_area / $core_area : 0.0}]]
+
+# Endpoints without a clock or an output delay.
+sta::redirect_string_begin
+check_setup -unconstrained_endpoints
+set check_text [sta::redirect_string_end]
+set unconstrained 0
+regexp {There (?:is|are) ([0-9]+) unconstrained endpoint} $check_text -> unconstrained
+puts $report [format "unconstrained %d" $unconstrained]
+
+# Signal nets with more than one pin and no wire.
+if {$::env(SMP_STA_STAGE) eq "route" || $::env(SMP_STA_STAGE) eq "final"} {
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] ne "SIGNAL" && [$net getSigType] ne "CLOCK" && [$net getSigType] ne "RESET"} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] > 1 && [$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  puts $report [format "route unrouted %d" $unrouted]
 }
 close $report
 
@@ -25,8 +67,12 @@ foreach corner {WC BC} {
 # WORST SETUP ENDPOINT OF EACH UNIT
 # Flattened names keep the instance path, so a unit is the cells under its
 # instance name. The slot path of the links ends in the frame monitors.
-foreach unit {u_sort u_mult u_overlap u_cand_dec u_out_fmt u_regs u_timing u_calib u_l1
-              g_link*.u_link.u_mon g_link*.u_link.u_sbuf g_link*.u_link.u_rx} {
+set units {}
+if {$::env(SMP_UNIT) eq ""} {
+  set units {u_sort u_mult u_overlap u_cand_dec u_out_fmt u_regs u_timing u_calib u_l1
+              g_link*.u_link.u_mon g_link*.u_link.u_sbuf g_link*.u_link.u_rx}
+}
+foreach unit $units {
   set cells [get_cells -quiet "${unit}*"]
   puts "unit $unit: [llength $cells] cells"
   if {[llength $cells] > 0} {
