@@ -119,6 +119,65 @@ Trigger path schedule
 The small build has a 12-level slice network, so its first output word
 leaves in cycle 17.
 
+Sorter proof
+~~~~~~~~~~~~
+
+``make formal-sort`` proves ``smp_sort`` with 6 keys per slice and 4
+outputs, so 24 candidates to 4. At this size the slice network is Batcher's
+merge exchange and the merges are the same odd-even merge by formula. The
+harness ``formal/sort/smp_sort_fv.sv`` gives the design a new candidate set in
+every crossing, with free pT codes and payloads. The index of a candidate is
+fixed by its position, so keys are unique as the decoder makes them, and
+outside the slice cycles the input carries free records. From crossing 1 on
+it checks in every cycle that the final register:
+
+- holds its keys in descending order (``a_sorted``),
+- repeats no non-zero key (``a_unique``),
+- holds only empty records and records of its own crossing (``a_drawn``),
+- leaves out no candidate of that crossing that ranks above its last record
+  (``a_complete``),
+- changes only in the first cycle of a crossing (``a_hold``).
+
+The proof is by k-induction (``smtbmc`` with bitwuzla), so it holds in every
+crossing. Helper invariants check each place where one network hands its
+result to the next, so the induction step needs only the last four cycles of
+input. We run it at depth 14 so that the base case reaches the first output,
+and a fault there gives a trace instead of a failed step. A cover task reaches
+a full output list in crossing 1. ``make formal-sort`` took 1 min 51 s on a
+loaded 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - States that
+     - Run in simulation by ``smp_sort_chk``
+   * - ``a_slice``
+     - the slice network output in cycle 5 + k is the selection of slice k
+     - ``a_slice``, against the input of ``SLICE_LAT`` cycles before
+   * - ``a_pair``
+     - the pair merge output in cycles 7 and 9 is the selection of slices 0
+       and 1, and of slices 2 and 3
+     - ``a_pair``
+   * - ``a_held``
+     - the pair hold register holds the selection of slices 0 and 1 from its
+       first load on
+     - ``a_held``
+   * - ``a_pair_load``, ``a_top_load``
+     - the load enables are set only in the cycles that end with their
+       load edges (7 and 10)
+     - ``a_pair_load``, ``a_top_load``
+   * - ``a_phase``, ``a_reset``, ``a_held_set``
+     - the harness phase counter and its copy of the set are consistent
+     - none, they hold harness registers only
+
+A selection in the table has the meaning of the four properties above, for
+the candidates named. The checker takes the candidates of each slice from a
+history of the slice input, so the same invariants run in ``test-sort-large``,
+``test-sort-small`` and every top-level test. The proof leaves out the tables
+of the full sizes (checked by ``test-sort-tables``), resets after the first
+one and a phase counter that stops.
+
 Link path
 ---------
 
@@ -134,6 +193,77 @@ specification).
 Every per-link flip-flop lives in ``smp_link_rx``, ``smp_sync_buf`` or
 ``smp_frame_mon``, including the reset synchronizer and all synchronizers,
 so the flip-flop count of ``make synth`` covers the whole link path.
+
+Buffer proof
+~~~~~~~~~~~~
+
+``make formal-sync-buf`` proves for a barrel and an endcap link that no
+write reaches the slot being read from the strobe edge to the edge that ends
+cycle 4, for every read offset in the usable window (``a_no_meet``). The
+harness ``formal/sync_buf/smp_sync_buf_fv.sv`` steps in 1/88 of a crossing,
+eight steps per system cycle and eleven per link word. The system clock and the
+phase are decoded from the step within the crossing, and the link clock and
+word position from the same step shifted by a free constant, so every
+relative phase is covered and both clocks keep their ratio. Both domains
+leave reset after 12 steps, the pulse is requested in crossing 0, and the
+slot model returns its write address, write enables and read address.
+
+The write delay d, the link phase and the offset are free constants. The
+offset is given as the number n of crossings from the pulse to the read of
+slot 0. Edge E is the first link edge that samples the pulse, and a further
+free bit lets that first sample resolve low, as a metastable synchronizer
+may. The assumptions keep n within the usable window of the specification
+and the first end-of-frame word at position j = 2 to 4 after E + 2 + d, the
+calibrated position and one word either way.
+
+The proof is by k-induction at depth 1 (``smtbmc`` with yices), so it holds in
+every crossing after the pulse. The helper invariants give each register of
+the pointer paths as a function of the time base and the constants:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - States that
+     - Run in simulation by ``smp_sync_buf_chk``
+   * - ``a_sync_meta``, ``a_sync_q``, ``a_pulse_seen``
+     - the three registers of the pulse path hold the pulse as sampled at
+       the last three link edges
+     - ``a_pulse_sample`` (the first register takes an input that was
+       stable for half a word), ``a_pulse_shift``
+   * - ``a_arm_count``
+     - the arm count is 8 + d less the words since the edge that loaded it,
+       until the write side starts
+     - ``a_arm_count``
+   * - ``a_run``
+     - the write side runs from the end of the end-of-frame word at
+       E + 2 + d + j on
+     - ``a_run``
+   * - ``a_wr_ptr``
+     - the write pointer counts the end-of-frame words since the start,
+       modulo 8
+     - ``a_wr_count``
+   * - ``a_rd_ptr``
+     - the read pointer is the offset plus the strobes since the alignment
+       strobe
+     - ``a_rd_count``
+   * - ``a_time``, ``a_count``
+     - the harness time base is in range
+     - none, they hold harness registers only
+
+Both pointers are thus tied to the strobe count, and the pointer distance in
+every later crossing is the one the tool checks. The checker counts link
+words and strobes instead of the time base, because simulation may stop a
+clock or reset one domain in traffic. Cover tasks reach both ends of j, the
+metastable first sample and the oldest offset of the largest delay. In
+``make formal-sync-buf`` the proofs take seconds and the covers, which must
+run from reset to the first write, about five minutes.
+
+The proof leaves out lock loss, link resets after the first, a second pulse
+and clock stops. The link clock runs at exactly eight words per crossing in
+steps of 1/88 of a crossing. Widening the window by one crossing at either
+end, letting j reach 1 or 5, or extending the read into cycle 5 each makes
+the proof fail at ``a_no_meet``, the property itself.
 
 Calibration engine
 ------------------
@@ -264,14 +394,21 @@ data memory (``fakeram7_64x256``, two columns in the large build), at
 flop FIFO with three pointers: push on accept, copy and pop when the last beat
 is issued. The readout waits until an event is copied, then issues one beat
 per cycle in which the copy does not write. A memory beat is read, formed by
-the multiplexer in the next cycle and placed in a two-entry output stage.
-Unwritten records and the header need no read.
+the multiplexer in the next cycle and placed in a three-entry output queue
+whose entry 0 drives the port. Unwritten records and the header need no read,
+so they are issued in copy cycles too.
 
-We issue a beat only while at most one entry of the output stage is taken or
-in flight, so ``ro_tready`` never reaches the memory address. The cost is a
-peak rate of two beats in three cycles.
+We issue a beat only while at most two entries of the queue are taken or in
+flight. The decision uses registered state alone, so ``ro_tready`` never
+reaches the memory control, and the beat that lands one cycle after its read
+always finds a free entry. With ``ro_tready`` high one entry holds the beat
+on the port and one the beat in flight, so issue never waits for room and the
+stream carries one beat per cycle. The only gaps are the cycles in which the
+copy writes the data memory, each of which shows two cycles later at the
+port. Two entries would be enough for correctness but give two beats in three
+cycles, because the room test cannot see the transfer of the same cycle.
 
-The checker ``smp_l1_chk`` holds the stream, FIFO, copy-schedule and
+The checker ``smp_l1_chk`` holds the stream, FIFO, copy-schedule, rate and
 busy assertions, and the readout properties below as concurrent assertions
 with full 24-bit event numbers, run by ``make test-l1``.
 
@@ -293,7 +430,9 @@ rules alone. In every cycle after reset it checks that:
   ``a_header_not_last``),
 - the stored count of the unit equals the reference and stays at or below 8,
   and the events still waiting for their header never outnumber it
-  (``a_stored_match``, ``a_stored_bound``, ``a_shadow_bound``).
+  (``a_stored_match``, ``a_stored_bound``, ``a_shadow_bound``),
+- ``ro_tvalid`` is high two cycles after a cycle in which a copied beat was
+  left to issue and the copy did not write the data memory (``a_rate``).
 
 At most 8 events wait, so four bits of event number tell them apart. An event
 that was skipped or sent twice would give a header with the wrong number, so
@@ -301,11 +440,11 @@ together these say that accepted events leave in L1A order, none lost or
 duplicated, and that busy is asserted before the derandomizer fills.
 
 The proof is by k-induction (``smtbmc`` with yices, depth 4), so it holds
-for every reachable state and not only for a bounded run. It needs 28
+for every reachable state and not only for a bounded run. It needs 27
 invariants, each one boolean expression over registered state, that tie the
 reference to the descriptor FIFO pointers, the copy state, the issue
-counters and the three places a beat can wait (in flight, output register,
-skid register). Two cover tasks show that the cases the properties speak of
+counters and the four places a beat can wait (in flight and the three queue
+entries). Two of them are written once per held beat. Two cover tasks show that the cases the properties speak of
 are reached.
 
 .. list-table::
@@ -319,7 +458,7 @@ are reached.
    * - ``prove``
      - k-induction
      - 4
-     - the nine properties and 28 invariants, small build
+     - the ten properties and 27 invariants, small build
      - proven
    * - ``large``
      - k-induction
@@ -356,3 +495,117 @@ are reached.
   proved, only that nothing wrong leaves.
 
 L1A and ECR are free in every cycle, more often than the TTC allows.
+
+Synthesis and layout
+--------------------
+
+The small build synthesizes to about 179,000 ASAP7 cells, far past the
+40,000 cells up to which a block is laid out whole, so ``make pnr`` lays it
+out unit by unit. Every module that ``smp_top`` instantiates is one ORFS run from
+``syn/unit/config.mk``, which picks the module and its small-build parameters
+by the make variable ``SMP_UNIT``, and every run reads the one constraint file
+``syn/unit/unit.sdc``. Links of one type are the same netlist, so one barrel
+and one endcap link stand for the 24 links. No unit passes 40,000 cells, so
+none is split further.
+
+Clocks are those of the block (``clk_sys`` at 440 MHz, ``lnk_clk`` at
+320 MHz), with the same uncertainty and the same crossing exceptions. A port
+that is also a port of ``smp_top`` keeps its board budget of 30% of the
+period, with a minimum delay of 5%.
+
+Unit port budgets
+~~~~~~~~~~~~~~~~~
+
+Every signal between two units is given one time on its net in ``smp_top``,
+as a share of the system period after the launching edge. The driving unit
+must bring the signal to its output port 5% of the period earlier, which pays
+for the gates of ``smp_top`` between units and for the wire. The receiving
+unit takes the signal at that time. Because a net has one time, units that
+meet their ports keep every joined path inside one period, through any number
+of units, as long as every unit sees the clock edge at the same time (see
+below). The times follow the logic the block has on each path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Time
+     - Signals
+     - Reason
+   * - 25%
+     - every signal not listed below
+     - launched by a register of the driving unit
+   * - 45%
+     - ``lnk_up``, ``lnk_status``, ``lnk_align_req``, ``lnk_ok``,
+       ``cal_active``, ``cal_align_req``, ``cal_cfg_*``, ``ovl_veto``
+     - decoded in the same cycle from state or from another unit
+   * - 60%
+     - ``lnk_rd_cand``, ``rbus_ovl_rdata``
+     - the receiver only selects or compares them
+   * - 65%
+     - ``reg_align_req``, ``reg_snap_req``, ``reg_cnt_clr``,
+       ``reg_sticky_clr``, ``rbus_*_wr``
+     - decoded from the APB access phase, whose inputs arrive at 30%
+   * - 70%
+     - ``rbus_cal_rdata``, ``rbus_l1_rdata``, ``rbus_ovl_wdata``,
+       ``tim_align_req``
+     - read-back, the overlap table write data that merges it, and the
+       alignment request that collects the register requests
+   * - 80%
+     - ``lnk_err_evt``, ``rbus_cal_refuse``, ``rbus_l1_refuse``
+     - the receiver only selects and registers them
+
+These times are counted from the clock edge as it reaches a register of the
+unit itself (``-reference_pin``), not from its clock port. The clock tree of
+``smp_top`` balances the insertion delay of every unit, so a neighbouring
+unit sees the edge at that time too. Timed from the clock port, every input of
+the sorter (about 200 ps of insertion delay at the fast corner) needed a chain
+of hold buffers.
+
+For hold, a driver keeps every unit output for at least 20 ps after the edge,
+less than the clock-to-output time of a register at the fast corner, and a
+receiver counts on exactly that. The system reset of a unit comes from
+the reset synchronizer of ``smp_top`` and is timed as a 25% signal, with
+recovery and removal checked on the routed design.
+
+Two crossing limits of the block are split between units:
+
+- The alignment pulse keeps its 300 ps from the pulse register in
+  ``smp_timing`` to the first synchronizer register of each link. The timing
+  unit gets 175 ps to its port, 50 ps are left for the wire, and the link gets
+  75 ps from its port.
+- The slot path keeps its limit of 1,772 ps from the slot registers. Inside
+  ``smp_link`` the limit applies up to the output port, less the output
+  delay of ``lnk_rd_cand``. The frame error events (``lnk_err_evt``) leave
+  from the held check results in cycle 1, so the calibration engine is not
+  at the end of the slot path.
+- Neither crossing has a hold check, because it joins unrelated clocks. The
+  pointer distance and the synchronizer cover them.
+
+Floorplan
+~~~~~~~~~
+
+``syn/unit/config.mk`` sets the core utilization and placement density per
+unit. Most units are registers with short paths and are placed at 50% and a
+density of 0.60. The calibration engine and the overlap removal are wide
+multiplexers and compare trees whose routing is the limit, so they start at
+40% and 0.55. The register file (2,102 ports) and the candidate decoder
+(1,923 ports) are bound by their pins, not their cells. Their cores are sized
+at 25% and 10% so that the die edge holds every pin two tracks apart. The
+level-1 unit starts at 35% to leave room for its two macros and their halos.
+
+Because the units are laid out alone, these utilizations say nothing about
+the area of the block. The area that counts is the cell area of synthesis,
+which ``make synth`` and ``make synth-small`` report per unit.
+
+What the unit runs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Paths between units are timed only in ``make synth``, on the synthesized
+  large build before placement. The budgets above are what keeps them inside
+  one period after layout.
+- The clock tree of ``smp_top`` is not built. The budgets assume that it
+  brings the edge to the registers of every unit at the same time, and any
+  skew between units comes off the 5% left for the wire.
+- The reset synchronizer of ``smp_top`` (``u_sys_rst_sync``, two registers)
+  and the gates between units (the OR of the alignment requests and the
+  admission AND) belong to no unit and are not laid out.

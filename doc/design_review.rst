@@ -5,7 +5,9 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and recomputed its
 budgets. A second review of the plan and the requirements added the cases
 R-1 to R-5, and reviews of the landed RTL and of the calibration and
-level-1 work added R-6 to R-9. Every finding below changed the plan or the
+level-1 work added R-6 to R-9. A review of the readout, the APB response,
+the synchronizer resolution, the large-build calibration tests and the
+bounded proofs added R-10 to R-15. Every finding below changed the plan or the
 specification, and each row names the test or run that covers it.
 
 .. list-table::
@@ -213,3 +215,82 @@ specification, and each row names the test or run that covers it.
        flags only for a link still up then (3 flops per link).
      - ``test-top-cal-phyreset`` (20 PHY resets per link in both modes),
        ``test-link`` (flag timing and W1C against a set)
+   * - R-10
+     - With ``ro_tready`` held high the readout sent at most two beats in
+       three cycles. The two-entry output stage issued a beat only while at
+       most one entry was taken or in flight, and its room test cannot see
+       the transfer of the same cycle, so every third cycle was empty.
+     - medium
+     - A three-entry output queue. A beat is issued while at most two
+       entries are taken or in flight, decided from registered state only,
+       so ``ro_tready`` still reaches no memory control. The specification
+       states when a beat must be offered, the copy cycles (3 to ``2W + 2``
+       of crossing ``t + 1``) and the first header cycle.
+     - ``test-l1`` (rate rule in every cycle, six segments with
+       ``ro_tready`` held high), ``test-top-l1-rate`` and the offer rule in
+       every level-1 top-level target, ``a_rate`` in ``smp_l1_chk`` and
+       ``formal-l1``
+   * - R-11
+     - ``apb_pslverr`` was decoded in the access cycle from the refusal
+       rules, through the link multiplexer and the refusals of the
+       calibration and level-1 units, and driven to the port without a
+       register, and ``apb_pready`` came from ``apb_psel`` and
+       ``apb_penable`` in the same cycle. The port timing then depended on
+       the master's input delay and on the slowest refusal rule.
+     - medium
+     - Every transfer has exactly one wait state. A write is applied at the
+       end of its first access cycle, and ``PREADY`` and ``PSLVERR`` are
+       registered at that edge, so every output of the block leaves from a
+       register. A transfer whose setup phase fell into reset has two wait
+       states after the release.
+     - ``test-regs`` (cycle-exact monitor, reset in either access cycle),
+       ``smp_apb_chk`` (``a_outputs_registered``, ``a_one_wait``,
+       ``a_two_waits_after_reset``) in every top-level test
+   * - R-12
+     - Simulation resolves a sample on a clock edge one fixed way, so the
+       calibration border and the pulse path were never run with the other
+       resolution of the pulse synchronizer.
+     - medium
+     - A simulation model of ``smp_sync``, picked by the testbench file list,
+       takes an input that changed within a stated window before the
+       capturing edge old or new at random from the seed. The calibration
+       tests run on it and fail unless the pulse synchronizers resolved both
+       ways during calibration and in operation.
+     - ``test-top-meta-sweep``, ``test-top-meta-phyreset``,
+       ``test-top-meta-corner``, ``test-top-meta-pulse-path``,
+       ``sweep-cal-meta`` in ``make sweep-cal``
+   * - R-13
+     - The engine's error, reset and corner cases ran on the small build
+       only, while the large build's view of the link status has a second
+       register stage and spreads its links over four ``CAL_SEL`` words. A
+       status bit taken one stage late, or a link index wrong past word 0,
+       would pass every engine test.
+     - medium
+     - Large-build targets select links in all four words and run the
+       missing-BCR timeout, an idle line, a link in reset, a stopped clock,
+       code errors, software settings over every result code, ``rst_sys_n``
+       in a run with accesses in the first cycle after it, a run with the
+       timing unit stopped, the BCID wrap and the pulse on the end-of-frame
+       word.
+     - ``test-top-cal-errors-large``, ``test-top-cal-corner-large``
+   * - R-14
+     - A link that fails its calibration gets ``MASK`` in the engine's last
+       cycle on it, but the registered admission was rebuilt from the old
+       ``MASK`` one cycle later. In the cycle after the engine let go,
+       ``ADMITTED`` read 1 and the link could be admitted to the trigger for
+       one crossing when that cycle was the admission sample.
+     - high
+     - The registered admission is held low while the engine holds the link,
+       so it is rebuilt from the new ``MASK``.
+     - ``test-top-cal-admit``, ``test-top-cal-admit-large`` (``LNK_STATUS``
+       of the link under calibration read every third cycle)
+   * - R-15
+     - The sorter and buffer proofs were bounded, and the buffer proof argued
+       by hand that later crossings repeat the checked pointer distance.
+     - low
+     - Both proofs are unbounded by k-induction with helper invariants that
+       give the slice and pair registers and the pointer-path registers as
+       functions of the strobe count and the time base. Each helper invariant
+       that speaks about the design also runs as concurrent SVA.
+     - ``formal-sort``, ``formal-sync-buf``, ``smp_sort_chk`` and
+       ``smp_sync_buf_chk`` in the unit and top-level tests

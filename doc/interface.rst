@@ -454,19 +454,30 @@ Stopped clock
 Minimum-latency offsets
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The pulse is launched at strobe edge ``t0``. The first synchronizer register
-takes it at ``E``, with ``t0 < E <= t0 + T_w`` (``T_w`` = 3.125 ns). The pulse
-path is constrained to 0.30 ns, and that delay is charged to the slot path
-below, so the bins are taken from ``t0``. A metastable first sample moves
-``E`` by one edge and the arming word by one window position, but not the
-frame itself.
+The pulse is launched at strobe edge ``t0`` and reaches the first
+synchronizer register of every link within the pulse path budget ``B`` =
+0.30 ns, which includes the setup time of that register (see Clock-domain
+crossings). A link edge ``B`` or more after ``t0`` therefore takes the pulse.
+An earlier edge may take it or leave it to the next edge. The first edge
+``E`` that samples the pulse high lies in ``t0 < E <= t0 + T_w`` (``T_w`` =
+3.125 ns), or in ``t0 + T_w < E < t0 + T_w + B`` for a link edge less than
+``B`` after ``t0`` that leaves the pulse to the next edge. The bins below are
+taken from ``t0``, and the budget is charged to the slot path. A metastable
+first sample moves ``E`` by one edge and the arming word by one window
+position, but not the frame itself.
 
 Write-side calibration (see Calibration) leaves the arming end-of-frame word
-at window position ``j = 3`` for every link phase. The frame written to slot 0
-then has its end-of-frame word written at ``E + (14 + d) * T_w``, that is in
-the closed bin ``(t0 + (14 + d) * T_w, t0 + (15 + d) * T_w]``. A PHY reset
-moves it by one word either way, to ``j = 2`` or ``j = 4``, which stays inside
-the window. The minimum-latency offset reads slot 0 at the earliest strobe
+at window position ``j = 3`` of the ``E`` seen in its border step, for every
+link phase. The frame written to slot 0 then has its end-of-frame word
+written at ``E + (14 + d) * T_w``, that is in the bin
+``(t0 + (14 + d) * T_w, t0 + (15 + d) * T_w]``, or less than ``B`` past its
+late edge when calibration saw ``E`` one edge late. A link that saw the late
+edge stores a ``WR_DELAY`` one lower, modulo 8, for the same frame. Both
+results are correct. They differ in ``RD_OFFSET`` when one of the two delays
+is 0, and the late result reads one crossing younger (``BCID_OFS`` one lower)
+when its delay is 0 and the other is 1. A PHY reset moves the arming word by
+one word either way, to ``j = 2`` or ``j = 4``, which stays inside the
+window. The minimum-latency offset reads slot 0 at the earliest strobe
 edge not before the late edge of the bin plus one word period,
 ``t0 + (16 + d) * T_w``, with no further term for the synchronizer because the
 bin already contains it. With ``n`` crossings from ``t0`` to that strobe,
@@ -488,48 +499,60 @@ crossing that reads the slot (``T_sys`` = 2.273 ns after the strobe edge).
    * - 0
      - 2
      - 6
-     - 5.40 to 8.52
-     - 2.27 to 11.65
+     - 5.10 to 8.52
+     - 1.97 to 11.65
    * - 1
      - 3
      - 5
-     - 27.27 to 30.40
-     - 24.15 to 33.52
+     - 26.97 to 30.40
+     - 23.85 to 33.52
    * - 2
      - 3
      - 5
-     - 24.15 to 27.27
-     - 21.02 to 30.40
+     - 23.85 to 27.27
+     - 20.72 to 30.40
    * - 3
      - 3
      - 5
-     - 21.02 to 24.15
-     - 17.90 to 27.27
+     - 20.72 to 24.15
+     - 17.60 to 27.27
    * - 4
      - 3
      - 5
-     - 17.90 to 21.02
-     - 14.77 to 24.15
+     - 17.60 to 21.02
+     - 14.47 to 24.15
    * - 5
      - 3
      - 5
-     - 14.77 to 17.90
-     - 11.65 to 21.02
+     - 14.47 to 17.90
+     - 11.35 to 21.02
    * - 6
      - 3
      - 5
-     - 11.65 to 14.77
-     - 8.52 to 17.90
+     - 11.35 to 14.77
+     - 8.22 to 17.90
    * - 7
      - 3
      - 5
-     - 8.52 to 11.65
-     - 5.40 to 14.77
+     - 8.22 to 11.65
+     - 5.10 to 14.77
 
-The worst case is 33.52 ns, inside the 35 ns limit of the requirements. With a
-PHY one word late and ``d = 0``, the end-of-frame word can be written right at
-the strobe edge, so it must be captured correctly at the next ``clk_sys``
-edge. The slot-to-system constraint below guarantees that.
+The low ends include an ``E`` one edge late. The worst case is 33.52 ns,
+inside the 35 ns limit of the requirements.
+
+At calibration the end-of-frame word is written at least one word period
+before the strobe edge that reads it, less ``B`` when ``E`` came one edge
+late. With a PHY one word late and ``d = 0`` it can therefore be written up
+to ``B`` after that strobe edge, into the slot being read. This is the only
+write that may meet the slot being read. Nothing takes the slot at the strobe
+edge itself, the first capture is at the end of cycle 0, and the
+slot-to-system constraint below leaves ``B`` of the system period for this
+write, so the word is still captured correctly. The margin of one word period
+is thus kept against that capture, which is what a PHY shift of one word
+needs. Keeping it against the strobe edge as well would move the ``d = 0`` row
+to ``n = 3`` and its worst case to 36.65 ns, over the limit. Any other write
+to the slot being read in cycles 0 to 4, including an end-of-frame word
+written later than ``B`` after the strobe edge, is a fault.
 
 The slot being read is rewritten eight crossings after it was written, from
 its first data word on. Offsets are usable only while that rewrite, with the
@@ -656,8 +679,8 @@ Overlap removal
    ``roi == ROI_B``, the candidate with the lower ``pt`` is vetoed. On equal
    ``pt`` the one with the higher index is vetoed. Pairs are evaluated
    independently, so a vetoed candidate still vetoes. Vetoed candidates are
-   neither sorted nor counted. A table write takes effect from the next
-   cycle 0 after it completes.
+   neither sorted nor counted. A table write is used from the first cycle 0
+   at or after its completing cycle.
 
 Boundary list
    With ``HB = NUM_BARREL/2`` and ``HE = NUM_ENDCAP/2`` sectors per side,
@@ -757,20 +780,26 @@ Register file
 APB4 slave on ``clk_sys`` with 32-bit registers at byte addresses;
 ``PADDR[1:0]`` is ignored.
 
-- A write completes without wait states. A read has exactly one wait state
-  (``PREADY`` low in the first access cycle), and ``PRDATA`` is registered.
+- Every transfer has exactly one wait state. ``PREADY`` is low in the first
+  access cycle and high in the second, which completes the transfer. A write
+  is applied, and read data is sampled, at the clock edge that ends the first
+  access cycle, so the completing cycle already sees the written value. An
+  accepted ``LNK_CFG`` write reaches the link configuration one cycle later,
+  at the edge that ends the completing cycle.
+- ``PRDATA``, ``PREADY`` and ``PSLVERR`` are driven straight from registers.
 - ``PSTRB`` selects the bytes written. A byte with its strobe low keeps its
   value, and is not cleared in a W1C register or taken as a command. A write
   with every strobe low changes nothing, so it does not clear ``LNK_COUNT``.
-- ``PSLVERR`` is asserted with ``PREADY`` for a refused write only. A refused
-  write changes nothing. Reads never fail.
+- ``PSLVERR`` is high only in the completing cycle of a refused write,
+  together with ``PREADY``. A refused write changes nothing. Reads never fail.
 - Addresses not listed, and link or table entries beyond the build's size,
   read zero and ignore writes without error. Writes to read-only fields are
   ignored.
 - ``PPROT`` is ignored. ``PRDATA`` keeps the last read value between reads.
-- A transfer whose setup phase fell into reset is served after the release
-  with one extra wait state (a write completes in its second access cycle, a
-  read in its third).
+- A transfer whose setup phase fell into reset takes its address in its
+  first access cycle after the release and then has two wait states. It is
+  applied or sampled at the end of its second access cycle after the release
+  and completes in its third.
 - ``irq`` is the registered OR of ``IRQ_STATUS & IRQ_MASK``.
 
 Global registers
@@ -1066,7 +1095,8 @@ Requests that meet
        checked on every ``LNK_CFG`` write, even one that keeps ``BCID_OFS``.
        ``ORBIT_LEN`` writes do not check the links.
    * - Overlap table write and its use in cycle 0
-     - The write takes effect from the next cycle 0 after it completes.
+     - The write is used from the first cycle 0 at or after its completing
+       cycle.
    * - APB write of ``LNK_CFG`` and a calibration engine write of the same
        link in the same cycle
      - The APB write wins, and the engine's write of that cycle is lost.
@@ -1308,6 +1338,12 @@ is not stored, its event number is used up, ``L1_OVF`` counts it,
 ``L1_STICKY.OVERFLOW`` is set, and the next stored event carries the
 ``LOST`` flag.
 
+The window of an L1A in crossing ``t`` is written into the derandomizer
+data memory in cycles 3 to ``2W + 2`` of crossing ``t + 1``, two cycles per
+record, where ``W`` is the window of that L1A. These are the *copy cycles*
+of the event, 2, 4 or 6 of them. The event is *copied* from cycle ``2W + 3``
+of crossing ``t + 1`` on. A refused L1A has no copy cycles.
+
 ``busy`` is a register. In each cycle it is high when, at the end of the
 previous cycle, the stored events numbered at least ``L1_CFG.BUSY_THR`` (1 to
 7) or ``L1_STATUS.FILLED`` was clear. ``FILLED`` is cleared by reset and
@@ -1332,6 +1368,22 @@ on its last beat. The handshake is AXI4-Stream: a beat transfers in a cycle
 with ``ro_tvalid`` and ``ro_tready`` both high, ``ro_tvalid`` never drops
 and ``ro_tdata``/``ro_tlast`` never change while a beat waits, and
 ``ro_tvalid`` is low in reset.
+
+Beats are offered at one per cycle. Let ``n`` be the number of beats
+transferred since reset before cycle ``c``. Then ``ro_tvalid`` is high in
+cycle ``c`` whenever, in cycle ``c - 2``, the events copied by then have
+more than ``n`` beats in all, unless cycle ``c - 2`` is a copy cycle and the
+next beat (beat ``n + 1``) is a record beat of a written record. It is low
+when they have ``n`` beats or fewer. This holds for any ``ro_tready``. With
+``ro_tready`` held high a beat therefore transfers in every cycle while
+copied beats remain, and each copy cycle can cost at most one beat, so a copy
+costs at most ``2W`` beats. Header beats and the zero beats of unwritten
+records are never held back by a copy cycle.
+
+The header of an event is offered two cycles after the event is copied at
+the earliest, in cycle ``2W + 5`` of crossing ``t + 1`` (cycle 0 of crossing
+``t + 2`` for ``W`` = 3). It is offered in that cycle when every beat of the
+earlier events was transferred before it.
 
 .. list-table:: Header beat
    :header-rows: 1

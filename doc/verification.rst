@@ -46,6 +46,26 @@ Environment
      - self-test of the model and the checker
    * - ``mk/top.mk``
      - make targets
+   * - ``dv/models/meta/smp_sync.v``
+     - simulation model of ``smp_sync`` whose first register takes an input
+       that changed in the window before the edge old or new at random
+   * - ``dv/top/smp_tb_meta_tests.svh``
+     - tests for the resolution model
+   * - ``dv/model/smp_meta_check.py``
+     - resolution counts of a run, and the check that the pulse synchronizers
+       resolved both ways
+   * - ``mk/meta.mk``
+     - make targets of the resolution model
+   * - ``dv/gls/tb_smp_gls.v``
+     - reset X check: ports driven directly, unknown outputs reported by cycle
+   * - ``dv/gls/smp_gls_link.v``
+     - link source of the X check, padding or frames with a valid CRC
+   * - ``dv/gls/smp_top.v``
+     - wrapper of the synthesized netlist under the RTL name of the top
+   * - ``dv/gls/smp_gls_cells.v``
+     - Verilator stand-ins for the two flop cells of the netlist
+   * - ``mk/gls.mk``
+     - gate-level make targets
 
 The tests live in a class because Verilator inlines every task call of a
 module, which made the C++ of the test process too large to compile in
@@ -127,6 +147,14 @@ both ports at the falling edge, logs each 11-word frame with its start edge,
 and checks that the TX outputs, ``irq`` and ``PREADY`` are low in reset, that no
 frame starts before the first BCR and that both ``sof`` agree. The watchdog ends a run that passes its cycle
 limit with a failure.
+
+The APB checker (``dv/checkers/smp_apb_chk.sv``) is bound to the ports of
+the top. It checks exactly one wait state per transfer, two for a transfer
+whose setup phase fell into the reset, ``PREADY`` never high in two cycles
+in a row, ``PSLVERR`` only with ``PREADY`` on a write, and that ``PREADY``,
+``PSLVERR`` and ``PRDATA`` do not change between just after a rising edge
+and the next falling edge out of reset, which only a combinational path
+from an input could cause.
 
 Alignment procedure
 -------------------
@@ -408,8 +436,9 @@ the link phase, the label delay and the register values.
   in a step is expected with ``MASK`` set and the ``WR_DELAY`` and
   ``RD_OFFSET`` of its last step, and one whose final pulse times out with
   ``MASK`` set and the values of the result table.
-- On a phase that is a multiple of 20 UI both choices of ``E`` are accepted,
-  the one that matches ``WR_DELAY`` is then held to every other field.
+- On a link whose edge lies on the strobe edge or less than the 0.30 ns
+  pulse path budget after it, both choices of ``E`` are accepted, the one
+  that matches ``WR_DELAY`` is then held to every other field.
 - At every batch of ``test-top-cal-sweep`` the procedure of the testbench is
   run on the same phases and labels first, and must measure what the
   predictions say.
@@ -454,14 +483,22 @@ used link must carry the frame of ``TRIG_AGE``, and any use is an error when
 the ``calcfg`` record leaves the link masked or with another ``BCID_OFS``. A
 ``calcfg`` record with nothing in ``care`` does not end the window.
 
-In the large build the engine calibrates links 0, 31, 32, 95 and 103. These
-are the first and last link of each type, and every ``CAL_SEL`` word has one
-of them. The other 99 links take the predicted settings by hand and stay in
-the trigger through both runs, and the model checks their frames in every
-crossing of the run. After each run their ``LNK_CFG`` must read as written,
-their ``CAL_RESULT`` must read ``NONE`` and none of their sticky flags may be
-set. Their phases are moved by 1 UI off the word edges, where the prediction
-cannot tell which edge takes the pulse.
+In ``test-top-cal-large`` the engine calibrates links 0, 31, 32, 95 and 103,
+the first and last link of each type, so every ``CAL_SEL`` word has one of
+them. The error, reset, software and corner-case targets of the large build
+select their links in all four words as well. In every large-build run the
+other links take the predicted settings by hand and stay in the trigger, and
+the model checks their frames in every crossing of the run. After each run
+their ``LNK_CFG`` must read as written, their ``CAL_RESULT`` must read
+``NONE`` and none of their sticky flags may be set. Their phases are kept off
+the word edges, where the prediction cannot tell which edge takes the pulse.
+
+A selected link that waits for its turn keeps its settings and may be in the
+trigger. The model instead takes every selected link as open from ``START``
+until its ``calcfg`` record and calls any use an error when that record
+masks the link. ``test-top-cal-errors-large`` and the admission probes
+therefore give their selected links a four-edge ``lnk_rst_n`` before the run,
+so they are down until the engine pulses them.
 
 .. list-table::
    :header-rows: 1
@@ -518,6 +555,38 @@ cannot tell which edge takes the pulse.
        their settings, results and flags unchanged after them; then the
        checks of ``test-top-cal-sweep`` on all 104 links
      - DR-01, DR-04, R-5
+   * - ``test-top-cal-errors-large``
+     - large build, ``ORBIT_LEN`` 16, selected links in all four ``CAL_SEL``
+       words, the 95 other links with hand settings and checked by the model
+       through every run. A run without BCR over links 3, 40, 70 and 100
+       (``TIMEOUT`` after step 0). Then an idle line (link 9), a link held in
+       reset (33), a stopped clock (94) and code errors on every fifth word
+       (98), each ``LINK_ERRORS`` after step 0, followed by link 103
+       ``DONE``. In both runs ``CAL_STATUS`` names the links in increasing
+       order, ``CAL_STICKY``, ``IRQ_STATUS`` bit 6 and ``irq`` are set and
+       cleared by the W1C, and the unselected links keep their settings.
+       Software settings on all nine links over ``TIMEOUT``, ``LINK_ERRORS``
+       and ``DONE``, with ``CAL_RESULT`` read-only and the nine links used in
+       20 checked crossings. ``rst_sys_n`` in step 2 of link 50 with
+       ``CAL_STATUS`` read in the first cycle after it, a run with the timing
+       unit stopped, and a second ``rst_sys_n`` while the engine works on
+       link 66 with a ``CAL_SEL`` write in the first cycle after it
+     - DR-06, R-13
+   * - ``test-top-cal-corner-large``
+     - large build, ``ORBIT_LEN`` 16, links 1, 30, 32, 63, 64, 95, 96 and 103
+       with the step 0 BCID at ``ORBIT_LEN - 2``, ``ORBIT_LEN - 1`` or 0 and
+       phases one UI after or before a word edge; every result field against
+       the prediction, the border after the pulse on the end-of-frame word,
+       then latency moves of +1, -1, -1 and +1 word on links 30 and 96
+     - DR-01, R-13
+   * - ``test-top-cal-admit``, ``test-top-cal-admit-large``
+     - four runs without BCR and with ``RETRIES`` 0 over links 1, 9, 17 and 23
+       (small) or 5, 45, 80 and 99 (large, one per ``CAL_SEL`` word), each
+       link unmasked with ``BCID_OFS`` at ``TRIG_AGE`` before the run. The
+       ``LNK_STATUS`` of the link that ``CAL_STATUS`` names, and of the one
+       before it, is read every third cycle and must show ``ADMITTED`` 0
+       until the end of the run
+     - R-14
    * - ``sweep-cal-large``
      - ``test-top-cal-sweep`` on the large build with every link selected,
        procedure cross-check included, one batch (calibration phases in
@@ -526,8 +595,9 @@ cannot tell which edge takes the pulse.
 
 The tests print their own cover counts and fail when one stays at zero: the
 wrap at the border and the pulse on the end-of-frame word for both link types
-(``test-top-cal-corner``), a repeated step (``test-top-cal-errors``) and a
-latency move in both directions for every link (``test-top-cal-phyreset``).
+(``test-top-cal-corner``, ``test-top-cal-corner-large``), a repeated step
+(``test-top-cal-errors``) and a latency move in both directions for every link
+(``test-top-cal-phyreset``).
 
 The specification has since settled three questions that these tests
 raised: a latch with ``FRAME_OK`` clear ends the scan without a repeat, a
@@ -543,6 +613,97 @@ results that software can overwrite. Two readings remain the tests' own:
   ``ORBIT_LEN``.
 - Whether the engine changes ``AUTO`` is not stated. The tests expect it
   unchanged.
+
+Synchronizer resolution
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A zero-delay simulation resolves a sample on a clock edge one fixed way. The
+input of a synchronizer changes on its launching edge, and when that edge
+meets the capturing edge the simulator's process order decides, the same way
+every time. The calibration border and the pulse path were therefore never
+run with the other resolution.
+
+We build the small testbench a second time from a file list that
+``mk/meta.mk`` writes from ``rtl/smp_small.f`` with ``dv/models/meta/smp_sync.v``
+in place of ``rtl/smp_sync.v``. The model keeps the ports, reset and two
+registers of the wrapper. It records the time of the last change of every
+input bit, and at a capturing edge a bit that changed at that edge or less
+than 20 ps before it is taken old or new at random (``$urandom``, seeded by
+``+verilator+seed``), or less than ``+meta_window_ps`` where a test sets
+it. A change in the same time step as the edge counts as
+coincident whichever process runs first. The window follows from the phase
+grid of the tests: link phases are whole UI of 156.25 ps and system edges lie
+on 25/11 ns, so a link edge and a system edge either coincide or are at least
+3.125 ns / 220 = 14.2 ps apart. With the strobe on a multiple of 25 ns, the
+pulse synchronizer of a link whose phase is a multiple of 20 UI samples the
+rising pulse in the window, and no other phase reaches it. The status
+synchronizers into the system domain are hit at other phases as well.
+
+Each model instance prints its counts at the end of the run, and every
+random sample of a pulse synchronizer (an instance whose path contains
+``pulse``) is logged with its time. ``dv/model/smp_meta_check.py`` sorts
+these samples into calibration (from a link's ``calrun`` record to its
+``calcfg`` record) and operation, prints the counts per instance class and
+fails the test unless the pulse synchronizers took both the old and the new
+value in each required phase. The testbench accepts either edge for ``E`` on
+a link whose phase is a multiple of 20 UI (see Calibration engine), which is
+exactly where the model resolves at random, and the model checks the TX
+frames as in the other tests.
+
+On a coincident link edge the engine result depends on the resolution at the
+border step. With the run of plain ``rtl/smp_sync.v`` every such link of
+``test-top-cal-sweep`` took the pulse at the later edge, while on the model
+six of the sixteen took it at the earlier one and ended with a border one
+step later, and two of them (links 3 and 10) one crossing older at minimum
+latency (``BCID_OFS`` 5). The tests of ``dv/top/smp_tb_meta_tests.svh`` take
+the settings as the engine left them and move the sender of a link whose age
+is not the common one, so that every link runs at the common ``TRIG_AGE``.
+``test-top-meta-phyreset`` moves three links in this way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+     - Review items
+   * - ``test-top-meta-sweep``
+     - ``test-top-cal-sweep`` on the model (two batches, both modes, running
+       offsets of -20 to +20 UI, latency at most 35 ns); pulse samples
+       resolved both ways during calibration and in operation
+     - R-12, DR-01, R-5
+   * - ``test-top-meta-phyreset``
+     - ``test-top-cal-phyreset`` on the model with every second link moved
+       onto a word edge: engine calibration and 20 rounds of PHY resets per
+       link in minimum-latency mode, then in target mode; pulse samples
+       resolved both ways during calibration and in operation
+     - R-12, DR-04
+   * - ``test-top-meta-corner``
+     - engine calibration with odd links on word edges and even links 1 UI
+       before one, ``ORBIT_LEN`` 16 with the step 0 BCID next to the wrap,
+       the pulse on the end-of-frame word for both link types, then four
+       rounds of PHY resets, all in minimum-latency mode and again in target
+       mode; pulse samples resolved both ways during calibration and in
+       operation
+     - R-12, DR-01
+   * - ``test-top-meta-pulse-path``
+     - the PHY reset scenario with links 0 to 3 UI after a word edge and the
+       model window set to the 0.30 ns pulse path budget, so links 1 UI after
+       a word edge may take the pulse one edge late; those links are moved
+       to a nominal ``WR_DELAY`` of 1 (link 21 to 0), both results of the
+       specification accepted, fails unless an end-of-frame write lands
+       inside the budget in cycle 0
+     - R-12, R-16
+   * - ``sweep-cal-meta``
+     - ``test-top-cal-sweep`` with 20 batches on the model, and the phyreset
+       and corner tests on other seeds, not in CI (a prerequisite of
+       ``sweep-cal``)
+     - R-12
+
+The buffer checker ``smp_sync_buf_chk`` allows one write to the slot being
+read: the end-of-frame field alone, in cycle 0, at most 0.30 ns after the
+strobe edge, which the slot-to-system constraint covers. It counts these
+writes and prints them as ``sync-buf-budget:`` lines, and
+``test-top-meta-pulse-path`` fails unless one was seen.
 
 Level-1 pipeline and readout
 ----------------------------
@@ -570,6 +731,19 @@ Stimulus and monitors
 - ``smp_axis_chk`` is bound to ``smp_top``. It asserts that ``ro_tvalid`` stays
   high and ``ro_tdata`` and ``ro_tlast`` stay unchanged while a beat waits, and
   that ``ro_tvalid`` is low in reset.
+- With ``+ro_rate``, which every target of this section passes,
+  ``smp_tb_romon`` checks the offer rule of the Readout section in every cycle
+  out of reset. It follows the stored events from the sampled L1As, takes the
+  window and latency of each event from its header, and requires
+  ``ro_tvalid`` in cycle ``c`` when the event holding the next beat was copied
+  by cycle ``c - 2``, unless ``c - 2`` is a copy cycle and the next beat is a
+  record beat of a written record. A header offered earlier than two cycles
+  after its event is copied fails as well. The monitor prints the beats per
+  cycle of each window over events sent with ``ro_tready`` high from header
+  to last beat.
+- The driver sends no L1A between the BCR that starts the timing unit and the
+  first strobe. The specification says such an L1A is ignored, and the model
+  counts one as ignored.
 
 Model
 ~~~~~
@@ -628,7 +802,9 @@ Tests
        repeated short stalls at window 2
      - DR-12
    * - ``test-top-l1-reset``
-     - ``rst_sys_n`` alone while the stream is stalled in mid-event, an L1A and
+     - ``rst_sys_n`` alone while the stream is stalled in mid-event (one L1A
+       with window 2 after a drain, the stall from cycle 5 of the crossing
+       after its header), an L1A and
        an ``L1_CFG`` write in the first cycle after the release, L1As from the
        first crossing on at latency 127 and window 3, busy until ``FILLED``.
        Then six times: the derandomizer filled against a stalled stream, one
@@ -660,6 +836,14 @@ Tests
      - the ``test-top-l1`` sequence on the large build (11 beats per record),
        25 crossings per setting
      - DR-07
+   * - ``test-top-l1-rate``
+     - after ``FILLED``, ``ro_tready`` held high, windows 1 to 3, each with an
+       L1A in every crossing at the lowest legal latency, then bursts and a
+       sparse stream at random latencies, 150 crossings each and a drain; the
+       offer rule in every cycle, the content against the model, beats per
+       cycle per window printed. It fails unless events of every window were
+       measured
+     - R-10
 
 Cover points
 ~~~~~~~~~~~~
@@ -729,9 +913,10 @@ Results
 -------
 
 Runs of the small and large builds of this tree, each target on its fixed
-seed, in one ``make ci`` on a clean clone (``sweep``, ``sweep-cal`` and
-``sweep-cal-large`` in their own runs). Every target below passed, and none
-is on the known-issues list.
+seed, in one ``make ci`` on a clean clone. ``sweep``, ``sweep-cal`` and
+``sweep-cal-large`` were last run on the previous version, before the register
+file and readout changes of this one, and ``sweep-cal-meta`` on this tree.
+Every target below passed, and none is on the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -753,19 +938,19 @@ is on the known-issues list.
      - 510 crossings
    * - ``test-top-phyreset``
      - pass
-     - 652 crossings
+     - 654 crossings
    * - ``test-top-corner``
      - pass
-     - 130 crossings
+     - 133 crossings
    * - ``test-top-errors``
      - pass
      - 117 crossings
    * - ``test-top-resets``
      - pass
-     - 131 crossings
+     - 134 crossings
    * - ``test-top-stopclk``
      - pass
-     - 535 crossings
+     - 536 crossings
    * - ``test-top-admit``
      - pass
      - 150 crossings
@@ -777,44 +962,81 @@ is on the known-issues list.
      - 158 crossings, 2 x 2 engine runs over 24 links
    * - ``test-top-cal-phyreset``
      - pass
-     - 1,251 crossings
+     - 1,248 crossings
    * - ``test-top-cal-corner``
      - pass
-     - 72 crossings
+     - 71 crossings
    * - ``test-top-cal-errors``
      - pass
-     - 281 crossings
+     - 292 crossings
+   * - ``test-top-cal-admit``
+     - pass
+     - 396 crossings, four runs over 4 links
    * - ``test-top-cal-large``
      - pass
-     - 2,705 crossings, 2 engine runs over 5 of 104 links
+     - 2,696 crossings, 2 engine runs over 5 of 104 links
+   * - ``test-top-cal-errors-large``
+     - pass
+     - 1,016 crossings, five engine runs over 4 or 5 of 104
+       links, two of them cut by ``rst_sys_n``
+   * - ``test-top-cal-corner-large``
+     - pass
+     - 2,122 crossings, 8 of 104 links
+   * - ``test-top-cal-admit-large``
+     - pass
+     - 425 crossings, four runs over 4 of 104 links
+   * - ``test-top-meta-sweep``
+     - pass
+     - 158 crossings, 2 x 2 engine runs over 24 links, pulse
+       synchronizers resolved both ways during calibration and in operation
+   * - ``test-top-meta-phyreset``
+     - pass
+     - 1,271 crossings, resolved both ways during calibration and
+       in operation
+   * - ``test-top-meta-corner``
+     - pass
+     - 296 crossings, resolved both ways during calibration and in
+       operation
+   * - ``test-top-meta-pulse-path``
+     - pass
+     - 1,263 crossings, end-of-frame writes inside the 0.30 ns
+       budget after the strobe edge, latency down to 2.116 ns
    * - ``test-top-l1``
      - pass
-     - 1,188 crossings, 150 events, 320 L1As refused
+     - 1,189 crossings, 237 events, 243 L1As refused
    * - ``test-top-l1-full``
      - pass
-     - 1,166 crossings, 44 events, 798 L1As refused
+     - 1,167 crossings, 56 events, 782 L1As refused
    * - ``test-top-l1-reset``
      - pass
-     - 471 crossings, 160 events, 46 L1As refused, 6 of them just before
-       ``rst_sys_n``
+     - 472 crossings, 159 events, 39 L1As refused
    * - ``test-top-l1-ovf``
      - pass
-     - 250 crossings compared, more than 65,600 L1As refused
+     - 250 crossings compared, 65,619 L1As refused
    * - ``test-top-l1-regs``
      - pass
-     - 327 crossings
+     - 331 crossings
    * - ``test-top-l1-large``
      - pass
      - 513 crossings
+   * - ``test-top-l1-rate``
+     - pass
+     - 2,061 crossings, 541 events, 287 L1As refused, 10,051 beats
    * - ``sweep``
      - pass
-     - 2,558 crossings, 480 calibration points
+     - 2,558 crossings, 480 calibration points (previous version)
    * - ``sweep-cal``
      - pass
-     - 1,598 crossings, 480 calibration points per mode
+     - 1,598 crossings, 480 calibration points per mode (previous
+       version), and ``sweep-cal-meta`` on this tree
+   * - ``sweep-cal-meta``
+     - pass
+     - 20 batches on the resolution model, 480 calibration points
+       per mode, and the PHY reset and corner runs on other seeds
    * - ``sweep-cal-large``
      - pass
-     - 79 crossings, 104 calibration points per mode
+     - 79 crossings, 104 calibration points per mode (previous
+       version)
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -850,19 +1072,73 @@ is on the known-issues list.
      - at most 22 cycles
      - ``test-top-e2e``, ``test-top-e2e-large``
    * - output BCID and frame age over 20 PHY resets per link
-     - unchanged over 652 crossings (software alignment) and 1,251 crossings
-       (engine, both modes)
+     - unchanged over 654 crossings (software alignment), 1,248 crossings
+       (engine, both modes) and 1,271 crossings (engine on the resolution model)
      - identical
-     - ``test-top-phyreset``, ``test-top-cal-phyreset``
+     - ``test-top-phyreset``, ``test-top-cal-phyreset``,
+       ``test-top-meta-phyreset``
    * - calibration run time
-     - 6,148 to 6,153 crossings for 24 links at ``ORBIT_LEN`` 16, bound 62,018
+     - 6,143 to 6,154 crossings for 24 links at ``ORBIT_LEN`` 16, bound 62,018
      - within the bound
      - ``test-top-cal-sweep``
    * - calibration run time, large build
-     - 1,295 and 1,323 crossings for 5 links at ``ORBIT_LEN`` 16, bound 12,922;
+     - 1,292 and 1,318 crossings for 5 links at ``ORBIT_LEN`` 16, bound 12,922;
        26,628 to 26,635 crossings for 104 links, bound 268,738
      - within the bound
      - ``test-top-cal-large``, ``sweep-cal-large``
+   * - readout with ``ro_tready`` held high
+     - a beat in each of the 10,051 cycles in which one was due, 1,646 record
+       beats held by copy cycles; 0.875, 0.856 and 0.851 beats per cycle for
+       windows 1, 2 and 3, lowest event 0.463 (window 3 with an L1A in every
+       crossing, where copies take 6 of 11 cycles)
+     - one beat per cycle except in copy cycles
+     - ``test-top-l1-rate``
+   * - BCID and CRC errors after engine calibration on the resolution model
+     - none over the reduced sweep, 20 PHY resets per link and the corner
+       cases (20 ps window), and the pulse-path run (0.30 ns window)
+     - none
+     - ``test-top-meta-sweep``, ``test-top-meta-phyreset``,
+       ``test-top-meta-corner``, ``test-top-meta-pulse-path``
+
+Sorter and buffer proofs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both proofs are unbounded and are described with their helper invariants
+in ``doc/design.rst`` (Sorter proof, Buffer proof). Each helper invariant
+that speaks about the design also runs as a concurrent assertion in the
+bound checkers, so every simulation that binds ``smp_sort_chk`` or
+``smp_sync_buf_chk`` checks it as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Method
+     - Tasks
+     - Run time
+     - Simulation copies run in
+   * - ``formal-sort``
+     - k-induction, ``smtbmc`` with bitwuzla, depth 14
+     - proof, and a cover of a full output list in crossing 1
+     - 1 min 51 s
+     - ``test-sort-large``, ``test-sort-small``, top-level tests
+   * - ``formal-sync-buf``
+     - k-induction, ``smtbmc`` with yices, depth 1
+     - proofs of a barrel and an endcap link, and covers of the window
+       edges to depth 320
+     - 5 min 39 s, of which the proofs take a few seconds and the
+       covers the rest
+     - ``test-sync-buf``, ``test-link``, top-level tests
+
+We checked that the buffer proof is not vacuous by widening its
+assumptions one step at a time: one crossing more at either end of the
+offset window, the arming position at 1 or 5, and a read lasting into
+cycle 5 each make the proof fail at ``a_no_meet``. The sorter proof fails
+on mutant M013 with a base-case trace at step 7 (``a_slice``), and it
+fails on copies of the design without the distance-one compare-exchanges
+of the slice network, with the pair hold register loaded one cycle late,
+and with the final merge fed from the slice register instead of the pair
+hold register.
 
 Mutant proofs
 ~~~~~~~~~~~~~
@@ -911,13 +1187,181 @@ Not covered
 - The readout is checked only by the targets of the level-1 section. The other
   targets run the same L1A, ECR and ``ro_tready`` traffic unchecked.
 - The calibration engine is tested by the targets of its own section above.
-  In the large build only ``test-top-cal-large`` (five selected links) and
-  ``sweep-cal-large`` (every link, phases and running offsets only) run it.
-  Errors, resets and corner cases of the engine are run on the small build.
-- Metastability is not modelled. Phases that put a link edge on the strobe edge
-  are run, and the simulator resolves them in one fixed way.
+  The large build runs its error, reset, software and corner cases on links of
+  all four ``CAL_SEL`` words. The 20 PHY resets per link after engine
+  calibration (``test-top-cal-phyreset``) run on the small build only, and
+  ``sweep-cal-large`` (every link) is outside CI.
+- Metastability is modelled only for the first register of ``smp_sync``, by
+  ``dv/models/meta/smp_sync.v`` in the ``test-top-meta-*`` targets, as a random
+  choice of old or new value inside a stated window. Resolution time and a
+  late second register are not modelled.
 - ``SNAP_PEND`` with a stopped clock, a snapshot meeting a counter clear, and
   ``irq`` for the BCR flags are not tested at the top level.
+
+Layout
+------
+
+``make pnr`` lays out the small build unit by unit, because its 179,000
+cells are far past the 40,000 cells up to which a block is laid out whole.
+Every module that ``smp_top`` instantiates is one run of the stock ORFS flow
+on ASAP7, from ``syn/unit/config.mk`` and ``syn/unit/unit.sdc``: the
+timing unit, the register file, one barrel and one endcap link (every link of
+a type is the same netlist), the calibration engine, the candidate decoder,
+the overlap removal, the sorter, the multiplicity unit, the output formatter
+and the level-1 unit with its two macros. For every unit it checks that every
+net is routed, that the detailed router reports no DRC violation, that no
+setup or hold slack is negative at the slow (WC) and fast (BC) corners on the
+final database with the parasitics extracted by OpenRCX, with reset recovery
+and removal timed, and that no endpoint is unconstrained.
+``scripts/pnr_table.py`` collects the results of all units into one table and
+fails on a missing report or a line it cannot parse.
+
+It does not cover:
+
+- paths between units. They are timed as whole paths only by ``make synth``,
+  on the synthesized large build before placement. After layout they are
+  covered only by the port budgets of ``doc/design.rst``, which assume that
+  the clock tree of ``smp_top`` brings the edge to every unit at the same
+  time.
+- the clock tree of ``smp_top``, the reset synchronizer ``u_sys_rst_sync``
+  and the gates between units, which belong to no unit and are not laid out.
+- the large build, which is synthesized and timed by ``make synth`` only.
+- LVS, IR drop and a floorplan of the whole block, which are not run, and
+  antenna results, which the flow repairs but ``make pnr`` does not check.
+
+Gate-level checks
+-----------------
+
+``make gls`` (``mk/gls.mk``, not in CI) runs the ORFS synthesis netlist of the
+small build, the one ``make synth-small`` writes to ``1_2_yosys.v``, with the
+ASAP7 standard-cell models of the platform and the macro models of
+``dv/models``. Nothing of the netlist is committed. The target runs the
+whole-build synthesis step in the work folder of ``synth-small``, which ORFS
+redoes when an RTL file has changed, and copies the netlist with its module
+renamed to ``smp_top_netlist``. ``dv/gls/smp_top.v`` wraps it under the name
+and parameters of the RTL top, so both testbenches instantiate ``smp_top``
+unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Simulator
+     - What it runs
+   * - ``gls-x-rtl``
+     - Icarus 13
+     - ``dv/gls/tb_smp_gls.v`` on the RTL of ``rtl/smp_small.f``
+   * - ``gls-x-netlist``
+     - Icarus 13
+     - the same testbench on the netlist, with every ``*RVT*`` cell file of
+       the platform (flops from their UDP tables) and ``empty.v``
+   * - ``gls-top``
+     - Verilator 5.052
+     - the top-level testbench with test ``l1`` on seed 31, as
+       ``test-top-l1``, checked by ``dv/model/smp_check.py`` with
+       ``--readout``
+
+Reset from X
+~~~~~~~~~~~~
+
+In Icarus every flop, latch and memory bit starts at X, and nothing has an
+initial value. The testbench drives the ports directly:
+
+- ``clk_sys`` at 11 cycles per 25 ns and one 320 MHz clock per link, with the
+  link phases spread over one word,
+- both resets asserted together by an edge while the clocks run, the link
+  resets released first, one after another, then ``rst_sys_n``. The
+  specification gives no order between the two, and we chose this one,
+- links sending padding only, then from crossing 20 after the first BCR the
+  frames of the specification with a valid CRC and a BCID that counts the
+  crossings. The links lock and realign by themselves (``AUTO`` is set after
+  reset), and the testbench then sets ``TRIG_AGE`` and every ``BCID_OFS``
+  from the ``LNK_BCID`` latches, so candidates reach the TX frames,
+- an APB read of every register right after the release, before the first
+  BCR, and again with the links up: the global words ``0x0000`` to
+  ``0x005C``, the six words of every link, the calibration words and
+  ``CAL_RESULT`` of every link, the level-1 words and every overlap entry
+  (287 reads each),
+- ``ORBIT_LEN`` 40 and BCRs on its grid, then random L1As, ECRs and
+  ``ro_tready`` from crossing 150 (after ``FILLED``) to crossing 220.
+
+From the falling edge of the first cycle after ``rst_sys_n`` rises, every
+control output (``tx0_sof``, ``tx1_sof``, ``ro_tvalid``, ``ro_tlast``,
+``busy``, ``irq``, ``apb_pready``, ``apb_pslverr``) is sampled at each
+falling edge of ``clk_sys`` and must be 0 or 1. ``tx0_data`` and
+``tx1_data`` must be known in the 11 words from each ``tx0_sof``,
+``ro_tdata`` in every cycle with ``ro_tvalid`` high, and ``apb_prdata`` at
+the end of every read. Every unknown sample is printed with the output and
+the cycle and fails the run, as do an ``ID`` other than ``0x534D5001``, a
+link not locked at the end, no link up and admitted, fewer than 325 TX
+frames, no frame with candidates, no readout event, a hung transfer and the
+watchdog. The run ends 330 crossings after the first BCR.
+
+A run of the same testbench on a copy of the RTL without the reset of the
+``sof`` register of ``smp_out_fmt`` reports ``tx0_sof`` and ``tx1_sof``
+unknown in cycles 0 to 2 and fails.
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gls-top`` builds ``dv/top/tb_smp_top.sv`` with ``SMP_GLS`` defined, which
+leaves out the checkers bound to units that the flat netlist does not have.
+The APB and AXI4-Stream checkers on the ports of the top stay. The
+combinational cells are the platform models. Verilator cannot read the UDP
+tables of the sequential cell file, so ``dv/gls/smp_gls_cells.v`` stands in
+for the two flop cells that the netlist uses (``DFFHQx4`` and
+``DFFASRHQNx1``, set winning over reset as in the platform model). The run
+starts from random values (``+verilator+rand+reset+2``), not from X.
+
+Test ``l1`` aligns every link with the software procedure of the testbench
+and then runs nine traffic settings of 100 crossings with windows 1 to 3.
+The model checks every TX frame of the checked crossings and every readout
+event, exactly as in ``test-top-l1``.
+
+Results
+~~~~~~~
+
+Runs of ``make -j3 gls`` on this tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Checked
+     - Run time
+   * - ``gls-x-rtl``
+     - pass, no unknown sample
+     - 4,821 cycles after the release, 333 crossings after the first BCR,
+       624 register reads, 332 TX frames (189 with candidates), 13 readout
+       events, 24 links locked, up and admitted
+     - about 25 s
+   * - ``gls-x-netlist``
+     - pass, no unknown sample
+     - the same figures as ``gls-x-rtl``
+     - about 15 min
+   * - ``gls-top``
+     - pass
+     - 1,189 crossings and 1,785 TX frames, 237 readout events (243 L1As
+       refused), the same figures as ``test-top-l1`` on the RTL
+     - build 10 to 16 min (3.4 GB), run 6 s
+
+The netlist had 178,225 cells (28,947 um2) with the two macros, among them
+22,403 ``DFFHQx4`` and 5,858 ``DFFASRHQNx1`` flops. ``make -j3 gls`` took
+937 s with the netlist already synthesized.
+
+No control register of the RTL was found to rely on an initial value.
+
+Not covered by the gate-level checks:
+
+- Timing. Both simulators run the netlist with zero delay and without SDF,
+  and the netlist is the one before placement, clock tree, reset buffering and
+  hold repair. The layout netlist is not simulated.
+- X in ``gls-top``, because Verilator has no X.
+- A reset of one domain alone, link errors and link resets in the X check.
+  ``test-top-resets`` covers them on the RTL with random initial state.
+- The X check samples once per cycle, so a glitch between edges is not
+  seen.
 
 Coverage
 --------
