@@ -1120,14 +1120,14 @@ bound checkers, so every simulation that binds ``smp_sort_chk`` or
    * - ``formal-sort``
      - k-induction, ``smtbmc`` with bitwuzla, depth 14
      - proof, and a cover of a full output list in crossing 1
-     - 1 min 51 s
+     - 85 s in ``make ci``
      - ``test-sort-large``, ``test-sort-small``, top-level tests
    * - ``formal-sync-buf``
      - k-induction, ``smtbmc`` with yices, depth 1
      - proofs of a barrel and an endcap link, and covers of the window
        edges to depth 320
-     - 5 min 39 s, of which the proofs take a few seconds and the
-       covers the rest
+     - 194 s in ``make ci``, of which the proofs take a few seconds and
+       the covers the rest
      - ``test-sync-buf``, ``test-link``, top-level tests
 
 We checked that the buffer proof is not vacuous by widening its

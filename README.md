@@ -121,7 +121,7 @@ and readout changes of this version. Their rows say "previous version".
 | Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 9 of 11 units (timing, both links, calib, cand_dec, overlap, mult, out_fmt, l1); `regs` fails setup by 44.8 ps and `sort` did not finish (see known issues) | every unit | `make pnr` |
 | Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
-| CI run (`bash .ci/run`) | 13 min 4 s in all, of which lint, test and elab 3 min 52 s (clean clone, 8 cores); build output at most about 1.8 GB during the run and 644 MB at its end | ten minutes for lint, test and elab, half an hour in all | `make ci` |
+| CI run (`bash .ci/run`) | 31 min 42 s in all, of which lint, test and elab 9 min 23 s, on a clean clone on 8 cores with a unit layout running beside it on 6 threads; 50 tests, 7 proofs, mutants 33 killed, 2 proved, 2 waived; build output 1.1 GB at its end | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 ## Layout and area per unit
 
@@ -223,6 +223,9 @@ No test or mutant is listed in `dv/known_issues.txt` on this tree. A test
 or mutant listed there runs in every CI run and is reported without failing
 it.
 
+- The whole CI run took 31 min 42 s, over the half-hour aim, measured while
+  a unit layout used 6 of the 8 cores. It has not been measured on an idle
+  machine since the tests, proofs and mutants of this version were added.
 - The eqy proof of mutant M038 (`make formal-calib-eqv`) is not in CI. Its
   `abc pdr` run ended in 224 to 627 s in eight runs on the same miter and was
   stopped unfinished after 942 s and 1,715 s in two others. CI proves the same
