@@ -118,7 +118,7 @@ and readout changes of this version. Their rows say "previous version".
 | Large build, ASAP7 synthesis | 726,142 cells (previous version), 108,525 um2 (two fakeram7_256x256 and two fakeram7_64x256) | least area | `make synth` |
 | Large build, worst setup slack before placement, slow corner (fast corner) | previous version: +154 ps (+236 ps) on the pulse path (0.30 ns max delay), +210 ps in `clk_sys` (at the `apb_pslverr` port, which now leaves from a register; not rerun since), +356 ps slot to system (1.77 ns max delay), +772 ps in the sorter, +2,070 ps in the link domain | no negative slack at 440 and 320 MHz | `make synth` |
 | Small build, ASAP7 synthesis | 179,202 cells (previous version), 29,057 um2 (one fakeram7_256x256 and one fakeram7_64x256) | least area | `make synth-small` |
-| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 9 of 11 units (timing, both links, calib, cand_dec, overlap, mult, out_fmt, l1); `regs` fails setup by 44.8 ps and `sort` did not finish (see known issues) | every unit | `make pnr` |
+| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 10 of 11 units (timing, both links, calib, cand_dec, overlap, sort, mult, out_fmt, l1); `regs` fails setup by 44.8 ps (see known issues) | every unit | `make pnr` |
 | Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
 | CI run (`bash .ci/run`) | 31 min 42 s in all, of which lint, test and elab 9 min 23 s, on a clean clone on 8 cores with a unit layout running beside it on 6 threads; 50 tests, 7 proofs, mutants 33 killed, 2 proved, 2 waived; build output 1.1 GB at its end | ten minutes for lint, test and elab, half an hour in all | `make ci` |
@@ -143,7 +143,7 @@ after detailed routing with parasitics extracted by OpenRCX):
 
 | Unit | Cells | Area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
-| sort | not finished (global route: 4,992 um2, 52%, WC setup +259 / 0) | | | | | | | | |
+| sort | 34,557 | 4,959 | 41% | +266 / 0 | +42 / 0 | +340 / 0 | +19 / 0 | 0 | 0 |
 | overlap | 19,935 | 2,612 | 41% | +4 / 0 | +10 / 0 | +167 / 0 | +12 / 0 | 0 | 0 |
 | link_endcap | 5,298 | 741 | 52% | +17 / 0 | +12 / 0 | +53 / 0 | +10 / 0 | 0 | 0 |
 | link_barrel | 3,861 | 532 | 52% | +28 / 0 | +10 / 0 | +53 / 0 | +7 / 0 | 0 | 0 |
@@ -242,11 +242,12 @@ it.
   `smp_regs` (merge the table entry from a registered copy), not in the
   budget. One layout attempt, on the register file before the admission
   term held low during calibration was added.
-- `make pnr`: the sorter's layout did not finish. Its first run was killed
-  for memory in detailed routing (10.6 GB peak). The resumed run was
-  stopped in the router's second pass, with 8,876 violations left after the
-  first. At global routing it met timing (WC setup +259 ps). It needs a
-  run at a lower placement density on a machine with memory to spare.
+- `make pnr`: the sorter's first layout, at 50% utilization and a density of
+  0.60, was killed for memory in detailed routing (10.6 GB peak) and then
+  left 8,876 violations after the router's first pass. The second, at 40% and
+  0.55 as for the other compare-tree units, routed clean in 50 minutes with
+  a peak of 12.1 GB in detailed routing, so a sorter layout needs about half
+  the memory of a machine of this kind.
 - `make pnr` times each unit alone. Paths between units are checked only by
   the port budgets of `doc/design.rst` after layout and by `make synth`
   before placement.
