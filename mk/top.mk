@@ -80,6 +80,14 @@ TEST_TARGETS += test-top-model test-top-e2e test-top-e2e-large test-top-sweep te
                 test-top-corner test-top-errors test-top-resets test-top-stopclk test-top-admit \
                 test-top-calerr
 TEST_TARGETS += test-top-cfg-meet test-top-cfg-meet-large
+
+# Requests that meet on the timing unit, on frame lock and at the release of rst_sys_n
+$(eval $(call TOP_TEST,test-top-meet-bcload,small,51,meet_bcload,80000,--constant-age))
+$(eval $(call TOP_TEST,test-top-meet-bcload-mid,small,54,meet_bcload_mid,80000,--constant-age))
+$(eval $(call TOP_TEST,test-top-meet-lockloss,small,52,meet_lockloss,80000,--constant-age))
+$(eval $(call TOP_TEST,test-top-meet-release,small,53,meet_release,50000,--constant-age))
+TEST_TARGETS += test-top-meet-bcload test-top-meet-bcload-mid test-top-meet-lockloss test-top-meet-release
+
 # The large testbench takes the longest to build.
 TEST_FIRST += test-top-e2e-large test-top-cfg-meet-large
 

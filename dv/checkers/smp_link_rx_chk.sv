@@ -47,9 +47,16 @@ module smp_link_rx_chk #(
       lrx_at_eof && lrx_eof_bad && (5'(lrx_count_r) + 5'd1 >= 5'(cfg_lock_loss))
   ));
 
+  // A LOCK_LOSS write keeps the count, which can then exceed the new value
+  // until the next bad period. The bound is the value that judged the last one.
   a_loss_count :
-  assert property (@(posedge lnk_clk) disable iff (!rst_n)
-      lrx_locked_r && cfg_lock_loss != 4'd0 |-> lrx_count_r < cfg_lock_loss);
+  assert property (@(posedge lnk_clk) disable iff (!rst_n) lrx_locked_r && $past(
+      lrx_at_eof && lrx_locked_r
+  ) && $past(
+      cfg_lock_loss
+  ) != 4'd0 |-> lrx_count_r < $past(
+      cfg_lock_loss
+  ));
 
   a_acquire_count :
   assert property (@(posedge lnk_clk) disable iff (!rst_n) !lrx_locked_r |-> lrx_count_r <= 4'd3);

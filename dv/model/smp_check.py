@@ -21,7 +21,10 @@ TRANSITION_BEFORE_CYCLES = 3
 TRANSITION_AFTER_CYCLES = 6
 SLOT_IN_USE_CYCLES = 5
 MAX_REPORTED = 20
-RESET_RELEASE_EDGES = 4
+# The second clk_sys edge that samples rst_sys_n high starts the first cycle after the release,
+# the first in which a TTC pulse is sampled. The testbench releases the reset between two edges
+# and logs the edge before.
+RESET_FIRST_CYCLE_EDGES = 2
 
 
 class Frame:
@@ -67,7 +70,9 @@ class Snapshot:
         self.table = regs.table()
 
     def key(self):
-        return (self.orbit, self.bc_load, self.trig_age, tuple(self.admitted), tuple(self.bcid_ofs),
+        """Configuration that a crossing in flight depends on. BC_LOAD acts only through the bunch
+        count taken at a strobe edge, so a write of it does not reach the frames in flight."""
+        return (self.orbit, self.trig_age, tuple(self.admitted), tuple(self.bcid_ofs),
                 tuple(tuple(t) for t in self.table))
 
 
@@ -221,8 +226,7 @@ class Checker:
                 edge = int(fields[2])
                 if in_reset:
                     continue
-                if release_edge is not None and edge + 1 <= release_edge + RESET_RELEASE_EDGES:
-                    self.error("tb", f"BCR at edge {edge} too close to the reset release")
+                if release_edge is not None and edge < release_edge + RESET_FIRST_CYCLE_EDGES:
                     continue
                 # The BCR is driven after edge and sampled at edge + 1, so it loads BC_LOAD at the
                 # first strobe edge from edge + 1 on. The strobe at edge itself, which the log

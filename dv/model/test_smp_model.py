@@ -218,6 +218,51 @@ def test_bcr_timeline():
                    f"PHASE_ADJ {phase_adj}: bunch counts {counts}")
 
 
+def timeline_of(stim):
+    with tempfile.TemporaryDirectory() as directory:
+        with open(os.path.join(directory, "stim.log"), "w") as f:
+            f.write("\n".join(["cfg 0 num_barrel 8", "cfg 0 num_endcap 16"] + stim) + "\n")
+        open(os.path.join(directory, "tx.log"), "w").close()
+        checker = Checker(directory, "synthetic", "")
+        checker.load()
+        checker.timeline()
+    return checker
+
+
+def test_bcr_after_release():
+    """A BCR is sampled from the cycle that the second edge sampling rst_sys_n high starts."""
+    release = 50
+    for offset, first in ((1, None), (2, release + 3), (3, release + 4)):
+        edge = release + offset
+        stim = ["rsys 100 0 0", f"rsys {sys_edge_fs(release) + 700_000} 1 {release}",
+                f"bcr {sys_edge_fs(edge)} {edge}", f"end {sys_edge_fs(edge + 40)} {edge + 40}"]
+        checker = timeline_of(stim)
+        got = min(checker.strobes) if checker.strobes else None
+        expect(got == first and not checker.error_count,
+               f"BCR {offset} edges after the release: first strobe {got}, expected {first}")
+
+
+def test_bc_load_write():
+    """A BC_LOAD write applied after a later BCR's cycle and before the loading edge is loaded."""
+    orbit = 16
+    first_bcr = CYC_PER_XING * 10
+    later_bcr = first_bcr + CYC_PER_XING * orbit
+    load_edge = later_bcr + CYC_PER_XING
+    for cycle in range(12):
+        # The log records a write at the edge that ends its completing cycle.
+        done = later_bcr + cycle + 1
+        stim = [f"apb {sys_edge_fs(2)} 2 w 0014 {orbit:08x} f 0",
+                f"apb {sys_edge_fs(4)} 4 w 0010 0000000a f 0",
+                f"bcr {sys_edge_fs(first_bcr)} {first_bcr}", f"bcr {sys_edge_fs(later_bcr)} {later_bcr}",
+                f"apb {sys_edge_fs(done)} {done} w 0018 00000005 f 0",
+                f"end {sys_edge_fs(load_edge + 33)} {load_edge + 33}"]
+        checker = timeline_of(stim)
+        want = 5 if cycle < 11 else 0
+        got = checker.strobes[load_edge].bc
+        expect(got == want and checker.strobes[load_edge + CYC_PER_XING].bc == (want + 1) % orbit,
+               f"BC_LOAD completing in cycle {cycle % 11}: bunch counter {got} at the loading edge, expected {want}")
+
+
 def test_checker():
     for corrupt, want in ((None, None), ("word", "data"), ("drop", "used-map")):
         with tempfile.TemporaryDirectory() as directory:
@@ -239,7 +284,7 @@ def test_checker():
 
 def main():
     for test in (test_crc, test_boundaries, test_select, test_overlap, test_tx_frames, test_link_frame,
-                 test_regs, test_bcr_timeline, test_checker):
+                 test_regs, test_bcr_timeline, test_bcr_after_release, test_bc_load_write, test_checker):
         test()
     test_l1_model(expect)
     for text in failures:

@@ -1570,6 +1570,10 @@ task run_test(input string name);
     "l1_large": test_l1(25);
     "l1_ovf": test_l1_ovf();
     "l1_rate": test_l1_rate(150);
+    "meet_bcload": test_meet_bcload(0);
+    "meet_bcload_mid": test_meet_bcload(6);
+    "meet_lockloss": test_meet_lockloss();
+    "meet_release": test_meet_release();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
