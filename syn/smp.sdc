@@ -142,14 +142,17 @@ proc smp_split_cells { cells pattern } {
 
 # The slot registers of smp_ram_2c (ram2c_word_r) are read through a plain
 # multiplexer on clk_sys. The pointer distance keeps a slot stable while it is
-# read, but an end-of-frame word written just before a strobe edge must still
-# be captured at the next clk_sys edge. The path therefore gets one system
-# period less uncertainty, a margin, and the budget of the pulse path, which
-# can move the write side by up to that much. OpenSTA takes the library setup
-# time of the capturing register off this limit itself.
+# read, but an end-of-frame word written up to the pulse budget after a strobe
+# edge must still be captured at the next clk_sys edge. The path therefore
+# gets one system period less the pulse budget, a clock uncertainty of 100 ps
+# (50 ps for each of the two unrelated clocks) and a margin of 100 ps.
+# With -ignore_clock_latency OpenSTA takes the library setup time of the
+# capturing register off this limit but not the clock uncertainty, so the
+# uncertainty is part of the figure.
+set slot_uncertainty 100.0
 set slot_margin 100.0
 set pulse_budget 300.0
-set slot_max_delay [expr {$sys_period - $setup_uncertainty - $slot_margin - $pulse_budget}]
+set slot_max_delay [expr {$sys_period - $pulse_budget - $slot_uncertainty - $slot_margin}]
 
 # The alignment pulse leaves its clk_sys registers and must reach the first
 # register of the pulse synchronizer (an smp_sync whose instance path contains

@@ -236,10 +236,12 @@ proc smp_split_cells { cells pattern } {
 
 # The slot registers of smp_ram_2c (ram2c_word_r) are read through a plain
 # multiplexer on clk_sys, with the limit of the block (one system period less
-# uncertainty, a margin of 100 ps and the 300 ps of the pulse path). The
-# multiplexer output leaves smp_link as lnk_rd_cand, so the output delay of
-# that port is taken off the same limit.
-set slot_max_delay [expr {$sys_period - $setup_uncertainty - 100.0 - 300.0}]
+# the 300 ps of the pulse path, 100 ps of clock uncertainty for the two
+# unrelated clocks and a margin of 100 ps). OpenSTA takes only the library
+# setup time off a max delay with -ignore_clock_latency, so the uncertainty is
+# part of the figure. The multiplexer output leaves smp_link as lnk_rd_cand,
+# so the output delay of that port is taken off the same limit.
+set slot_max_delay [expr {$sys_period - 300.0 - 100.0 - 100.0}]
 
 if {[llength $link_clocks] > 0} {
   set registers [all_registers -cells -clock [get_clocks lnk_clk]]
