@@ -40,7 +40,15 @@ $(eval $(call CAL_TOP_TEST,test-top-cal-corner-large,large,41,cal_corner_large,1
 $(eval $(call CAL_TOP_TEST,test-top-cal-admit-large,large,43,cal_admission,60000,))
 $(eval $(call CAL_TOP_TEST,test-top-cal-admit,small,44,cal_admission,60000,))
 
+# Selected links that wait for the engine stay in the trigger, and each leaves it only while
+# under calibration. Every crossing of both runs is checked, on both builds.
+CAL_WAIT_COVER := --require waiting_link_used,calibrating_link_left_out,calibrated_link_used
+$(eval $(call CAL_TOP_TEST,test-top-cal-wait,small,48,cal_wait,60000,$(CAL_WAIT_COVER)))
+$(eval $(call CAL_TOP_TEST,test-top-cal-wait-large,large,49,cal_wait,60000,$(CAL_WAIT_COVER)))
+
 TEST_TARGETS += test-top-cal-sweep test-top-cal-phyreset test-top-cal-corner test-top-cal-errors test-top-cal-large \
                 test-top-cal-errors-large test-top-cal-corner-large test-top-cal-admit-large test-top-cal-admit
 # The large testbench runs slowest, about 1,000 cycles a second.
 TEST_FIRST += test-top-cal-large test-top-cal-errors-large test-top-cal-corner-large test-top-cal-admit-large
+TEST_TARGETS += test-top-cal-wait test-top-cal-wait-large
+TEST_FIRST += test-top-cal-wait-large

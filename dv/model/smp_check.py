@@ -9,7 +9,7 @@ from collections import defaultdict
 
 from smp_model import (Build, T_SYS_FS, TX_START_LIMIT, TX_WORDS, XING_FS, CYC_PER_XING,
                        crc8, word_bytes, sys_edge_fs, tx_frames)
-from smp_regs import RegModel
+from smp_regs import LNK_STATUS, REG_CAL_CMD, REG_CAL_SEL, REG_CAL_STATUS, RegModel
 from smp_l1_model import check_readout, l1_register
 
 MAX_FRAME_AGE_FS = 8 * XING_FS
@@ -25,6 +25,10 @@ MAX_REPORTED = 20
 # the first in which a TTC pulse is sampled. The testbench releases the reset between two edges
 # and logs the edge before.
 RESET_FIRST_CYCLE_EDGES = 2
+# A CAL_STATUS read samples the register at the edge before its log edge. Neither the lag of that
+# register behind the engine nor that of the admission sample behind it is specified, so a read
+# bounds the moment a link is taken up or left only to within one crossing either way.
+ENGINE_MARGIN_CYCLES = CYC_PER_XING
 
 
 class Frame:
@@ -74,6 +78,106 @@ class Snapshot:
         count taken at a strobe edge, so a write of it does not reach the frames in flight."""
         return (self.orbit, self.trig_age, tuple(self.admitted), tuple(self.bcid_ofs),
                 tuple(tuple(t) for t in self.table))
+
+
+class EngineRun:
+    """One calibration run as the START write and the status reads show it. Edges are the sample
+    edges of the reads.
+
+    A read with BUSY set that names a selected link shows that link taken up, the links before it
+    left and the links after it still waiting. It does not show that the link named is still under
+    calibration, because LINK keeps naming the last link until the engine takes up the next one.
+    That is shown by a later read of the same link with a higher STEP, and, for a link whose result
+    admits it, by ADMITTED reading 0 after the take-up. ADMITTED reading 1 after the take-up shows
+    the link left."""
+
+    def __init__(self, start_edge, links, stale):
+        self.start_edge = start_edge
+        self.links = sorted(links)
+        self.stale = stale  # LINK shown until the first link is taken up
+        self.reads = []  # CAL_STATUS: (edge, BUSY, LINK, STEP)
+        self.status = defaultdict(list)  # link -> LNK_STATUS: (edge, ADMITTED, TRIG_AGE)
+        self.end_edge = None  # BUSY read 0, or the run was over at this edge
+        self.reset_edge = None
+        self.outcome = {}  # link -> (fs of its calcfg record, MASK, BCID_OFS)
+
+    def classify(self, errors):
+        """CAL_STATUS reads as 'end', 'stale' (no link taken yet), 'unsure' (the stale link, also
+        selected, before any other link was named) or 'real'."""
+        selected = set(self.links)
+        real = None
+        out = []
+        for edge, busy, link, step in self.reads:
+            if not busy:
+                out.append((edge, "end", link, step))
+                break
+            if real is not None and (link not in selected or link < real):
+                errors.append(f"CAL_STATUS at edge {edge + 1} names link {link} after link {real}")
+                continue
+            if link not in selected:
+                out.append((edge, "stale", link, step))
+            elif real is None and link == self.stale:
+                out.append((edge, "unsure", link, step))
+            else:
+                real = link
+                out.append((edge, "real", link, step))
+        return out
+
+    def bounds(self, classified, margin, errors):
+        """Per link: still waiting at lo, taken up by hi, still under calibration at busy, left by
+        left (None where the reads do not say)."""
+        result = {}
+        for link in self.links:
+            lo, hi, busy, left = self.start_edge, None, None, None
+            steps = []
+            for edge, kind, value, step in classified:
+                if kind == "end":
+                    hi = edge if hi is None else hi
+                    left = edge if left is None else left
+                    break
+                if kind == "stale" or link > value:
+                    lo = edge
+                elif kind == "real":
+                    hi = edge if hi is None else hi
+                    if value == link:
+                        steps.append((edge, step))
+                    elif left is None:
+                        left = edge
+            if left is None and self.end_edge is not None and self.reset_edge is None:
+                hi = self.end_edge if hi is None else hi
+                left = self.end_edge
+            for (edge, step), (_, later) in zip(steps, steps[1:]):
+                if later > step:
+                    busy = edge
+            outcome = self.outcome.get(link)
+            if hi is not None:
+                for edge, admitted, trig_age in self.status.get(link, ()):
+                    if edge < hi + margin or (left is not None and edge >= left):
+                        continue
+                    if admitted:
+                        if busy is not None and busy >= edge:
+                            errors.append(f"link {link} reads ADMITTED at edge {edge + 1} and its STEP rises "
+                                          f"after edge {busy + 1}")
+                        left = edge
+                        break
+                    if outcome is not None and not outcome[1] and outcome[2] == trig_age:
+                        busy = edge if busy is None else max(busy, edge)
+            result[link] = (lo, hi, busy, left)
+        return result
+
+
+class EngineState:
+    """What a run allows for one link at one admission sample."""
+    __slots__ = ("run", "may_wait", "may_back", "certain_wait", "certain_back", "result")
+
+    def __init__(self, run, bounds, edge, margin):
+        lo, hi, busy, left = bounds
+        self.run = run
+        self.certain_wait = edge <= lo - margin
+        self.may_wait = hi is None or edge < hi + margin
+        self.certain_back = left is not None and edge >= left + margin
+        self.may_back = edge > (lo if busy is None else busy) - margin
+        self.result = None  # MASK and BCID_OFS of the calcfg record
 
 
 class Checker:
@@ -157,8 +261,11 @@ class Checker:
         self.strobes = {}
         self.epochs = []
         self.config_writes = []
-        self.cal_windows = defaultdict(list)
-        cal_open = {}
+        self.runs = []
+        engine_run = None
+        cal_sel = [0] * 4
+        stale_link = 0
+        announced = set()
         running = False
         in_reset = False
         release_edge = None
@@ -201,6 +308,41 @@ class Checker:
                                                       int(fields[5], 16), int(fields[6], 16), int(fields[7]))
                 if l1_register(addr):
                     continue
+                word = (addr & 0xFFFC) - REG_CAL_SEL
+                if rw == "w" and not slverr and 0 <= word < 16 and word % 4 == 0:
+                    for byte in range(4):
+                        if strb & (1 << byte):
+                            mask = 0xFF << (8 * byte)
+                            cal_sel[word // 4] = (cal_sel[word // 4] & ~mask) | (data & mask)
+                elif rw == "w" and not slverr and addr & 0xFFFC == REG_CAL_CMD and strb & data & 1:
+                    links = {l for l in range(build.nl) if (cal_sel[l // 32] >> (l % 32)) & 1}
+                    if links != announced:
+                        self.error("tb", f"START at edge {edge}: CAL_SEL selects {sorted(links)}, "
+                                   f"calrun records {sorted(announced)}")
+                    announced = set()
+                    if engine_run is not None:
+                        engine_run.end_edge = edge - 1
+                        stale_link = max(engine_run.links)
+                    engine_run = EngineRun(edge - 1, links, stale_link)
+                    self.runs.append(engine_run)
+                    if not links:
+                        engine_run.end_edge = edge - 1
+                        engine_run = None
+                elif rw == "r" and addr & 0xFFFC == REG_CAL_STATUS:
+                    busy, shown = data & 1, (data >> 8) & 0x7F
+                    if engine_run is not None:
+                        engine_run.reads.append((edge - 1, busy, shown, (data >> 16) & 0xF))
+                        if not busy:
+                            engine_run.end_edge = edge - 1
+                            engine_run = None
+                    elif busy:
+                        self.error("engine", f"CAL_STATUS {data:#010x} at edge {edge} shows BUSY without a START")
+                    if not busy:
+                        stale_link = shown
+                space, status_link, offset = regs.decode(addr)
+                if (rw == "r" and space == "link" and offset == LNK_STATUS and engine_run is not None
+                        and status_link in engine_run.links):
+                    engine_run.status[status_link].append((edge - 1, (data >> 6) & 1, regs.trig_age))
                 if rw == "w":
                     before = snap
                     expect = regs.write(addr, data, strb)
@@ -247,9 +389,11 @@ class Checker:
                         epoch["end_fs"] = fs
                     regs.reset()
                     snap = Snapshot(regs)
-                    for link, start in cal_open.items():
-                        self.cal_windows[link].append((start, fs, False))
-                    cal_open = {}
+                    if engine_run is not None:
+                        engine_run.reset_edge = int(fields[3])
+                        engine_run = None
+                    cal_sel = [0] * 4
+                    stale_link = 0
                 else:
                     in_reset = False
                     release_edge = int(fields[3])
@@ -262,10 +406,14 @@ class Checker:
                 regs.engine_write(link, int(fields[3], 16), int(fields[4], 16))
                 snap = Snapshot(regs)
                 # A record with nothing in care only stands for the first read of an unsure prediction.
-                if link in cal_open and int(fields[4], 16) != 0:
-                    self.cal_windows[link].append((cal_open.pop(link), fs, snap.admitted[link]))
+                if int(fields[4], 16) != 0:
+                    for run in reversed(self.runs):
+                        if link in run.links:
+                            if link not in run.outcome:
+                                run.outcome[link] = (fs, regs.mask(link), regs.bcid_ofs(link))
+                            break
             elif kind == "calrun":
-                cal_open[int(fields[2])] = fs
+                announced.add(int(fields[2]))
             elif kind == "chk":
                 check = fields[2] == "1"
             elif kind == "dc":
@@ -277,8 +425,7 @@ class Checker:
                 phases = dict(phases)
                 phases[int(fields[2])] = int(fields[3])
         emit_until(sys_edge_fs(self.end_edge))
-        for link, start in cal_open.items():
-            self.cal_windows[link].append((start, sys_edge_fs(self.end_edge) + 1, False))
+        self.engine_bounds()
         self.mark_transitions()
 
     def mark_transitions(self):
@@ -303,12 +450,39 @@ class Checker:
                 if start <= fs <= sys_edge_fs(strobe_edge + TRANSITION_AFTER_CYCLES):
                     strobe.transition |= links
 
-    def calibrating(self, link, fs):
-        """None outside an engine run of the link, else whether the run left it admitted."""
-        for start, end, admitted in self.cal_windows.get(link, ()):
-            if start <= fs < end:
-                return admitted
-        return None
+    # CALIBRATION RUNS
+    def engine_bounds(self):
+        """A selected link waits for its turn in the trigger until the engine takes it up, is out
+        of the trigger while under calibration, and is back with its result when the engine has
+        left it. The status reads of the test bound both moments, and only the crossings between a
+        bound and the next are open."""
+        self.engine_links = defaultdict(list)
+        for run in self.runs:
+            errors = []
+            bounds = run.bounds(run.classify(errors), ENGINE_MARGIN_CYCLES, errors)
+            for text in errors:
+                self.error("engine", text)
+            for link in run.links:
+                self.engine_links[link].append((run, bounds[link]))
+
+    def engine_state(self, link, edge):
+        """None where no run bears on the link at this admission sample, else an EngineState."""
+        margin = ENGINE_MARGIN_CYCLES
+        latest = None
+        for run, bounds in self.engine_links.get(link, ()):
+            if edge > run.start_edge - margin:
+                latest = (run, bounds)
+        if latest is None:
+            return None
+        run, bounds = latest
+        if run.reset_edge is not None and edge > run.reset_edge:
+            return None
+        outcome = run.outcome.get(link)
+        if outcome is not None and sys_edge_fs(edge) >= outcome[0]:
+            return None
+        state = EngineState(run, bounds, edge, margin)
+        state.result = None if outcome is None else outcome[1:]
+        return state
 
     # FRAMES OF ONE LINK
     def expected_frame(self, link, bcid, strobe_fs):
@@ -373,18 +547,34 @@ class Checker:
         bad = False
         for link in range(build.nl):
             seen = (used_map >> link) & 1
-            # A link joins the trigger at the end of its own calibration, unknown to the model, and
-            # is then admitted with BCID_OFS equal to TRIG_AGE.
-            under_cal = self.calibrating(link, strobe_fs)
-            if under_cal is False or (under_cal is None and not snap.admitted[link]):
+            # A waiting link runs on the settings it had. A link back from the engine runs on those of
+            # its calcfg record, and before that record any use must carry the frame of TRIG_AGE.
+            engine = self.engine_state(link, strobe.edge)
+            offsets = []
+            if (engine is None or engine.may_wait) and snap.admitted[link]:
+                offsets.append(snap.bcid_ofs[link])
+            if engine is not None and engine.may_back and (
+                    engine.result is None or (not engine.result[0] and engine.result[1] == snap.trig_age)):
+                offsets.append(snap.trig_age)
+            if not offsets:
                 if seen:
-                    why = "during a calibration run that leaves it out" if under_cal is False else "but not admitted"
+                    why = "but not admitted"
+                    if engine is not None and not engine.may_wait:
+                        why = "under calibration" if not engine.may_back else "after a run that leaves it out"
                     self.error("used-map", f"edge {sof_edge}: link {link} used {why}")
                     bad = True
+                elif engine is not None and not engine.may_wait and not engine.may_back:
+                    self.cover["calibrating_link_left_out"] += 1
                 continue
-            link_bcid = (strobe.bc - (snap.trig_age if under_cal else snap.bcid_ofs[link])) % snap.orbit
-            frame, hazard = self.expected_frame(link, link_bcid, strobe_fs)
-            optional = link in strobe.dontcare or link in strobe.transition or under_cal is not None
+            choices = []
+            for offset in dict.fromkeys(offsets):
+                choices.append(((strobe.bc - offset) % snap.orbit,
+                                *self.expected_frame(link, (strobe.bc - offset) % snap.orbit, strobe_fs)))
+            link_bcid, frame, hazard = next((c for c in choices if c[1] is not None and c[1].clean), choices[0])
+            certain = engine is None or engine.certain_wait or engine.certain_back
+            optional = link in strobe.dontcare or link in strobe.transition or not certain
+            if engine is not None and engine.certain_back and engine.result is None:
+                optional = True
             legit = frame is not None and frame.clean
             if link in strobe.busy:
                 if seen:
@@ -409,8 +599,11 @@ class Checker:
                 bad = True
             if frame is not None and not frame.clean and not optional:
                 self.cover["damaged_frame_dropped"] += 1
-            if under_cal and seen:
+            if engine is not None and not engine.may_wait and seen:
                 self.cover["calibrated_link_used"] += 1
+            if (engine is not None and engine.certain_wait and strobe.edge > engine.run.start_edge and seen
+                    and legit and not optional):
+                self.cover["waiting_link_used"] += 1
             if optional:
                 self.cover["dontcare_link_used" if seen else "dontcare_link_unused"] += 1
             if legit and (seen or not optional):

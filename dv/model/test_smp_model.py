@@ -151,6 +151,15 @@ def test_regs():
 
 
 # CHECKER ON SYNTHETIC LOGS
+def write_logs(directory, stim, tx):
+    with open(os.path.join(directory, "stim.log"), "w") as f:
+        f.write("\n".join(stim) + "\n")
+    with open(os.path.join(directory, "tx.log"), "w") as f:
+        f.write("\n".join(tx) + "\n")
+    with open(os.path.join(directory, "sim.log"), "w") as f:
+        f.write("SIM-PASS: synthetic\n")
+
+
 def synthetic_run(directory, corrupt):
     """Logs of a clean run of three crossings, written from the model itself."""
     build = Build(8, 16)
@@ -183,12 +192,7 @@ def synthetic_run(directory, corrupt):
         tx.append("tx {} {} {}".format(sys_edge_fs(sof), sof, " ".join(f"{w:016x}" for w in tx0 + tx1)))
     end = first + CYC_PER_XING * 3 + build.tx_start
     stim.append(f"end {sys_edge_fs(end)} {end}")
-    with open(os.path.join(directory, "stim.log"), "w") as f:
-        f.write("\n".join(stim) + "\n")
-    with open(os.path.join(directory, "tx.log"), "w") as f:
-        f.write("\n".join(tx) + "\n")
-    with open(os.path.join(directory, "sim.log"), "w") as f:
-        f.write("SIM-PASS: synthetic\n")
+    write_logs(directory, stim, tx)
 
 
 def test_bcr_timeline():
@@ -282,9 +286,158 @@ def test_checker():
     expect(abs(T_SYS_FS - 2_272_727) <= 1 and sys_edge_fs(11) == XING_FS, "clk_sys edge times")
 
 
+# CALIBRATION RUN
+# Links 2 and 5 are selected. The engine takes link 2 up in crossing 7 and leaves it in crossing
+# 16, then takes link 5 up and leaves it in crossing 26. CAL_STATUS is read in the crossings of
+# STATUS_READS and LNK_STATUS of link 2 in those of ADMITTED_READS, two cycles after the strobe
+# edge. Link 2 is seen under calibration through ADMITTED and link 5 through STEP only.
+RUN_XINGS = 40
+RUN_START = 5
+STATUS_READS = {6: 0x001, 8: 0x00201, 11: 0x10201, 13: 0x20201, 14: 0x30201, 18: 0x00501, 21: 0x80501,
+                24: 0x90501, 28: 0x00500}
+ADMITTED_READS = {12: 0x80, 15: 0x80, 17: 0xC0}
+ENGINE_TRUTH = {2: (7, 16), 5: (16, 26)}
+RUN_BCR_EDGE = 100
+
+
+def run_strobe(k):
+    return RUN_BCR_EDGE + 1 + CYC_PER_XING * k
+
+
+def engine_run_logs(directory, used_at, stale_selected=False):
+    """Logs of a calibration run over links 2 and 5 with traffic on every link. used_at(link, k)
+    gives whether the TX frame of crossing k uses the link."""
+    build = Build(8, 16)
+    rng = random.Random(7)
+    orbit = 16
+    first = run_strobe(0)
+    strobe = [run_strobe(k) for k in range(RUN_XINGS)]
+    stim = ["cfg 0 num_barrel 8", "cfg 0 num_endcap 16",
+            f"apb {sys_edge_fs(10)} 10 w 0014 {orbit:08x} f 0",
+            f"bcr {sys_edge_fs(RUN_BCR_EDGE)} {RUN_BCR_EDGE}",
+            f"chk {sys_edge_fs(first) - 1} 1"]
+    reads = dict(STATUS_READS)
+    if stale_selected:
+        # the run before ended on link 5, so the first read may name it before link 2 is taken up
+        stim.append(f"apb {sys_edge_fs(first + 3)} {first + 3} r 2008 00000500 0 0")
+        reads[6] = 0x00501
+    edge = strobe[RUN_START] + 1
+    stim.append(f"apb {sys_edge_fs(edge)} {edge} w 2010 00000024 f 0")
+    edge += 3
+    stim += [f"calrun {sys_edge_fs(edge) - 1} 2", f"calrun {sys_edge_fs(edge) - 1} 5",
+             f"apb {sys_edge_fs(edge)} {edge} w 2004 00000001 f 0"]
+    for k, data in reads.items():
+        edge = strobe[k] + 3
+        stim.append(f"apb {sys_edge_fs(edge)} {edge} r 2008 {data:08x} 0 0")
+    for k, data in ADMITTED_READS.items():
+        edge = strobe[k] + 3
+        stim.append(f"apb {sys_edge_fs(edge)} {edge} r 1048 {data:08x} 0 0")
+    for link in (2, 5):
+        stim.append(f"calcfg {sys_edge_fs(strobe[30] + 4 + link)} {link} 00000542 0fff0773")
+    tx = []
+    table = [[(0, 0, 0), (0, 0, 0)] for _ in range(build.nbound)]
+    for k in range(RUN_XINGS):
+        bc = k % orbit
+        frames = {}
+        for link in range(build.nl):
+            cands = [rng.choice([0, rng.randrange(0x100, 0x10000)]) for _ in range(build.cands_of(link))]
+            eof = sys_edge_fs(strobe[k]) - 5_000_000
+            words = " ".join(f"{w:04x}" for w in cands + [bc])
+            stim.append(f"frm {eof} {link} {k} {bc} {eof - 9_000_000} 1 {words}")
+            frames[link] = cands
+        used = [link for link in range(build.nl) if used_at(link, k)]
+        tx0, tx1 = tx_frames(build, bc, used, frames, table)
+        sof = strobe[k] + build.tx_start
+        tx.append("tx {} {} {}".format(sys_edge_fs(sof), sof, " ".join(f"{w:016x}" for w in tx0 + tx1)))
+    end = strobe[-1] + build.tx_start + 12
+    stim.append(f"end {sys_edge_fs(end)} {end}")
+    stim.sort(key=lambda line: int(line.split()[1]))
+    write_logs(directory, stim, tx)
+
+
+def engine_truth(link, k):
+    taken, left = ENGINE_TRUTH.get(link, (RUN_XINGS, RUN_XINGS))
+    return k < taken or k >= left
+
+
+def run_checker(directory, require=""):
+    checker = Checker(directory, "synthetic", require)
+    stdout = sys.stdout
+    sys.stdout = open(os.devnull, "w")
+    try:
+        reasons = checker.run(None)
+    finally:
+        sys.stdout.close()
+        sys.stdout = stdout
+    return checker, reasons
+
+
+def test_engine_run():
+    require = "waiting_link_used,calibrating_link_left_out,calibrated_link_used"
+    cases = [
+        ("clean", engine_truth, None),
+        # crossings between two reads that bound a change may go either way
+        ("open crossings", lambda link, k: engine_truth(link, k) != ((link, k) in {(2, 7), (2, 16), (5, 25)}),
+         None),
+        ("waiting link left out", lambda link, k: engine_truth(link, k) and (link, k) != (5, 11), "used-map"),
+        ("link used under calibration", lambda link, k: engine_truth(link, k) or (link, k) == (2, 12), "used-map"),
+        ("link used in a scan step", lambda link, k: engine_truth(link, k) or (link, k) == (5, 20), "used-map"),
+        ("link left out after the run", lambda link, k: engine_truth(link, k) and (link, k) != (2, 22), "used-map"),
+        ("link left out after the run end", lambda link, k: engine_truth(link, k) and (link, k) != (5, 30),
+         "used-map"),
+        ("link left out after its calcfg record", lambda link, k: engine_truth(link, k) and (link, k) != (5, 33),
+         "used-map"),
+    ]
+    for name, used_at, want in cases:
+        with tempfile.TemporaryDirectory() as directory:
+            engine_run_logs(directory, used_at)
+            checker, reasons = run_checker(directory, require)
+            if want is None:
+                expect(not reasons, f"engine run, {name}: {reasons}")
+            else:
+                expect(checker.error_count.get(want, 0) > 0, f"engine run, {name}: not caught")
+
+    # the take-up of link 2 is bounded only by the first read that names link 2 when the
+    # link named before the first take-up is selected too
+    with tempfile.TemporaryDirectory() as directory:
+        engine_run_logs(directory, lambda link, k: engine_truth(link, k) and (link, k) != (2, 6), True)
+        checker, reasons = run_checker(directory)
+        expect(not reasons, f"engine run after a run that ended on link 5: {reasons}")
+        run = checker.runs[-1]
+        bounds = run.bounds(run.classify([]), CYC_PER_XING, [])
+        expect(bounds[2] == (run_strobe(RUN_START) + 3, run_strobe(8) + 2, run_strobe(15) + 2, run_strobe(17) + 2),
+               f"bounds of link 2 after a run that ended on link 5: {bounds[2]}")
+        expect(checker.engine_state(2, run_strobe(RUN_START) - CYC_PER_XING) is None, "link 2 before START")
+        state = checker.engine_state(2, run_strobe(10))
+        expect(state is not None and not state.may_wait and not state.may_back, "link 2 under calibration")
+        state = checker.engine_state(2, run_strobe(6))
+        expect(state is not None and state.may_wait and not state.certain_wait, "take-up of link 2 open")
+
+    # a CAL_STATUS read that names a lower link than the one before is an engine error
+    with tempfile.TemporaryDirectory() as directory:
+        engine_run_logs(directory, engine_truth)
+        with open(os.path.join(directory, "stim.log")) as f:
+            text = f.read().replace("r 2008 00090501", "r 2008 00090201")
+        with open(os.path.join(directory, "stim.log"), "w") as f:
+            f.write(text)
+        checker, reasons = run_checker(directory)
+        expect(checker.error_count.get("engine", 0) > 0, "CAL_STATUS going back to an earlier link not caught")
+
+    # ADMITTED read 1 before the STEP of the same link rises again is an engine error
+    with tempfile.TemporaryDirectory() as directory:
+        engine_run_logs(directory, engine_truth)
+        with open(os.path.join(directory, "stim.log")) as f:
+            text = f.read().replace("r 1048 00000080", "r 1048 000000c0", 1)
+        with open(os.path.join(directory, "stim.log"), "w") as f:
+            f.write(text)
+        checker, reasons = run_checker(directory)
+        expect(checker.error_count.get("engine", 0) > 0, "ADMITTED under calibration not caught")
+
+
 def main():
     for test in (test_crc, test_boundaries, test_select, test_overlap, test_tx_frames, test_link_frame,
-                 test_regs, test_bcr_timeline, test_bcr_after_release, test_bc_load_write, test_checker):
+                 test_regs, test_bcr_timeline, test_bcr_after_release, test_bc_load_write, test_checker,
+                 test_engine_run):
         test()
     test_l1_model(expect)
     for text in failures:

@@ -888,7 +888,6 @@ task test_cal_errors_large();
   linkset_t reset_links;
   linkset_t others;
   linkset_t overridden;
-  linkset_t up;
   logic [31:0] data;
   logic [31:0] want;
   int picks[$];
@@ -923,17 +922,6 @@ task test_cal_errors_large();
   eng_hand_config(others, 0, 0);
   for (int l = 0; l < nl; l++) if (others[l]) log_dc(l, 1'b0);
   reg_write(REG_IRQ_MASK, 32'h40);
-
-  // A short link reset takes the selected links down until their next pulse, so they are
-  // admitted but not up, and a link waiting for its turn cannot contribute.
-  for (int l = 0; l < nl; l++) begin
-    if (!(bcr_links[l] || run_links[l])) continue;
-    lk_rst_edges[l] = 4;
-    lk_rst_req[l]++;
-  end
-  wait_xings(3);
-  read_linkset(REG_LINK_UP, up);
-  if ((up & (bcr_links | run_links)) != 0) tb_error("selected links still up after their reset");
   eng_prepare(bcr_links | run_links);
   wait_xings(2);
   clear_flags(all_links());
@@ -1176,14 +1164,6 @@ task test_cal_admission();
   ttc_bcr_enable = 1'b0;
   for (int run = 0; run < 4; run++) begin
     checks_off();
-
-    // down until the engine pulses them, so that no link waiting for its turn is used
-    for (int l = 0; l < nl; l++) begin
-      if (!selected[l]) continue;
-      lk_rst_edges[l] = 4;
-      lk_rst_req[l]++;
-    end
-    wait_xings(3);
     eng_prepare(selected);
     wait_xings(4);
     log_point($sformatf("admission probe run %0d", run));
