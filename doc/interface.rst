@@ -1197,7 +1197,11 @@ Requests that meet
        cycle.
    * - APB write of ``LNK_CFG`` and a calibration engine write of the same
        link in the same cycle
-     - The APB write wins, and the engine's write of that cycle is lost.
+     - The cycle is the completing cycle of the APB write. The APB write
+       wins, and the engine's write of that cycle is lost. An engine write in
+       the cycle before is applied first, and the APB write then replaces
+       only its strobed bytes. An engine write in the cycle after replaces
+       the APB write.
    * - APB write of ``LNK_CFG`` to a link under calibration in a cycle
        without an engine write of that link
      - Accepted and stored as usual. The step in progress uses it, and the

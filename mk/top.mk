@@ -70,6 +70,9 @@ $(eval $(call TOP_TEST,test-top-admit,small,19,admit,600000,))
 $(eval $(call TOP_TEST,test-top-calerr,small,20,calerr,900000,))
 $(eval $(call TOP_TEST,test-top-cfg-meet,small,23,cfg_meet,100000,))
 $(eval $(call TOP_TEST,test-top-cfg-meet-large,large,24,cfg_meet,200000,))
+$(eval $(call TOP_TEST,test-top-meet-link,small,25,meet_link,200000,))
+$(eval $(call TOP_TEST,test-top-meet-link-cal,small,26,meet_link_cal,300000,))
+$(eval $(call TOP_TEST,test-top-meet-link-large,large,27,meet_link,200000,))
 $(eval $(call TOP_TEST,sweep,small,21,sweep,60000000,--latency-label min --max-latency-ns 35,+sweep_full))
 
 .PHONY: test-top-model
@@ -87,6 +90,7 @@ $(eval $(call TOP_TEST,test-top-meet-bcload-mid,small,54,meet_bcload_mid,80000,-
 $(eval $(call TOP_TEST,test-top-meet-lockloss,small,52,meet_lockloss,80000,--constant-age))
 $(eval $(call TOP_TEST,test-top-meet-release,small,53,meet_release,50000,--constant-age))
 TEST_TARGETS += test-top-meet-bcload test-top-meet-bcload-mid test-top-meet-lockloss test-top-meet-release
+TEST_TARGETS += test-top-meet-link test-top-meet-link-cal test-top-meet-link-large
 
 # The large testbench takes the longest to build.
 TEST_FIRST += test-top-e2e-large test-top-cfg-meet-large

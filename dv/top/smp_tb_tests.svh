@@ -1552,6 +1552,8 @@ task run_test(input string name);
     "admit": test_admit();
     "calerr": test_calerr();
     "cfg_meet": test_cfg_meet();
+    "meet_link": test_meet_link();
+    "meet_link_cal": test_meet_link_cal();
     "cal_sweep": test_cal_sweep();
     "cal_phyreset": test_cal_phyreset(20);
     "cal_corner": test_cal_corner();

@@ -1059,6 +1059,143 @@ module tb_smp_regs #(
     end
   endtask
 
+  // ENGINE AND APB WRITES OF ONE LINK
+  // The engine-write inputs are tied off in the instantiation, so this
+  // scenario forces them and releases them at its end. An engine write
+  // presented in a cycle reaches the configuration ports at the edge that
+  // ends it. An APB write reaches them at the edge that ends its completing
+  // cycle, so that cycle is where the two meet, and the engine write of that
+  // cycle is lost. Every engine write here enables all four fields.
+  logic eng_wr = 1'b0;
+  logic [6:0] eng_link = '0;
+  logic eng_mask = 1'b0;
+  logic [2:0] eng_delay = '0;
+  logic [2:0] eng_offset = '0;
+  logic [11:0] eng_bofs = '0;
+  int n_eng_writes;
+  int n_eng_lost;
+
+  function automatic logic [31:0] eng_apply(logic [31:0] cfg);
+    cfg[0] = eng_mask;
+    cfg[6:4] = eng_delay;
+    cfg[10:8] = eng_offset;
+    cfg[27:16] = eng_bofs;
+    return cfg;
+  endfunction
+
+  // Engine write of one link in cycle at of an APB write of another or the
+  // same link (0 setup, 1 first access, 2 completing, 3 the cycle after).
+  // BCID_OFS stays above TRIG_AGE, so neither link is admitted.
+  task automatic eng_meet(int apb_link, int engine_link, logic [3:0] strb, int at);
+    logic [31:0] old_apb;
+    logic [31:0] old_engine;
+    logic [31:0] data;
+    logic [31:0] merged;
+    logic [31:0] want_apb;
+    logic [31:0] want_engine;
+    bit same;
+    same = apb_link == engine_link;
+    lnk_status[9*apb_link+4] = 1'b0;
+    lnk_status[9*engine_link+4] = 1'b0;
+    old_apb = {4'd0, 12'(100 + apb_link), 5'd0, 3'd2, 1'b0, 3'd3, 2'b00, 1'b1, 1'b0};
+    old_engine = {4'd0, 12'(400 + engine_link), 5'd0, 3'd4, 1'b0, 3'd0, 2'b00, 1'b0, 1'b0};
+    wr(link_addr(apb_link, O_CFG), old_apb);
+    if (!same) wr(link_addr(engine_link, O_CFG), old_engine);
+    else old_engine = old_apb;
+    idle(2);
+
+    // values that differ from the old ones and from each other in every field
+    data = {4'd0, 12'(200 + apb_link), 5'd0, 3'd6, 1'b0, 3'd5, 2'b00, 1'b0, 1'b1};
+    eng_link = 7'(engine_link);
+    eng_mask = !strb[0];
+    eng_delay = 3'd7;
+    eng_offset = 3'd1;
+    eng_bofs = 12'(300 + engine_link);
+    merged = merge(old_apb, data, strb) & LNK_CFG_FIELDS;
+    if (!same) begin
+      want_apb = merged;
+      want_engine = eng_apply(old_engine);
+    end else if (at < 2) begin
+      want_apb = merge(eng_apply(old_apb), data, strb) & LNK_CFG_FIELDS;
+    end else if (at == 2) begin
+      want_apb = merged;
+    end else begin
+      want_apb = eng_apply(merged);
+    end
+
+    fork
+      wr(link_addr(apb_link, O_CFG), data, strb);
+      begin
+        for (int k = 0; k < at; k++) next_cycle();
+        eng_wr = 1'b1;
+        n_eng_writes++;
+        #(CHECK_AT - DRIVE_AT + 100);
+        // The monitor has checked this cycle. The ports show the engine write
+        // from the next cycle on, and an APB write of the same link that
+        // completes next lands its bytes on top of it.
+        if (!same) begin
+          m_lnk_cfg[engine_link] = want_engine;
+          m_lnk_cfg_next[engine_link] = want_engine;
+          m_lnk_cfg_port[engine_link] = want_engine;
+        end else if (at == 0) begin
+          m_lnk_cfg[apb_link] = eng_apply(old_apb);
+          m_lnk_cfg_next[apb_link] = eng_apply(old_apb);
+          m_lnk_cfg_port[apb_link] = eng_apply(old_apb);
+        end else if (at == 1) begin
+          m_lnk_cfg[apb_link] = want_apb;
+          m_lnk_cfg_next[apb_link] = want_apb;
+          m_lnk_cfg_port[apb_link] = eng_apply(old_apb);
+        end else if (at == 2) begin
+          n_eng_lost++;
+        end else begin
+          m_lnk_cfg[apb_link] = want_apb;
+          m_lnk_cfg_next[apb_link] = want_apb;
+          m_lnk_cfg_port[apb_link] = want_apb;
+        end
+        next_cycle();
+        eng_wr = 1'b0;
+      end
+    join
+    idle(2);
+    rd_expect(link_addr(apb_link, O_CFG), want_apb);
+    if (!same) rd_expect(link_addr(engine_link, O_CFG), want_engine);
+  endtask
+
+  task automatic sc_engine_meet();
+    int links[3];
+    force u_dut.cal_cfg_wr = eng_wr;
+    force u_dut.cal_cfg_link = eng_link;
+    force u_dut.cal_cfg_en = 4'hF;
+    force u_dut.cal_cfg_mask = eng_mask;
+    force u_dut.cal_cfg_wr_delay = eng_delay;
+    force u_dut.cal_cfg_rd_offset = eng_offset;
+    force u_dut.cal_cfg_bcid_ofs = eng_bofs;
+    wr(R_BC_LOAD, 32'd0);
+    wr(R_TRIG_AGE, 32'd0);
+    wr(R_ORBIT_LEN, 32'd3564);
+    links = '{1, NL / 2, NL - 1};
+    foreach (links[i]) begin
+      for (int at = 0; at < 4; at++) begin
+        eng_meet(links[i], links[i], 4'hE, at);
+        eng_meet(links[i], links[i], 4'h1, at);
+        eng_meet(links[i], links[i], 4'hF, at);
+      end
+      // another link written by the engine in the completing cycle takes its write
+      eng_meet(links[i], links[(i+1)%3], 4'hE, 2);
+    end
+    release u_dut.cal_cfg_wr;
+    release u_dut.cal_cfg_link;
+    release u_dut.cal_cfg_en;
+    release u_dut.cal_cfg_mask;
+    release u_dut.cal_cfg_wr_delay;
+    release u_dut.cal_cfg_rd_offset;
+    release u_dut.cal_cfg_bcid_ofs;
+    idle(2);
+    $display("engine writes %0d, of them %0d in the completing cycle of an APB write of the same link",
+             n_eng_writes, n_eng_lost);
+    if (n_eng_lost != 3 * 3) fail("engine writes in the completing cycle not all placed");
+  endtask
+
   task automatic sc_random();
     logic [15:0] addr;
     logic [31:0] data;
@@ -1114,6 +1251,7 @@ module tb_smp_regs #(
     sc_fan_out();
     sc_status();
     sc_reset_cases();
+    sc_engine_meet();
     sc_random();
     idle(4);
 
