@@ -1342,15 +1342,17 @@ one step each. After the latch of step ``k`` it measures ``age_k``, writes
 ``BCID_OFS = age_k`` and then counts the link's CRC, BCID and receive errors
 over ``CAL_CFG.OBSERVE`` crossings. A crossing in which the link is not up
 counts as an error. Offset ``o_k`` is error-free when it has no error and
-``age_k = age_0 + k``. The scan stops at the first offset that is not
-error-free, or after ``k = 7``. An invalid sample in the scan is repeated as
-in every step. A latch with ``FRAME_OK`` clear does not make a scan sample
-invalid, because the read meets the write at the edges of the window. Its
-offset is not error-free, and ``BCID_OFS`` is not written for it.
+``age_k = (age_0 + k) mod ORBIT_LEN``. The scan stops at the first offset
+that is not error-free, or after ``k = 7``. An invalid sample in the scan is
+repeated as in every step. A latch with ``FRAME_OK`` clear does not make a
+scan sample invalid, because the read meets the write at the edges of the
+window. Its offset is not error-free, and ``BCID_OFS`` is not written for it.
 
 If ``o_min`` itself is not error-free, the link ends with ``NO_WINDOW``.
 Otherwise ``age_min = age_0`` and ``age_old`` is the age of the last
-error-free offset of the scan.
+error-free offset of the scan. The ages of successive steps go on from
+``ORBIT_LEN - 1`` to 0 like the bunch counter, so the wrap of the age never
+ends a scan, and ``age_old`` is below ``age_min`` when the window spans it.
 
 Result
 ~~~~~~

@@ -32,6 +32,10 @@ $(eval $(call CAL_TOP_TEST,sweep-cal,small,35,cal_sweep,30000000,--latency-label
 $(eval $(call CAL_TOP_TEST,test-top-cal-large,large,36,cal_large,150000,--latency-label min --max-latency-ns 35 --require calibrated_link_used))
 $(eval $(call CAL_TOP_TEST,sweep-cal-large,large,37,cal_sweep,3000000,--latency-label min --max-latency-ns 35,+sweep_batches=1))
 
+# 20 PHY resets per link after engine calibration of all 104 links, in both modes.
+$(eval $(call CAL_TOP_TEST,sweep-cal-large-phyreset,large,38,cal_phyreset,3000000,--require dontcare_link_unused))
+sweep-cal-large: sweep-cal-large-phyreset
+
 # Errors, resets, software settings and corner cases of the engine on the large build, with
 # selected links in all four CAL_SEL words. The admission probe at the end of a failed link
 # runs on both builds.
@@ -46,8 +50,12 @@ CAL_WAIT_COVER := --require waiting_link_used,calibrating_link_left_out,calibrat
 $(eval $(call CAL_TOP_TEST,test-top-cal-wait,small,48,cal_wait,60000,$(CAL_WAIT_COVER)))
 $(eval $(call CAL_TOP_TEST,test-top-cal-wait-large,large,49,cal_wait,60000,$(CAL_WAIT_COVER)))
 
+# Scan ages across the wrap of the frame age at ORBIT_LEN 16, both modes.
+$(eval $(call CAL_TOP_TEST,test-top-cal-wrap,small,45,cal_wrap,3000000,--require scan_age_wrap))
+
 TEST_TARGETS += test-top-cal-sweep test-top-cal-phyreset test-top-cal-corner test-top-cal-errors test-top-cal-large \
-                test-top-cal-errors-large test-top-cal-corner-large test-top-cal-admit-large test-top-cal-admit
+                test-top-cal-errors-large test-top-cal-corner-large test-top-cal-admit-large test-top-cal-admit \
+                test-top-cal-wrap
 # The large testbench runs slowest, about 1,000 cycles a second.
 TEST_FIRST += test-top-cal-large test-top-cal-errors-large test-top-cal-corner-large test-top-cal-admit-large
 TEST_TARGETS += test-top-cal-wait test-top-cal-wait-large

@@ -9,7 +9,7 @@ from collections import defaultdict
 
 from smp_model import (Build, T_SYS_FS, TX_START_LIMIT, TX_WORDS, XING_FS, CYC_PER_XING,
                        crc8, word_bytes, sys_edge_fs, tx_frames)
-from smp_regs import LNK_STATUS, REG_CAL_CMD, REG_CAL_SEL, REG_CAL_STATUS, RegModel
+from smp_regs import LNK_STATUS, REG_CAL_AGES, REG_CAL_CMD, REG_CAL_SEL, REG_CAL_STATUS, RegModel
 from smp_l1_model import check_readout, l1_register
 
 MAX_FRAME_AGE_FS = 8 * XING_FS
@@ -278,6 +278,7 @@ class Checker:
         phases = {}
         epoch = None
         pulses = []
+        cal_ages = None
 
         def emit_until(limit_fs):
             nonlocal next_strobe, bc, bcr_load_edge
@@ -364,6 +365,12 @@ class Checker:
                     if expect is not None and (expect ^ data) & regs.care(addr):
                         self.error("register", f"read {addr:#06x} at edge {edge}: {data:#010x}, "
                                    f"expected {expect:#010x}")
+                    # An oldest error-free age below the minimum age means that the scan went on
+                    # across the wrap of the age.
+                    if addr == REG_CAL_AGES and data != cal_ages:
+                        cal_ages = data
+                        if (data >> 16) & 0xFFF < data & 0xFFF:
+                            self.cover["scan_age_wrap"] += 1
             elif kind == "bcr":
                 edge = int(fields[2])
                 if in_reset:

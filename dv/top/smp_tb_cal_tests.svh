@@ -250,7 +250,8 @@ task eng_cross_check(input linkset_t links, input string where);
     if (cal_change[l] != pre_border[l][e] || cal_age_min[l] != pre_age_min[l][e]) mismatches++;
     for (int k = 0; k < 8; k++) begin
       offset = pos_mod(pre_offset_min[l][e] - k, 8);
-      if (pre_map[l][e][offset] && (!cal_scan_ok[l][offset] || cal_scan_age[l][offset] != pre_age_min[l][e] + k))
+      if (pre_map[l][e][offset] &&
+          (!cal_scan_ok[l][offset] || cal_scan_age[l][offset] != pos_mod(pre_age_min[l][e] + k, reg_orbit)))
         mismatches++;
     end
     if (mismatches != 0) begin

@@ -262,8 +262,8 @@ task cal_read_scan(input linkset_t links);
     cal_age_old[l] = cal_age_min[l];
     for (int step = 1; step < 8; step++) begin
       offset = pos_mod(cal_offset_min[l] - step, 8);
-      if (!cal_scan_ok[l][offset] || cal_scan_age[l][offset] != cal_age_min[l] + step) break;
-      cal_age_old[l] = cal_age_min[l] + step;
+      if (!cal_scan_ok[l][offset] || cal_scan_age[l][offset] != pos_mod(cal_age_min[l] + step, reg_orbit)) break;
+      cal_age_old[l] = pos_mod(cal_age_min[l] + step, reg_orbit);
     end
   end
 endtask
@@ -272,11 +272,11 @@ endtask
 task cal_target(input linkset_t links, input int age);
   for (int l = 0; l < nl; l++) begin
     if (!links[l] || cal_result[l] != CAL_DONE) continue;
-    if (age < cal_age_min[l] || age > cal_age_old[l] - 1) begin
+    if (pos_mod(age - cal_age_min[l], reg_orbit) >= pos_mod(cal_age_old[l] - cal_age_min[l], reg_orbit)) begin
       cal_result[l] = CAL_TARGET_OUTSIDE;
       continue;
     end
-    cfg_offset[l] = pos_mod(cal_offset_min[l] - (age - cal_age_min[l]), 8);
+    cfg_offset[l] = pos_mod(cal_offset_min[l] - pos_mod(age - cal_age_min[l], reg_orbit), 8);
     cfg_bofs[l] = age;
     lnk_cfg_apply(l);
   end
@@ -485,13 +485,13 @@ function void predict_engine(int link, int mode, int target);
       pre_result[link][e] = RES_NO_WINDOW;
       continue;
     end
-    pre_age_old[link][e] = pre_age_min[link][e] + last;
+    pre_age_old[link][e] = pos_mod(pre_age_min[link][e] + last, reg_orbit);
 
     if (mode == 0) begin
       pre_offset[link][e] = pre_offset_min[link][e];
       pre_bofs[link][e] = pre_age_min[link][e];
-    end else if (target >= pre_age_min[link][e] && target <= pre_age_old[link][e] - 1) begin
-      pre_offset[link][e] = pos_mod(pre_offset_min[link][e] - (target - pre_age_min[link][e]), 8);
+    end else if (pos_mod(target - pre_age_min[link][e], reg_orbit) < last) begin
+      pre_offset[link][e] = pos_mod(pre_offset_min[link][e] - pos_mod(target - pre_age_min[link][e], reg_orbit), 8);
       pre_bofs[link][e] = target;
     end else begin
       pre_result[link][e] = RES_TARGET_OUTSIDE;

@@ -1566,6 +1566,7 @@ task run_test(input string name);
     "cal_corner_large": test_cal_corner_large();
     "cal_admission": test_cal_admission();
     "cal_wait": test_cal_wait();
+    "cal_wrap": test_cal_wrap();
     "l1": test_l1(100);
     "l1_full": test_l1_full();
     "l1_reset": test_l1_reset();

@@ -615,6 +615,30 @@ module tb_smp_calib;
     sc_border[16] = 1;
   endtask
 
+  // SCANS ACROSS THE WRAP OF THE AGE
+  // One link per run, so that CAL_LAST and CAL_AGES show every scan. A scan has crossed the
+  // wrap when its oldest error-free age lies below its minimum age.
+  int wrap_crossed = 0;
+
+  task automatic wrap_case(int link, int mode, int target, int abase, int window, int jump,
+                           int border);
+    logic [NL-1:0] sel;
+    expect_t e;
+    clear_scenarios();
+    trig_age = target;
+    sc_abase[link] = abase;
+    sc_window[link] = window;
+    sc_jump[link] = jump;
+    sc_border[link] = border;
+    e = reference(link, mode, 1, cfg_bcid_ofs[link]);
+    $display("wrap: link %0d mode %0d TRIG_AGE %0d, ages from %0d, window %0d: result %0d, ages %0d..%0d",
+             link, mode, target, abase, window, e.code, e.age_min, e.age_old);
+    if (e.map != 0 && e.age_old < e.age_min) wrap_crossed++;
+    sel = '0;
+    sel[link] = 1'b1;
+    run_and_check(sel, mode, 1, 2);
+  endtask
+
   initial begin
     logic [31:0] data;
     bit refused;
@@ -688,6 +712,28 @@ module tb_smp_calib;
     sel[5] = 1'b1;
     run_and_check(sel, 0, 1, 1);
     check("no write or pulse under an earlier pulse", early_errors, 0);
+
+    // scans across the wrap of the age, with BC_LOAD 11 so that the latched BCIDs wrap too
+    orbit_len = 16;
+    bc_load = 11;
+    wrap_case(0, 0, 0, 15, 8, 0, 0);  // age 0 on the first step after o_min
+    wrap_case(1, 0, 0, 13, 3, 0, 5);  // window ends on ORBIT_LEN - 1
+    wrap_case(2, 0, 0, 13, 4, 0, 0);  // window ends on age 0
+    wrap_case(3, 0, 0, 15, 8, 1, 5);  // age 2 after ORBIT_LEN - 1 ends the scan
+    wrap_case(4, 0, 0, 14, 6, 3, 0);  // wrong age after the wrap ends the scan
+    wrap_case(NB, 0, 0, 12, 8, 0, 5);
+    wrap_case(NB + 1, 0, 0, 15, 2, 0, 0);
+    wrap_case(NB + 7, 0, 0, 11, 6, 0, 5);  // write-side BCID wraps from 15 to 0 at the border
+    wrap_case(5, 1, 1, 15, 8, 0, 0);  // target after the wrap
+    wrap_case(6, 1, 1, 15, 3, 0, 5);  // target on the oldest error-free offset: TARGET_OUTSIDE
+    wrap_case(7, 1, 1, 13, 4, 0, 0);  // target past the window: TARGET_OUTSIDE
+    wrap_case(NB + 2, 1, 1, 2, 8, 0, 5);  // target one crossing younger: TARGET_OUTSIDE
+    wrap_case(NB + 3, 1, 1, 14, 6, 0, 0);
+    wrap_case(NB + 4, 1, 1, 10, 8, 0, 5);  // target on the oldest error-free offset: TARGET_OUTSIDE
+    wrap_case(NB + 5, 1, 15, 13, 6, 0, 0);  // target before the wrap
+    wrap_case(NB + 6, 1, 15, 15, 2, 0, 5);  // target on o_min, window ends on age 0
+    wrap_case(NL - 1, 1, 15, 14, 2, 0, 0);  // target on the oldest error-free offset: TARGET_OUTSIDE
+    check("scans across the age wrap", wrap_crossed, 13);
 
     // final pulse stays busy after a full scan
     // With every offset error-free the link has 16 valid steps, so pulse 16 is
