@@ -8,9 +8,11 @@ R-1 to R-5, and reviews of the landed RTL and of the calibration and
 level-1 work added R-6 to R-9. A review of the readout, the APB response,
 the synchronizer resolution, the large-build calibration tests, the bounded
 proofs and the pulse path budget added R-10 to R-16, and a review of the
-requests that meet on one register added R-17 and R-18. Every finding below
-changed the plan or the specification, and each row names the test or run
-that covers it.
+requests that meet on one register added R-17 and R-18. A review of main
+before release added R-19 to R-32, covering the overlap read-back timing,
+the slot-to-system constraint, CI time and the verification holes. Every
+finding below changed the plan, the specification, the constraints or the
+tests, and each row names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -338,3 +340,141 @@ that covers it.
        admission low in its completing cycle and the cycle after, so the
        link sits out that crossing.
      - ``test-top-cfg-meet``, ``test-regs``
+   * - R-19
+     - A slot path that arrives 1,760 ps after its link clock edge at a
+       capture register with 30 ps of setup time. The SDC limit was one
+       period less 50 ps of setup uncertainty, 100 ps of margin and the
+       300 ps pulse budget (1,822.7 ps). OpenSTA takes the setup time but no
+       clock uncertainty off a ``set_max_delay -ignore_clock_latency``
+       limit, so the path passed with +33 ps, although the specification's
+       1.77 ns with its 0.10 ns of uncertainty leaves it at -17 ps.
+     - low
+     - Both SDC files set 1,772.7 ps, with the 100 ps of uncertainty of the
+       specification written into the figure. The timer takes the setup
+       time of the capture register off it, as the specification states.
+       The specification is unchanged.
+     - ``syn/smp.sdc``, ``syn/unit/unit.sdc``, timing of ``make synth``
+       (slot paths into the monitors, large build) and ``make pnr``
+       (``pnr-link_endcap``, ``pnr-link_barrel``)
+   * - R-20
+     - The top-level model took every selected link as under calibration
+       from ``CAL_CMD.START``, while the specification keeps a link that
+       waits for its turn in the trigger. The large-build engine tests and
+       the admission probes held their selected links down by a link reset
+       before each run to match the model, so a design that dropped every
+       selected link at ``START`` would have passed.
+     - medium
+     - The model follows the run through the ``CAL_STATUS`` and
+       ``LNK_STATUS`` reads of the test. A waiting link is checked as any
+       other, a link under calibration must be left out, and a link the
+       engine has left must be used with its result. The link resets before
+       the runs are removed.
+     - ``test-top-cal-wait``, ``test-top-cal-wait-large``,
+       ``test-top-model`` (synthetic run with a waiting link left out, a
+       link used under calibration, a link left out after the engine left
+       it and ``CAL_STATUS`` going back to an earlier link)
+   * - R-21
+     - A link whose scan ages run 14, 15, 0, 1. Nothing stated whether
+       ``age_k = age_0 + k`` is taken modulo ``ORBIT_LEN``. Read without the
+       modulo, the scan stops at the wrap, the window is cut short and a
+       target past it is refused (``TARGET_OUTSIDE``), although every offset
+       is error-free. No test scanned across the wrap.
+     - medium
+     - The specification states the modulo and that ``age_old`` can be
+       below ``age_min``. The engine already took every age modulo
+       ``ORBIT_LEN``, and the testbench prediction and procedure now reduce
+       ``age_old`` and the target bound the same way.
+     - ``test-top-cal-wrap`` (every link across the wrap in both modes),
+       ``test-calib`` (17 scans around the wrap)
+   * - R-22
+     - An ``LNK_CFG`` write stored at the strobe edge that issues the
+       link's pulse. The specification gives that pulse the new
+       ``WR_DELAY`` and the old ``RD_OFFSET``, and no test placed such a
+       write.
+     - medium
+     - Test: a software request with an ``RD_OFFSET`` write completing in
+       cycles 9, 10 and 0, and an auto-realign request in cycle 9 with a
+       write whose first access cycle is that cycle, each checked through
+       the latched frame age and then a second pulse.
+     - ``test-top-meet-link``, ``test-top-meet-link-large``
+   * - R-23
+     - An alignment request raised in the first access or completing cycle
+       of an ``LNK_CFG`` write that changes ``WR_DELAY``. The specification
+       has the write accepted and the pulse on the new ``WR_DELAY``, and no
+       test placed such a request.
+     - medium
+     - Test: auto-realign requests located to the cycle, in mid-crossing and
+       in cycle 9, with writes one cycle after the request (refused), in its
+       cycle and one or two cycles before it, and the frame age of each
+       pulse checked.
+     - ``test-top-meet-link``, ``test-top-meet-link-large``
+   * - R-24
+     - A software alignment request, or an APB ``LNK_CFG`` write, to a link
+       under calibration. The specification merges the request with the
+       engine's, stores the write as usual and lets a ``DONE`` link keep
+       the fields written after the engine's last write, and no test placed
+       either meeting.
+     - medium
+     - Test: ``LNK_CMD.ALIGN`` in three steps of one link,
+       ``CMD.ALIGN_ALL`` in a step of another, and ``LNK_CFG`` writes in a
+       write-side step and after the final settings of a third, in one run.
+       The run bound, the results, the kept fields and a clean
+       recalibration are checked.
+     - ``test-top-meet-link-cal``
+   * - R-25
+     - An APB and an engine write of ``LNK_CFG`` to the same link in the
+       same cycle. The specification lets the APB write win, and
+       ``test-regs`` tied the engine-write ports off.
+     - medium
+     - Test: engine writes of every field in the setup, first access,
+       completing and following cycle of APB writes with one, three and
+       four byte strobes, at three links of each build. The engine write of
+       the completing cycle is lost, one before it is overwritten by the
+       APB bytes only, and one after it overwrites them.
+     - ``test-regs``
+   * - R-26
+     - A ``BC_LOAD`` write that completes between a later BCR and the
+       strobe edge that loads it. The specification checks that BCR against
+       the old value and loads the new one, but no test placed the write
+       there, so a check or load taken from the wrong cycle would set
+       ``BCR_ORBIT`` falsely or shift the bunch counter of every TX frame
+       unseen.
+     - medium
+     - Test: writes completing in every cycle of the BCR's crossing and at
+       the loading edge, with the BCR in cycle 0 and in cycle 6. The flag,
+       the bunch counter and the TX BCID are checked per write.
+     - ``test-top-meet-bcload``, ``test-top-meet-bcload-mid``
+   * - R-27
+     - ``LOCK_LOSS`` lowered from 9 to 3 after five consecutive bad periods
+       of a link. The count must be kept and compared with 3 at the next
+       bad period, so lock is lost at the sixth, not at the eighth (count
+       restarted), the ninth (old value) or the write itself. The bound
+       checker ``smp_link_rx_chk`` asserted that the count of a locked link
+       is always below ``LOCK_LOSS`` and stopped the simulation at such a
+       write.
+     - medium
+     - Test: writes down, up, and down and up again while the link counts,
+       and a sweep across one judgement. ``a_loss_count`` now bounds the
+       count by the value that judged the last period.
+     - ``test-top-meet-lockloss``
+   * - R-28
+     - ``rst_sys_n`` released while ``lnk_rst_n`` of two links is held, with
+       the BCR in the first cycle after the release. The top-level model
+       reported any BCR within four edges of the release as a testbench
+       fault, so the case could not be run, and a pulse issued while the
+       links were in reset was never shown not to bring them up.
+     - medium
+     - Test, and the model samples a TTC pulse from the first cycle after
+       the release, as the specification states.
+     - ``test-top-meet-release``
+   * - R-29
+     - The requirement of identical output BCID and latency over 20 PHY
+       resets per link ran after engine calibration on the 24 links of the
+       small build only. The large build's engine sees the link status one
+       register stage later and spreads the links over four ``CAL_SEL``
+       words, and all 104 links were calibrated only for the phase sweep,
+       with one round of resets per running offset.
+     - low
+     - ``sweep-cal-large`` also runs 20 rounds of PHY resets per link after
+       engine calibration of all 104 links in both modes.
+     - ``sweep-cal-large-phyreset`` (in ``make sweep-cal-large``)

@@ -210,6 +210,14 @@ keeps the bunch counter from the BCRs and the configuration in force.
   An optional link that is used must carry its expected frame. In a crossing
   with such a transition only the used-link map is checked, because the
   specification lets UP change from the cycle in which the event is seen.
+- In a calibration run a selected link is used as any other link while it
+  waits for its turn, must not be used while it is under calibration, and is
+  used with ``BCID_OFS`` equal to ``TRIG_AGE`` once the engine has left it,
+  with the values of its ``calcfg`` record when that record has left it
+  admitted. The run starts at the accepted ``CAL_CMD.START`` write, with the
+  links of ``CAL_SEL`` as the model holds it. The moments at which the engine
+  takes up and leaves each link are bounded by the ``CAL_STATUS`` and
+  ``LNK_STATUS`` reads of the test (see Calibration engine).
 - From the used links it forms the valid candidates, applies the overlap rule of
   every enabled entry of the boundary list, selects the 16 highest keys
   ``{pt, ~index}`` with ``heapq`` and checks every selection against
@@ -218,8 +226,12 @@ keeps the bunch counter from the BCRs and the configuration in force.
 - It checks that every TX frame starts ``TX_START`` cycles after a strobe of the
   grid given by the first BCR after reset, that a frame follows every strobe,
   that the CRC of every logged frame is right, and that configuration did not
-  change while a checked frame was in flight. With ``--constant-age`` every
-  link must keep one frame age (read crossing less sender crossing) over the run.
+  change while a checked frame was in flight. A BCR counts from the first
+  cycle after the release of ``rst_sys_n`` and is ignored before it. A
+  ``BC_LOAD`` write is not a change in flight, because the model applies
+  ``BC_LOAD`` only at the strobe edge that loads it. With ``--constant-age``
+  every link must keep one frame age (read crossing less sender crossing)
+  over the run.
 - Register reads of configuration, identification, unlisted addresses and
   entries beyond the build are compared with the model's register map, and so is
   ``PSLVERR`` of every write whose rule the model holds.
@@ -283,8 +295,10 @@ Tests
 The tests ``test-top-e2e-large``, ``test-top-l1-large``,
 ``test-top-cal-large``, ``test-top-cal-errors-large``,
 ``test-top-cal-corner-large``, ``test-top-cal-admit-large``,
-``test-top-cfg-meet-large`` and ``sweep-cal-large`` use the large build, and
-all others the small build.
+``test-top-cal-wait-large``, ``test-top-cfg-meet-large``,
+``test-top-meet-link-large``, ``sweep-cal-large`` and
+``sweep-cal-large-phyreset`` use the large build, and all others the small
+build.
 Each target has a fixed seed, random initial state
 (``+verilator+rand+reset+2`` with a Verilator seed), assertions and the
 bound checkers of ``dv/checkers``, and a cycle watchdog.
@@ -298,8 +312,13 @@ bound checkers of ``dv/checkers``, and a cycle watchdog.
    * - ``test-top-model``
      - model self-test: CRC check value, boundary lists of both builds, selection
        against a plain sort, overlap rules, TX layout, register rules, and the
-       checker on logs it writes itself, clean and with faults
-     -
+       checker on logs it writes itself, clean and with faults. Among these
+       logs are a BCR in the first cycle after the release of ``rst_sys_n``,
+       a ``BC_LOAD`` write between a later BCR and its loading edge, and a
+       calibration run over two links in which a waiting link, a link under
+       calibration and a link back from the engine are each checked with and
+       without a fault
+     - R-20, R-28
    * - ``test-top-e2e``
      - random phases and label delays, register rules, write side, minimum
        latency, scan and target mode for unequal ages, random overlap table,
@@ -381,6 +400,90 @@ bound checkers of ``dv/checkers``, and a cycle watchdog.
      - the same on the large build (104 links, used-link map over TX1 words
        1 and 2)
      - R-17, R-18
+   * - ``test-top-meet-bcload``
+     - ``PHASE_ADJ`` 10, so the later BCRs come in cycle 0. Minimum latency
+       with equal ages, then ``BC_LOAD`` writes completing in every cycle of
+       the crossing of a BCR and in cycle 0 of the next crossing, twice over
+       (24 writes). Each new value moves the count forward, and the link
+       labels move with it at the crossing where the specification loads it.
+       ``STICKY.BCR_ORBIT`` is checked after that BCR (set only for a write
+       completing in the BCR's own cycle or before) and after the next one
+       (set for the write applied at the loading edge), ``TIM_STATUS`` in the
+       loading crossing, and the frame BCID of every TX frame against the
+       loads, with every link used in every crossing and no link flagged
+     - R-26
+   * - ``test-top-meet-bcload-mid``
+     - the same with ``PHASE_ADJ`` 4, so the BCRs come in cycle 6 and writes
+       completing in cycles 0 to 6 of that crossing are checked against the
+       new value
+     - R-26
+   * - ``test-top-meet-lockloss``
+     - minimum latency, then 29 episodes in which one link (barrel and
+       endcap in turn) sends an idle line and ``LINK_CFG.LOCK_LOSS`` is
+       written while it counts: lowered below the count (with and without a
+       further bad period), to the count, above the count, raised, lowered
+       and raised again, and a sweep of writes completing in 11 consecutive
+       cycles around the judgement of the third period, lowering 8 to 3 and
+       raising 3 to 8. ``LNK_STATUS.LOCK`` is read after every judgement,
+       and the period at which lock is lost is compared with the rule (below).
+       ``FRAME_ERR`` equals the bad periods judged while locked, ``CODE_ERR``
+       is 0, ``LINK_DOWN`` is set only after a loss and no other link is
+       flagged
+     - R-27
+   * - ``test-top-meet-release``
+     - minimum latency, then a barrel link (``AUTO`` clear afterwards) and an
+       endcap link (``AUTO`` set) held in ``lnk_rst_n``, and ``rst_sys_n``
+       asserted and released so that the TTC BCR falls into the first cycle
+       after the release. The first four TX frames start 17 cycles after the
+       strobes that this BCR sets, carry BCID 0 to 3 and use no link, and
+       ``TIM_STATUS`` reads ``RUN`` with count 0. The registers are written
+       again and ``CMD.ALIGN_ALL`` is issued while both links are still in
+       reset, with no ``STICKY`` flag after the next BCR. After their resets
+       are released the barrel link stays out until its own pulse and is used
+       from the crossing after its alignment ends, and the endcap link
+       rejoins by auto-realign. The used-link bits of both are checked in
+       every TX frame after the release
+     - R-28
+   * - ``test-top-meet-link``
+     - an ``RD_OFFSET`` write with ``WR_DELAY`` kept, completing in cycle 10
+       or 9 before the strobe edge that issues a pulse requested by
+       ``LNK_CMD.ALIGN``, or in cycle 0 after it. Only the write of cycle 9
+       is loaded, and a second pulse loads the others. Then auto-realign
+       requests placed to the cycle: an endcap link is taken off the line
+       until it has lost lock and comes back at a strobe edge, and reads of
+       ``ALIGN_BUSY`` one cycle apart over three relocks find the cycle of
+       its request. PHY resets move the request into cycle 4 when it lies
+       outside cycles 2 to 7, and then into cycle 9. An ``LNK_CFG`` write
+       that changes ``WR_DELAY`` and ``RD_OFFSET`` has its first access
+       cycle one cycle after the request (refused), in the request cycle or
+       one or two cycles before it. Each
+       pulse is checked through the BCID latched at the next BCR, the sticky
+       flags and ``UP``, with two settings of one age whose mixes of old and
+       new fields read another age. In cycle 9 the write stored at the
+       strobe edge runs on the new ``WR_DELAY`` and the old ``RD_OFFSET``
+       until a second pulse. Both links then return to minimum latency and
+       20 crossings are checked by the model
+     - R-22, R-23
+   * - ``test-top-meet-link-large``
+     - the same on the large build, with the auto-realign trials on link 99
+       (requests in cycles 7 and 9) and the ``RD_OFFSET`` writes on link 30
+     - R-22, R-23
+   * - ``test-top-meet-link-cal``
+     - ``ORBIT_LEN`` 16, one engine run over links 1, 5, 10, 14 and 19 with
+       the others in the trigger. ``LNK_CMD.ALIGN`` to link 5 while the
+       pulse of write-side step 3 is busy, while step 5 waits for its BCR
+       and while the pulse of scan step 9 is busy. An ``LNK_CFG`` write of
+       byte 0 (``MASK``, ``AUTO`` toggled, ``WR_DELAY``) to link 10 while
+       step 2 waits for its BCR, read back at once, and a ``BCID_OFS`` write
+       right after the engine's final settings of link 10 (``CAL_RESULT``
+       still ``PENDING``). ``CMD.ALIGN_ALL`` while step 6 of link 14 waits
+       for its BCR, with link 19 still waiting. The run ends within the
+       bound, links 1, 10 and 19 end ``DONE`` with the predicted settings
+       and link 10 with the ``AUTO`` and ``BCID_OFS`` that software wrote,
+       and ``CAL_STICKY`` and ``CAL_LAST`` read as predicted. Links 5 and 14
+       are calibrated again and must match the prediction, then all five
+       run 20 checked crossings with no sticky flag and zero event counters
+     - R-24
 
 Cover points
 ~~~~~~~~~~~~
@@ -427,6 +530,21 @@ one it requires stays at zero.
    * - ``dontcare_link_unused``
      - a link inside its don't-care window left out
      - ``test-top-phyreset``
+   * - ``waiting_link_used``
+     - a selected link waiting for the engine, checked exactly, used
+     - ``test-top-cal-wait``, ``test-top-cal-wait-large``
+   * - ``calibrating_link_left_out``
+     - a link under calibration left out
+     - ``test-top-cal-wait``, ``test-top-cal-wait-large``
+   * - ``calibrated_link_used``
+     - a link used after the engine left it and before its ``calcfg``
+       record
+     - ``test-top-cal-large``, ``test-top-cal-wait``,
+       ``test-top-cal-wait-large``
+   * - ``scan_age_wrap``
+     - a ``CAL_AGES`` read that differs from the one before shows
+       ``age_old`` below ``age_min``, a scan across the wrap of the age
+     - ``test-top-cal-wrap``
    * - ``transition_crossing``
      - a crossing in which a link joins or leaves, checked exactly
      - reported only
@@ -457,6 +575,26 @@ candidates in the crossing of the write or the two after, a frame whose
 label a ``TRIG_AGE`` and an ``ORBIT_LEN`` write in flight could change, and,
 for cycles 9 and 10, a link left out whose frame was good. It prints the
 counts as ``map: meet`` lines.
+
+``test-top-meet-lockloss`` places every ``LINK_CFG`` write and every
+``LNK_STATUS`` read at a chosen ``clk_sys`` edge, from the link phase and the
+link model's frame timing. It takes a write to reach the link within three
+word periods of the edge that applies it, and a period to be judged within
+two word periods after the input register samples the end-of-frame position.
+For each period it derives the values the judgement can use: the old or new
+value, and any mix of their bits when the two windows overlap. The early
+loss is accepted only where a write's reach overlaps a judgement. The test
+fails unless at least 10 episodes have every judgement clear of the writes
+and 4 have one inside a write's reach, and it prints each episode as a
+``map: lockloss`` line with the allowed and observed loss.
+
+``test-top-meet-link`` fails unless the request cycle was found in every
+relock series, and unless a write was refused in the cycle after the request
+and accepted with the request in its first access and in its completing
+cycle, both in mid-crossing and in cycle 9, and one write was stored at the
+strobe edge of its pulse. ``test-top-meet-link-cal`` fails unless every
+request and write met the engine in the step it names, and the
+``BCID_OFS`` write found the link still ``PENDING``.
 
 Calibration engine
 ------------------
@@ -502,26 +640,60 @@ crossings after that pulse, no repeated pulse, and a normal calibration of the
 link that follows. The tests run with
 ``ORBIT_LEN`` 16 and ``OBSERVE`` 2, so that each step takes about one orbit.
 The labels are chosen from the prediction so that every link has the
-minimum-latency age 4 and no age wraps at the end of the orbit.
+minimum-latency age 4 and no age wraps at the end of the orbit, except in
+``test-top-cal-wrap``.
+
+``test-calib`` also runs 17 single-link scans at ``ORBIT_LEN`` 16 and
+``BC_LOAD`` 11, so that ``CAL_LAST`` and ``CAL_AGES`` show each of them: the
+wrap on the first step after ``o_min``, a window that ends on 15 and one that
+ends on 0, a wrong age right after 15 and after the wrap, the write-side
+BCID wrapping at the border, and in target mode ``TRIG_AGE`` 1 and 15 on
+both sides of the wrap, inside the window and on its oldest offset, past it
+and one crossing younger. It fails unless 13 of them crossed the wrap.
 
 After a run the testbench writes a ``calcfg <fs> <link> <value> <care>``
 record into ``stim.log`` with the ``LNK_CFG`` value that the engine must have
 left, and the model takes it as the link's configuration. The bits cleared in
 ``care`` (``BCID_OFS`` of a failed link, and the step fields of a link that
-was in reset or had no clock) are left out of the register read check. Links
-under calibration are in a don't-care window. The model does not hold the
+was in reset or had no clock) are left out of the register read check. Until
+that record the model takes the configuration that the engine left from the
+run itself (below). The model does not hold the
 calibration registers, and the testbench checks them itself. Every run checks
 the time bound of the Time bound section: ``BUSY`` is polled once per crossing,
 and the last cycle at which it read 1 must lie within the bound after
 ``START``.
 
 Just before ``START`` the testbench also writes a ``calrun <fs> <link>``
-record for every selected link. A link joins the trigger when the engine has
-finished it, at a time the model does not know, so from that record to the
-link's ``calcfg`` record the model accepts the link either used or not. A
-used link must carry the frame of ``TRIG_AGE``, and any use is an error when
-the ``calcfg`` record leaves the link masked or with another ``BCID_OFS``. A
-``calcfg`` record with nothing in ``care`` does not end the window.
+record for every selected link, and the model fails the run unless these
+are exactly the links of ``CAL_SEL`` at the ``START`` write. The model
+follows the engine through the status reads, each taken at the edge before
+its log edge. A ``CAL_STATUS`` read with ``BUSY`` set that names a selected
+link, other than the link shown before ``START``, shows that link taken
+up, every earlier link left and every later link still waiting. It does not
+show that the link named is still under calibration, because ``LINK``
+keeps naming a link the engine has left until the next one is taken up.
+That is shown by a later read of the same link with a higher ``STEP``,
+and, for a link whose ``calcfg`` record admits it, by ``LNK_STATUS`` of the
+link reading ``ADMITTED`` 0 one crossing or more after the take-up.
+``ADMITTED`` reading 1 then, or a ``CAL_STATUS`` read with ``BUSY`` clear,
+shows the link left. The link shown before ``START`` is the last link of
+the run before, or the ``LINK`` of a read with ``BUSY`` clear, or 0 after
+a system reset. A read naming a lower link than the read before is an
+error.
+
+A selected link is therefore checked as any other link up to one crossing
+before the last read that shows it waiting. It must be left out from one
+crossing after the first read that shows it taken up until one crossing
+before the last read that shows it still under calibration, and it must be
+used with the frame of ``TRIG_AGE`` from one crossing after the first read
+that shows it left until its ``calcfg`` record, when that record leaves it
+unmasked with ``BCID_OFS`` equal to ``TRIG_AGE``. A link whose record masks
+it, or gives it another ``BCID_OFS``, must be left out from the first of
+these bounds on. Only the crossings between two bounds accept the link
+either used or not. When the link shown before ``START`` is also the first
+selected link, its reads cannot tell a waiting link from one under
+calibration, and its take-up is bounded only by the first read that names
+a later link.
 
 In ``test-top-cal-large`` the engine calibrates links 0, 31, 32, 95 and 103,
 the first and last link of each type, so every ``CAL_SEL`` word has one of
@@ -532,13 +704,6 @@ the model checks their frames in every crossing of the run. After each run
 their ``LNK_CFG`` must read as written, their ``CAL_RESULT`` must read
 ``NONE`` and none of their sticky flags may be set. Their phases are kept off
 the word edges, where the prediction cannot tell which edge takes the pulse.
-
-A selected link that waits for its turn keeps its settings and may be in the
-trigger. The model instead takes every selected link as open from ``START``
-until its ``calcfg`` record and calls any use an error when that record
-masks the link. ``test-top-cal-errors-large`` and the admission probes
-therefore give their selected links a four-edge ``lnk_rst_n`` before the run,
-so they are down until the engine pulses them.
 
 .. list-table::
    :header-rows: 1
@@ -627,17 +792,57 @@ so they are down until the engine pulses them.
        before it, is read every third cycle and must show ``ADMITTED`` 0
        until the end of the run
      - R-14
+   * - ``test-top-cal-wait``, ``test-top-cal-wait-large``
+     - every link on the predicted settings by hand and checked by the
+       model in every crossing, then an engine run in minimum-latency mode
+       over links 2, 10 and 19 (small) or 6, 47, 77 and 100 (large) and one
+       in target mode over links 5, 13 and 23 or 20, 35, 64 and 103, with
+       the links of both runs first on the settings of the run's mode.
+       ``CAL_STATUS``, and ``LNK_STATUS`` of the link it names, are polled
+       once per crossing. A selected link must be in the used-link map
+       while it waits for its turn, out of it with ``ADMITTED`` 0 in
+       write-side steps 1 to 7, and back in it five crossings after
+       ``CAL_STATUS`` names the next link. ``CAL_RESULT`` of the links of
+       the first run must still read ``DONE`` after the second. The model
+       requires ``waiting_link_used``, ``calibrating_link_left_out`` and
+       ``calibrated_link_used``
+     - R-20
+   * - ``test-top-cal-wrap``
+     - ``ORBIT_LEN`` 16, ``BC_LOAD`` 9, random phases off the word edges,
+       labels per link so that the ages of the scan steps pass from 15 to 0
+       on every link. A minimum-latency run with ``age_min`` from 15 down to
+       ``16 - last`` (age 0 on every step from 1 to the last error-free one,
+       ``age_old`` 0 on some links), procedure cross-check first, and a
+       target run with ``TRIG_AGE`` 1 below every ``age_min``, age 0 on
+       steps 1 to 5 and the target on the step after it. ``CAL_LAST`` and
+       ``CAL_AGES`` are read for every link as the engine leaves it and
+       compared with the prediction, and every result field after each run.
+       Then every ``BCID_OFS`` in turn as ``TRIG_AGE`` with the model
+       checking the TX frames and no flag on any link, and PHY resets moving
+       every link one word late and one word early. Fails unless all 24
+       links scanned across the wrap in each run
+     - R-21
    * - ``sweep-cal-large``
      - ``test-top-cal-sweep`` on the large build with every link selected,
        procedure cross-check included, one batch (calibration phases in
-       steps of 5 UI for barrel and 2 or 3 UI for endcap links), not in CI
+       steps of 5 UI for barrel and 2 or 3 UI for endcap links), not in CI,
+       after ``sweep-cal-large-phyreset``
      - DR-01, DR-04, R-5
+   * - ``sweep-cal-large-phyreset``
+     - ``test-top-cal-phyreset`` on the large build: engine calibration of
+       all 104 links at random phases, 20 rounds of PHY resets per link with
+       latency moves of one word both ways in minimum-latency mode, then a
+       target-mode run and 20 more rounds. Every link in the used-link map
+       after each round, no CRC or BCID flag, TX frames against the model.
+       Prerequisite of ``sweep-cal-large``, not in CI
+     - DR-04, R-29
 
 The tests print their own cover counts and fail when one stays at zero: the
 wrap at the border and the pulse on the end-of-frame word for both link types
 (``test-top-cal-corner``, ``test-top-cal-corner-large``), a repeated step
-(``test-top-cal-errors``) and a latency move in both directions for every link
-(``test-top-cal-phyreset``).
+(``test-top-cal-errors``), a latency move in both directions for every link
+(``test-top-cal-phyreset``) and every link scanned across the age wrap in
+both modes (``test-top-cal-wrap``).
 
 The specification has since settled the questions that these tests
 raised:
@@ -651,14 +856,17 @@ raised:
   frame for all eight steps, as when the arming word is at window position
   7 for delay 0),
 - the engine never changes ``AUTO``,
-- BCID comparisons and the target bound are taken modulo ``ORBIT_LEN``.
+- BCID comparisons and the target bound are taken modulo ``ORBIT_LEN``,
+- the scan condition is ``age_k = (age_0 + k) mod ORBIT_LEN``, so the wrap
+  of the age never ends a scan and ``age_old`` can be below ``age_min``.
 
-One reading remains the tests' own. The specification does not say whether
-the scan condition ``age_k = age_0 + k`` is taken modulo ``ORBIT_LEN``. The
-prediction counts frames from the scan start and takes ``age_old`` as
-``age_min`` plus the length of the scan without reduction, and the labels
-of the engine tests place every scan below the wrap of the age. A scan
-across that wrap is therefore not tested.
+The prediction reduces ``age_old`` and the target bound modulo
+``ORBIT_LEN``, and so does the procedure of ``smp_tb_calib.svh``.
+``test-top-cal-wrap`` places the wrap of the age inside the scan of every
+link, and ``test-calib`` runs 17 single-link scans around it. On a copy of
+``rtl/smp_calib.v`` whose age increment leaves out the modulo, ``test-calib``
+fails on an assertion and ``test-top-cal-wrap`` fails with 183 testbench
+errors, 1,312 model mismatches and ``scan_age_wrap`` not hit.
 
 Synchronizer resolution
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -966,8 +1174,13 @@ Results
 
 Runs of the small and large builds of release 1.0, each target on its fixed
 seed, in one ``make ci`` on a clean clone, and ``sweep``, ``sweep-cal`` and
-``sweep-cal-large`` on the same RTL and testbench. Every target below
-passed, and none is on the known-issues list.
+``sweep-cal-large`` on the same RTL and testbench. The rows of
+``test-top-meet-*``, ``test-top-cal-wait``, ``test-top-cal-wait-large``,
+``test-top-cal-wrap`` and ``sweep-cal-large-phyreset``, and the count of
+``test-top-cal-errors-large``, come instead from runs of each target on its
+own after these tests and the model changes above were added, with the RTL
+of the release, and not from one ``make ci``. Every target below passed,
+and none is on the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -1016,6 +1229,36 @@ passed, and none is on the known-issues list.
      - pass
      - 4,479 TX frames, 991 of them against the register history, 77
        writes placed in all 11 cycles, 77 ``ADMITTED`` reads
+   * - ``test-top-meet-bcload``
+     - pass
+     - 815 TX frames against the loads, 819 crossings by the model, 24
+       writes, 48 frames in the crossing before or at a load
+   * - ``test-top-meet-bcload-mid``
+     - pass
+     - 815 TX frames against the loads, 819 crossings by the model, 24
+       writes
+   * - ``test-top-meet-lockloss``
+     - pass
+     - 737 crossings, 29 episodes (15 with every judgement clear of the
+       writes, 14 with one inside a write's reach)
+   * - ``test-top-meet-release``
+     - pass
+     - 89 crossings by the model, 105 TX frames after the release checked
+       for the held links
+   * - ``test-top-meet-link``
+     - pass
+     - 30 crossings, 7 relocks (2 writes refused, 2 accepted with the
+       request in the first access cycle, 2 with it in the completing
+       cycle, 1 stored at the strobe edge of its pulse), 3 second pulses,
+       requests in cycles 4 and 9
+   * - ``test-top-meet-link-large``
+     - pass
+     - 30 crossings, 7 relocks with the same counts, requests in cycles 7
+       and 9
+   * - ``test-top-meet-link-cal``
+     - pass
+     - 20 crossings, one engine run over 5 links (at least 1,288
+       crossings, bound 12,922) and one over 2 links (522, bound 5,170)
    * - ``test-top-cal-sweep``
      - pass
      - 158 crossings, 2 x 2 engine runs over 24 links
@@ -1031,12 +1274,19 @@ passed, and none is on the known-issues list.
    * - ``test-top-cal-admit``
      - pass
      - 396 crossings, four runs over 4 links
+   * - ``test-top-cal-wait``
+     - pass
+     - 1,607 crossings, two runs over 3 links each
+   * - ``test-top-cal-wrap``
+     - pass
+     - 493 crossings, 2 engine runs over 24 links, 24 of 24 links across
+       the wrap in each
    * - ``test-top-cal-large``
      - pass
      - 2,696 crossings, 2 engine runs over 5 of 104 links
    * - ``test-top-cal-errors-large``
      - pass
-     - 1,016 crossings, five engine runs over 4 or 5 of 104
+     - 1,004 crossings, five engine runs over 4 or 5 of 104
        links, two of them cut by ``rst_sys_n``
    * - ``test-top-cal-corner-large``
      - pass
@@ -1044,6 +1294,9 @@ passed, and none is on the known-issues list.
    * - ``test-top-cal-admit-large``
      - pass
      - 425 crossings, four runs over 4 of 104 links
+   * - ``test-top-cal-wait-large``
+     - pass
+     - 2,231 crossings, two runs over 4 of 104 links
    * - ``test-top-meta-sweep``
      - pass
      - 158 crossings, 2 x 2 engine runs over 24 links, pulse
@@ -1095,6 +1348,10 @@ passed, and none is on the known-issues list.
    * - ``sweep-cal-large``
      - pass
      - 79 crossings, 104 calibration points per mode
+   * - ``sweep-cal-large-phyreset``
+     - pass
+     - 1,331 crossings, 20 PHY resets per link in each mode (4,160 in
+       all), engine runs of 26,620 and 26,632 crossings over 104 links
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -1135,6 +1392,14 @@ passed, and none is on the known-issues list.
      - identical
      - ``test-top-phyreset``, ``test-top-cal-phyreset``,
        ``test-top-meta-phyreset``
+   * - the same, large build, all 104 links after engine calibration, both
+       modes
+     - unchanged over 4,160 PHY resets (latency moved one word both ways on
+       every link), every link in the used-link map after every round, no
+       CRC or BCID flag, 1,331 crossings and 54,913 TX frames against the
+       model, trigger-path latency 22 cycles on every frame
+     - identical
+     - ``sweep-cal-large-phyreset``
    * - calibration run time
      - 6,143 to 6,154 crossings for 24 links at ``ORBIT_LEN`` 16, bound 62,018
      - within the bound
@@ -1255,8 +1520,10 @@ Not covered
 - The calibration engine is tested by the targets of its own section above.
   The large build runs its error, reset, software and corner cases on links of
   all four ``CAL_SEL`` words. The 20 PHY resets per link after engine
-  calibration (``test-top-cal-phyreset``) run on the small build only, and
-  ``sweep-cal-large`` (every link) is outside CI.
+  calibration run on the small build in ``test-top-cal-phyreset`` and on all
+  104 links of the large build in ``sweep-cal-large-phyreset``, which with
+  ``sweep-cal-large`` is outside CI. The scan across the age wrap
+  (``test-top-cal-wrap``) runs on the small build only.
 - Metastability is modelled only for the first register of ``smp_sync``, by
   ``dv/models/meta/smp_sync.v`` in the ``test-top-meta-*`` targets, as a random
   choice of old or new value inside a stated window. Resolution time and a
