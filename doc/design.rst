@@ -412,7 +412,9 @@ cycles, because the room test cannot see the transfer of the same cycle.
 
 The checker ``smp_l1_chk`` holds the stream, FIFO, copy-schedule, rate and
 busy assertions, and the readout properties below as concurrent assertions
-with full 24-bit event numbers, run by ``make test-l1``.
+with full 24-bit event numbers, run by ``make test-l1`` and every top-level
+test. Its ``a_progress`` checks the progress bound of the specification for
+every event whose L1A came with ``ro_tready`` high from then on.
 
 Readout proof
 ~~~~~~~~~~~~~
@@ -434,20 +436,44 @@ rules alone. In every cycle after reset it checks that:
   and the events still waiting for their header never outnumber it
   (``a_stored_match``, ``a_stored_bound``, ``a_shadow_bound``),
 - ``ro_tvalid`` is high two cycles after a cycle in which a copied beat was
-  left to issue and the copy did not write the data memory (``a_rate``).
+  left to issue and the copy did not write the data memory (``a_rate``),
+- an event whose L1A came with ``ro_tready`` high in every cycle since is
+  still outstanding at most 567 cycles (small build) or 620 cycles (large
+  build) after its L1A, the bound of the specification (``a_progress``).
 
 At most 8 events wait, so four bits of event number tell them apart. An event
 that was skipped or sent twice would give a header with the wrong number, so
 together these say that accepted events leave in L1A order, none lost or
-duplicated, and that busy is asserted before the derandomizer fills.
+duplicated, that every one of them leaves within the bound once the stream
+is not held back, and that busy is asserted before the derandomizer fills.
 
-The proof is by k-induction (``smtbmc`` with yices, depth 4), so it holds
-for every reachable state and not only for a bounded run. It needs 27
-invariants, each one boolean expression over registered state, that tie the
-reference to the descriptor FIFO pointers, the copy state, the issue
-counters and the four places a beat can wait (in flight and the three queue
-entries). Two of them are written once per held beat. Two cover tasks show that the cases the properties speak of
-are reached.
+The proof is by k-induction, so it holds for every reachable state and not
+only for a bounded run. It has three stages, and each stage takes what the
+stages before it proved as assumptions:
+
+- Order (``smtbmc`` with yices, depth 4) proves the first ten properties with
+  27 invariants, each one boolean expression over registered state, that tie
+  the reference to the descriptor FIFO pointers, the copy state, the issue
+  counters and the four places a beat can wait (in flight and the three
+  queue entries). Two of them are written once per held beat.
+- Tracking (bitwuzla, depth 4) adds a count of beats sent and, per slot, the
+  count at which its event ends. Five invariants, four of them once per slot,
+  show that each outstanding event ends its window's length after the one
+  before it, that issued events lie inside the output queue and that the
+  head event has exactly its unissued beats left.
+- Progress (bitwuzla, depth 2) watches the event in one slot, chosen freely
+  and held for the whole trace, so the proof covers every slot. The
+  invariant ``i_rank`` bounds five times its age plus the cycles it may
+  still need: the wait for its copy, then 11 cycles per 5 beats left to
+  issue (only copy write cycles and a full queue stop an issue), and the two
+  cycles from issue to transfer. A weight per phase spreads the six copy
+  write cycles of a crossing over its five free cycles, so the rank never
+  rises from one cycle to the next.
+
+Tracking and progress use bitwuzla, with which each finishes in one to two
+minutes. yices did not finish either of them within five minutes.
+
+Two cover tasks show that the cases the properties speak of are reached.
 
 .. list-table::
    :header-rows: 1
@@ -460,11 +486,31 @@ are reached.
    * - ``prove``
      - k-induction
      - 4
-     - the ten properties and 27 invariants, small build
+     - order, the ten properties and 27 invariants, small build
      - proven
    * - ``large``
      - k-induction
      - 4
+     - the same, large build
+     - proven
+   * - ``track``
+     - k-induction
+     - 4
+     - tracking, five invariants, 33 with the copies per slot, small build
+     - proven
+   * - ``track_large``
+     - k-induction
+     - 4
+     - the same, large build
+     - proven
+   * - ``progress``
+     - k-induction
+     - 2
+     - ``a_progress`` and ``i_rank``, small build
+     - proven
+   * - ``progress_large``
+     - k-induction
+     - 2
      - the same, large build
      - proven
    * - ``stream``
@@ -493,8 +539,8 @@ The harness leaves out:
 - register accesses other than ``L1_CFG`` writes, which take free data and
   strobes. ``L1_OVF``, ``L1_STICKY`` and every read are not driven, because
   none of them reaches the readout.
-- progress. That a stored event leaves once ``ro_tready`` is high is not
-  proved, only that nothing wrong leaves.
+- the bound for events that met ``ro_tready`` low after their L1A, which
+  the specification does not give.
 
 L1A and ECR are free in every cycle, more often than the TTC allows.
 

@@ -1543,6 +1543,23 @@ the earliest, in cycle ``2W + 5`` of crossing ``t + 1`` (cycle 0 of crossing
 ``t + 2`` for ``W`` = 3). It is offered in that cycle when every beat of the
 earlier events was transferred before it.
 
+A stored event leaves within a bound while the readout is not held back. If
+``ro_tready`` is high in every cycle from the one after its L1A is sampled,
+the last beat of the event is transferred at most 567 cycles (small build) or
+620 cycles (large build) after the cycle in which the L1A is sampled. This
+holds for every ``L1_CFG`` setting and every L1A pattern, refused L1As
+included. The bound is made up as follows, with ``W`` = 3:
+
+- The event is copied at most ``2W + 14`` cycles after its L1A (an L1A
+  sampled in cycle 0 of crossing ``t`` and copied by cycle ``2W + 3`` of
+  crossing ``t + 1``).
+- At most eight events are left to send, its own and seven ahead of it, with
+  ``1 + W * RB`` beats each.
+- Only copy cycles hold a beat back, so at least ``11 - 2W`` beats are issued
+  in every crossing, and ``88 * (1 + W * RB) / (11 - 2W)`` cycles, rounded
+  up, issue them all (546 small, 599 large).
+- The last beat is transferred one cycle after that.
+
 .. list-table:: Header beat
    :header-rows: 1
 

@@ -12,7 +12,7 @@ L1_RTL := rtl/smp_l1.v rtl/smp_l1_rec.v rtl/smp_l1_ro.v rtl/smp_ram_sp.v
 L1_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v
 L1_SOURCES := dv/unit/l1/tb_smp_l1.sv dv/checkers/smp_l1_chk.sv \
               $(L1_RTL) $(L1_MODELS)
-L1_DEPS := $(L1_SOURCES) $(wildcard rtl/include/*.vh) rtl/lint/verilator.vlt
+L1_DEPS := $(L1_SOURCES) dv/checkers/smp_l1_bound.svh $(wildcard rtl/include/*.vh) rtl/lint/verilator.vlt
 L1_VLT_FLAGS := $(VLT_MUTANT_FLAGS) $(VLT_COVER_FLAGS) --binary --timing -Wall --assert -j $(or $(VLT_JOBS),0) $(VLT_OPT_FLAGS) \
                 --x-assign unique --x-initial unique -Wno-UNUSEDPARAM \
                 +incdir+rtl/include rtl/lint/verilator.vlt
@@ -37,22 +37,32 @@ test-l1: test-l1-build
 
 TEST_TARGETS += test-l1
 
-# Proof of event order, no loss or duplication and busy before a refusal by
-# k-induction, and the covers that show the events it speaks of do happen.
-L1_FORMAL_TASKS := prove large stream full
+# Proof of event order, no loss or duplication, busy before a refusal and
+# progress within the bound by k-induction, and the covers that show the
+# events it speaks of do happen. The tasks of the two builds run side by side.
+L1_FORMAL_SMALL := prove track progress stream full
+L1_FORMAL_LARGE := large track_large progress_large
 
 formal-l1:
 	@rm -rf $(BUILD)/formal-l1
 	@mkdir -p $(BUILD)/formal-l1
+	@run() { for t in "$$@"; do \
+	    $(L1_SBY) -f -d $(BUILD)/formal-l1/$$t formal/l1/smp_l1.sby $$t > $(BUILD)/formal-l1/$$t.log 2>&1; \
+	  done; }; \
+	run $(L1_FORMAL_SMALL) & run $(L1_FORMAL_LARGE) & wait
 	@status=0; \
-	for t in $(L1_FORMAL_TASKS); do \
-	  if $(L1_SBY) -f -d $(BUILD)/formal-l1/$$t formal/l1/smp_l1.sby $$t > $(BUILD)/formal-l1/$$t.log 2>&1 && \
-	    grep -q "DONE (PASS" $(BUILD)/formal-l1/$$t.log; then \
-	    case $$t in prove|large) echo "formal-l1 $$t: proven by k-induction at depth 4";; \
-	      *) echo "formal-l1 $$t: every cover reached";; esac; \
+	for t in $(L1_FORMAL_SMALL) $(L1_FORMAL_LARGE); do \
+	  log=$(BUILD)/formal-l1/$$t.log; \
+	  secs=$$(sed -n 's/.*summary: Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log 2>/dev/null); \
+	  if grep -q "DONE (PASS" $$log 2>/dev/null; then \
+	    case $$t in \
+	      stream|full) echo "formal-l1 $$t: every cover reached ($$secs s)";; \
+	      progress*) echo "formal-l1 $$t: proven by k-induction at depth 2 ($$secs s)";; \
+	      *) echo "formal-l1 $$t: proven by k-induction at depth 4 ($$secs s)";; \
+	    esac; \
 	  else \
-	    tail -n 20 $(BUILD)/formal-l1/$$t.log; \
-	    echo "formal-l1 $$t: not proven, see $(BUILD)/formal-l1/$$t.log"; \
+	    tail -n 20 $$log 2>/dev/null; \
+	    echo "formal-l1 $$t: not proven, see $$log"; \
 	    status=1; \
 	  fi; \
 	done; \

@@ -14,7 +14,7 @@ TOP_VLT_FLAGS := --binary --timing -Wall --assert --x-assign unique --x-initial 
                  $(VLT_MUTANT_FLAGS) $(VLT_COVER_FLAGS) $(TOP_VLT_EXTRA) +incdir+rtl/include +incdir+dv/top rtl/lint/verilator.vlt
 TOP_TB := dv/top/tb_smp_top.vlt dv/top/smp_tb_pkg.sv dv/top/smp_tb_if.sv dv/top/smp_tb_env_pkg.sv dv/top/smp_tb_link.sv \
           dv/top/smp_tb_txmon.sv dv/top/smp_tb_romon.sv dv/top/tb_smp_top.sv
-TOP_TB_DEPS := $(TOP_TB) $(wildcard dv/top/*.svh) $(wildcard dv/checkers/smp_*_chk.sv) \
+TOP_TB_DEPS := $(TOP_TB) $(wildcard dv/top/*.svh) $(wildcard dv/checkers/smp_*_chk.sv dv/checkers/*.svh) \
                $(wildcard rtl/*.v rtl/include/*.vh rtl/*.f) $(wildcard dv/models/*.v)
 TOP_PARAMS_small := -GNUM_BARREL=8 -GNUM_ENDCAP=16
 # The large testbench is the longest build of make test, so it may take more

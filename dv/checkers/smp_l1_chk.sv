@@ -1,4 +1,4 @@
-// Checker of smp_l1: stream handshake, descriptor pointers, copy schedule, readout rate, event order and busy.
+// Checker of smp_l1: stream handshake, descriptor pointers, copy schedule, readout rate, event order, busy and progress.
 /* verilator lint_off SYNCASYNCNET */
 /* verilator lint_off PROCASSINIT */
 module smp_l1_chk #(
@@ -187,5 +187,43 @@ module smp_l1_chk #(
 
   a_stored_match :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n) l1_stored_q == ref_stored);
+
+  // PROGRESS
+  // An event leaves within the bound of the specification when ro_tready is
+  // high in every cycle from its accept on. The L1A was sampled at the port
+  // one cycle before tim_l1a, so the age is 2 in the cycle after the accept.
+  `include "dv/checkers/smp_l1_bound.svh"
+
+  localparam int BOUND = l1_bound(3, RB);
+
+  logic [9:0] ref_age[0:7];
+  logic [7:0] ref_covered;
+
+  wire [3:0] ref_outstanding = ref_stored - {3'd0, ref_last_xfer};
+  wire [2:0] ref_oldest = ref_push[2:0] - ref_outstanding[2:0];
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      ref_covered <= 8'd0;
+    end else begin
+      for (int s = 0; s < 8; s++) begin
+        if (ref_accept && ref_push[2:0] == 3'(s)) begin
+          ref_age[s] <= 10'd2;
+          ref_covered[s] <= ro_tready;
+        end else begin
+          if (ref_age[s] != 10'h3ff) ref_age[s] <= ref_age[s] + 10'd1;
+          ref_covered[s] <= ref_covered[s] && ro_tready;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < 8; s++) begin : g_progress
+    wire live = {1'b0, 3'(s) - ref_oldest} < ref_outstanding;
+
+    a_progress :
+    assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+        live && ref_covered[s] |-> ref_age[s] <= 10'(BOUND));
+  end
 
 endmodule

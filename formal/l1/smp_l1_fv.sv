@@ -1,4 +1,4 @@
-// Proof harness of smp_l1: event order, no loss or duplication, and busy before a refusal.
+// Proof harness of smp_l1: event order, no loss or duplication, busy before a refusal, and progress.
 module smp_l1_fv #(
     parameter int NUM_BARREL = 8,
     parameter int NUM_ENDCAP = 16
@@ -346,6 +346,147 @@ module smp_l1_fv #(
         i_desc : assert (!live || (u_dut.l1_desc_q[slot][37:36] != 2'd0 &&
                                    u_dut.l1_desc_q[slot][3:0] == shadow[slot]));
       end
+    end
+  end
+
+  // PROGRESS
+  // The progress proof watches the event in one free slot, which stands for
+  // every slot. Its L1A was sampled at the port one cycle before tim_l1a, so
+  // its age is 2 in the cycle after the accept. It stays covered while
+  // ro_tready is high in every cycle from the accept on.
+  `include "dv/checkers/smp_l1_bound.svh"
+
+  localparam int WINDOW = 3;  // largest window, which gives the bound
+  localparam int BOUND = l1_bound(WINDOW, RB);
+  localparam int FREE = 11 - 2 * WINDOW;  // cycles of a crossing without a copy write
+  localparam int COPY_END = 2 * WINDOW + 2;  // last copy write cycle
+  localparam int RANK_W = 16;
+
+  function automatic logic [8:0] event_len(input logic [1:0] window);
+    return 9'd1 + 9'(window) * 9'(RB);
+  endfunction
+
+  // Beats sent since reset and the count at which each event ends, both
+  // modulo 512, which is more than eight events of three records.
+  wire [2:0] watch;
+  logic [9:0] age;
+  logic covered;
+  logic [8:0] sent;
+  logic [8:0] tail_end;
+  logic [8:0] end_at[0:7];
+
+  wire [8:0] accept_end = tail_end + event_len(u_dut.l1_act_win_q);
+
+  smp_l1_watch_fv u_watch (.watch(watch));
+
+  always @(posedge clk_sys) begin
+    if (!rst_sys_n) begin
+      sent <= 9'd0;
+      tail_end <= 9'd0;
+    end else begin
+      if (xfer) sent <= sent + 9'd1;
+      if (accept) begin
+        tail_end <= accept_end;
+        end_at[sh_wr[2:0]] <= accept_end;
+      end
+    end
+    if (accept && sh_wr[2:0] == watch) begin
+      age <= 10'd2;
+      covered <= ro_tready;
+    end else begin
+      if (age != 10'h3ff) age <= age + 10'd1;
+      covered <= covered && ro_tready;
+    end
+  end
+
+  // Outstanding events run from the oldest slot to the write pointer. The
+  // issued ones come first, then the copied ones.
+  wire [3:0] outstanding = stored - 4'(last_xfer);
+  wire [3:0] oldest = sh_wr - outstanding;
+  wire [2:0] youngest = sh_wr[2:0] - 3'd1;
+  wire [3:0] issued = rd_ptr - oldest;
+  wire [3:0] copied = copy_ptr - oldest;
+  wire [8:0] head_unissued = issue_header ? event_len(head_win) :
+      event_len(head_win) - 9'(issue_pos);
+
+  logic [2:0] pos[0:7];
+  logic [7:0] live;
+  logic [8:0] left[0:7];  // beats to send up to the end of the event
+
+  always_comb begin
+    for (int s = 0; s < 8; s++) begin
+      pos[s] = 3'(s) - oldest[2:0];
+      live[s] = {1'b0, pos[s]} < outstanding;
+      left[s] = end_at[s] - sent;
+    end
+  end
+
+  // TRACKING INVARIANTS
+  // Every outstanding event ends its window's length after the one before
+  // it, without a wrap, and the issued ones lie inside the output queue.
+  always @(posedge clk_sys) begin
+    if (rst_sys_n) begin
+      i_track_tail : assert (outstanding == 4'd0 ?
+                             (tail_end == sent && held == 3'd0 && !in_event) :
+                             (on && end_at[youngest] == tail_end));
+    end
+  end
+
+  for (slot = 0; slot < 8; slot++) begin : g_track
+    wire [1:0] win = u_dut.l1_desc_q[slot][37:36];
+    wire [8:0] ahead = end_at[slot] - event_len(win) - sent;
+    wire [2:0] pos_here = pos[slot];
+
+    always @(posedge clk_sys) begin
+      if (rst_sys_n) begin
+        i_live_win : assert (!live[slot] || win != 2'd0);
+        i_chain : assert (!live[slot] || (pos_here == 3'd0 ?
+                          left[slot] == (in_event ? 9'(event_beats) - 9'(beats) : event_len(win)) :
+                          (ahead == left[3'(slot) - 3'd1] && left[slot] > ahead)));
+        i_issued : assert (!live[slot] || {1'b0, pos_here} >= issued || left[slot] <= 9'(held));
+        i_head_left : assert (!live[slot] || {1'b0, pos_here} != issued ||
+                              left[slot] == 9'(held) + head_unissued);
+      end
+    end
+  end
+
+  // RANK
+  // FREE times the age of the watched event and the cycles it may still
+  // need. Before its copy ends it waits for it. After that every cycle issues
+  // a beat of it or of an event ahead, except a copy write cycle and a cycle
+  // with a full queue, and its last beat leaves two cycles after its issue.
+  // The phase weight spreads the copy write cycles of a crossing over its
+  // free cycles, so the rank never rises from one cycle to the next.
+  function automatic logic [RANK_W-1:0] phase_weight(input logic [3:0] phase);
+    logic [3:0] step;
+    step = (phase > 4'(COPY_END)) ? phase - 4'(COPY_END + 1) : phase + 4'(10 - COPY_END);
+    if (step <= 4'(FREE)) return RANK_W'(2 * WINDOW) * RANK_W'(step);
+    return RANK_W'(2 * WINDOW * FREE + FREE * FREE) - RANK_W'(FREE) * RANK_W'(step);
+  endfunction
+
+  wire [1:0] watch_win = u_dut.l1_desc_q[watch][37:36];
+  wire [8:0] unissued = (left[watch] > 9'(held)) ? left[watch] - 9'(held) : 9'd0;
+  wire is_copied = {1'b0, pos[watch]} < copied;
+  wire copying = !is_copied && u_dut.l1_copy_q && copy_ptr[2:0] == watch;
+  wire [4:0] copy_done = 5'd2 * 5'(watch_win) + 5'd3;
+  wire [4:0] copy_wait = copying ? copy_done - 5'(tim_phase) :
+      (tim_phase == 4'd0) ? copy_done : copy_done + 5'd11 - 5'(tim_phase);
+  wire [RANK_W-1:0] rank = RANK_W'(FREE) * (RANK_W'(age) + RANK_W'(1) +
+                                            (is_copied ? RANK_W'(0) : RANK_W'(copy_wait))) +
+      RANK_W'(11) * (RANK_W'(unissued) + RANK_W'(held == 3'd3)) +
+      (is_copied ? phase_weight(tim_phase) :
+                   RANK_W'(2 * FREE) * RANK_W'(2'(WINDOW) - watch_win));
+  wire watched = live[watch] && covered;
+
+  always @(posedge clk_sys) begin
+    if (rst_sys_n) begin
+      // the watched event leaves within the bound
+      a_progress : assert (!watched || age <= 10'(BOUND));
+
+      // Once every beat of it is issued, it leaves as the held beats drain.
+      i_rank : assert (!watched || (unissued == 9'd0 ?
+                       RANK_W'(age) + RANK_W'(left[watch]) - RANK_W'(ent_valid[0]) <=
+                       RANK_W'(BOUND) : rank <= RANK_W'(FREE * BOUND)));
     end
   end
 
