@@ -13,6 +13,7 @@ module smp_overlap #(
     dec_admit_q,
     lnk_frame_good,
     ovl_veto,
+    apb_paddr,
     rbus_ovl_wr,
     rbus_ovl_addr,
     rbus_ovl_wdata,
@@ -28,6 +29,7 @@ module smp_overlap #(
   localparam integer ENTRY_W = SMP_OVL_ENTRY_W;
   localparam integer NENTRY = SMP_NBOUND * OVL_PAIRS;
   localparam integer ENTRY_BYTES = (ENTRY_W + 7) / 8;
+  localparam integer ENTRY_AW = $clog2(NENTRY);
   localparam integer BOUND_W = 2 * SMP_OVL_LINK_W;
   localparam integer HIT_W = 2 * SMP_CAND_ENDCAP;  // hit bits per boundary, link A then link B
   localparam LARGE = (NUM_BARREL == 32) && (NUM_ENDCAP == 72);
@@ -48,6 +50,7 @@ module smp_overlap #(
   input [SMP_NL-1:0] dec_admit_q;  // admission of the crossing, from the decoder
   input [SMP_NL-1:0] lnk_frame_good;
   output reg [SMP_NCAND-1:0] ovl_veto;
+  input [ENTRY_AW+1:2] apb_paddr;  // entry bits of the APB address
   input rbus_ovl_wr;
   input [SMP_RBUS_AW-1:0] rbus_ovl_addr;
   input [ENTRY_W-1:0] rbus_ovl_wdata;
@@ -124,8 +127,21 @@ module smp_overlap #(
     end
   endgenerate
 
-  assign rbus_ovl_rdata = (rbus_ovl_addr <= LAST_ENTRY[SMP_RBUS_AW-1:0]) ?
-      ovl_table[ENTRY_W*rbus_ovl_addr+:ENTRY_W] : {ENTRY_W{1'b0}};
+  // TABLE READ-BACK
+  // The entry is selected by a copy of the word address, taken from PADDR at
+  // every edge, so the multiplexer starts at a register of this unit and not
+  // at the far end of the register bus. A transfer acts in the cycle after
+  // the register file has taken its address, so the copy holds the same
+  // address then. Only the entry bits are kept, because the register file
+  // selects the table only for addresses inside it.
+  reg [ENTRY_AW-1:0] ovl_raddr_q;
+
+  always @(posedge clk_sys) begin
+    ovl_raddr_q <= apb_paddr;
+  end
+
+  assign rbus_ovl_rdata = (ovl_raddr_q <= LAST_ENTRY[ENTRY_AW-1:0]) ?
+      ovl_table[ENTRY_W*ovl_raddr_q+:ENTRY_W] : {ENTRY_W{1'b0}};
 
   // PAIR MATCHING, CYCLE 0
   // A hit only marks the lower candidate of the pair. The higher one has a

@@ -345,6 +345,8 @@ module smp_top #(
   );
 
   // OVERLAP REMOVAL
+  localparam integer OVL_AW = $clog2(SMP_NBOUND * SMP_OVL_PAIRS);  // table entry address
+
   smp_overlap #(
       .NUM_BARREL(NUM_BARREL),
       .NUM_ENDCAP(NUM_ENDCAP),
@@ -359,6 +361,7 @@ module smp_top #(
       .dec_admit_q   (dec_admit_q),
       .lnk_frame_good(lnk_frame_good),
       .ovl_veto      (ovl_veto),
+      .apb_paddr     (apb_paddr[OVL_AW+1:2]),
       .rbus_ovl_wr   (rbus_ovl_wr),
       .rbus_ovl_addr (rbus_ovl_addr),
       .rbus_ovl_wdata(rbus_ovl_wdata),

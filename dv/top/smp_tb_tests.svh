@@ -179,6 +179,7 @@ task test_e2e(input int xings, input int mode, input bit target);
   reg_read(OVL_BASE + 16'(8 * (num_barrel + 2 * num_endcap)), data);
   reg_read(REG_IRQ_MASK, data);
   reg_read(REG_CMD, data);
+  for (int e = 0; e < 2 * (num_barrel + 2 * num_endcap); e++) reg_read(OVL_BASE + 16'(4 * e), data);
 
   cal_write_side(all_links());
   check_cal_done(all_links(), "write side");

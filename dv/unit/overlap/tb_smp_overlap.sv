@@ -10,6 +10,7 @@ module tb_smp_overlap #(
   localparam int NBOUND = NUM_BARREL + 2 * NUM_ENDCAP;
   localparam int PAIRS = 2;
   localparam int NENTRY = NBOUND * PAIRS;
+  localparam int ENTRY_AW = $clog2(NENTRY);
   localparam int HB = NUM_BARREL / 2;
   localparam int HE = NUM_ENDCAP / 2;
   localparam int NBS = NUM_BARREL / 4;  // barrel links per slice
@@ -27,6 +28,7 @@ module tb_smp_overlap #(
   logic [NL-1:0] dec_admit_q = '0;
   logic [NL-1:0] lnk_frame_good = '0;
   wire [NCAND-1:0] ovl_veto;
+  logic [ENTRY_AW+1:2] apb_paddr = '0;
   logic rbus_ovl_wr = 1'b0;
   logic [9:0] rbus_ovl_addr = '0;
   logic [16:0] rbus_ovl_wdata = '0;
@@ -52,6 +54,7 @@ module tb_smp_overlap #(
       .dec_admit_q        (dec_admit_q),
       .lnk_frame_good(lnk_frame_good),
       .ovl_veto      (ovl_veto),
+      .apb_paddr     (apb_paddr),
       .rbus_ovl_wr   (rbus_ovl_wr),
       .rbus_ovl_addr (rbus_ovl_addr),
       .rbus_ovl_wdata(rbus_ovl_wdata),
@@ -66,6 +69,8 @@ module tb_smp_overlap #(
   logic [NL-1:0] xing_ok;
   logic [NL-1:0] xing_good;
   bit expected[NCAND];
+  int read_entry = 0;  // entry of the PADDR taken at the last edge
+  int reads_checked = 0;
   int cycle = 0;
   int vetoes_seen = 0;
   int checks = 0;
@@ -155,7 +160,9 @@ module tb_smp_overlap #(
   // CYCLE STEP
   // Inputs change 200 ps after an edge. Table writes are applied to the
   // model at the edge that samples them, only in the bits under the mask.
-  // The mask returns to all bits after every cycle.
+  // The mask returns to all bits after every cycle. The read-back shows the
+  // entry of the PADDR taken at the last edge, and PADDR moves on after the
+  // edge so that a select straight from the port is seen.
   task automatic step();
     logic wr;
     logic [9:0] addr;
@@ -165,12 +172,14 @@ module tb_smp_overlap #(
     addr = rbus_ovl_addr;
     data = rbus_ovl_wdata;
     mask = byte_mask(rbus_ovl_wstrb);
+    read_entry = int'(apb_paddr);
     @(posedge clk);
     if (wr && rst_n && int'(addr) < NENTRY)
       table_now[int'(addr)] = (table_now[int'(addr)] & ~mask) | (data & mask);
     #200;
     rbus_ovl_wr = 1'b0;
     rbus_ovl_wstrb = '1;
+    apb_paddr = ENTRY_AW'($urandom);
   endtask
 
   // A byte mask as the register file drives it from the APB strobes.
@@ -178,17 +187,25 @@ module tb_smp_overlap #(
     return {strb[2], {8{strb[1]}}, {8{strb[0]}}};
   endfunction
 
-  task automatic check_read(input int addr);
-    rbus_ovl_addr = addr[9:0];
-    #10;
-    if (addr < NENTRY) begin
-      if (rbus_ovl_rdata !== table_now[addr]) begin
-        fail($sformatf("read entry %0d gave %h, expected %h", addr, rbus_ovl_rdata,
-                       table_now[addr]));
+  // Entries beyond the table, up to the range of the entry bits, read zero.
+  task automatic check_read_back();
+    reads_checked++;
+    if (read_entry < NENTRY) begin
+      if (rbus_ovl_rdata !== table_now[read_entry]) begin
+        fail($sformatf("read entry %0d gave %h, expected %h", read_entry, rbus_ovl_rdata,
+                       table_now[read_entry]));
       end
     end else if (rbus_ovl_rdata !== '0) begin
-      fail($sformatf("read beyond the table at %0d gave %h", addr, rbus_ovl_rdata));
+      fail($sformatf("read beyond the table at %0d gave %h", read_entry, rbus_ovl_rdata));
     end
+  endtask
+
+  // PADDR of a setup phase in this cycle, read back after the next edge
+  task automatic check_read(input int addr);
+    apb_paddr = addr[ENTRY_AW-1:0];
+    step();
+    #10;
+    check_read_back();
   endtask
 
   task automatic check_veto(input int phase);
@@ -205,7 +222,8 @@ module tb_smp_overlap #(
 
   // One crossing. The candidate words and link status are presented at the
   // strobe edge, frame_good at the end of cycle 0. A table write can be
-  // placed in any cycle, and a random read is checked in every other cycle.
+  // placed in any cycle. PADDR moves in every cycle, and the read-back is
+  // checked in every cycle.
   task automatic crossing(input logic [NL-1:0] good, input int write_cycle = -1,
                           input int write_addr = 0, input logic [16:0] write_data = '0,
                           input logic [2:0] write_strb = 3'b111);
@@ -230,13 +248,15 @@ module tb_smp_overlap #(
       #10;
       if (phase >= 1 && phase <= 4) check_veto(phase);
       if (phase == 4) foreach (expected[c]) vetoes_seen += int'(expected[c] && valid(c));
+      check_read_back();
+      apb_paddr = ENTRY_AW'($urandom_range(NENTRY + 7));
       if (phase == write_cycle) begin
         rbus_ovl_wr = 1'b1;
         rbus_ovl_addr = write_addr[9:0];
         rbus_ovl_wdata = write_data;
         rbus_ovl_wstrb = write_strb;
-      end else begin
-        check_read($urandom_range(NENTRY + 7));
+        // Now and then the read-back of the entry under write
+        if ($urandom_range(1) == 0) apb_paddr = write_addr[ENTRY_AW-1:0];
       end
     end
   endtask
@@ -296,6 +316,7 @@ module tb_smp_overlap #(
 
     // TABLE READ-BACK
     // Every entry gets a random value, and writes above the table are ignored.
+    // The read-back decodes only the entry bits of PADDR.
     for (int n = 0; n < NENTRY; n++) begin
       rbus_ovl_wr = 1'b1;
       rbus_ovl_addr = n[9:0];
@@ -308,7 +329,7 @@ module tb_smp_overlap #(
       rbus_ovl_wdata = '1;
       step();
     end
-    for (int n = 0; n < 1024; n++) check_read(n);
+    for (int n = 0; n < (1 << ENTRY_AW); n++) check_read(n);
     // Writes with byte strobes change only the bytes under them, each mask
     // on every entry in turn.
     for (int m = 0; m < 8; m++) begin
@@ -461,17 +482,21 @@ module tb_smp_overlap #(
     rbus_ovl_wr = 1'b1;
     rbus_ovl_addr = 10'd3;
     rbus_ovl_wdata = 17'h1abcd;
+    apb_paddr = 3;
     step();
-    check_read(3);
+    #10;
+    check_read_back();
     tim_run = 1'b1;
     clear_cands();
+    xing_ok = '1;
     write_entry(1, 1, 1'b1, 2, 3);
     set_cand(1, 1, 7, 2);
     set_cand(2, 0, 9, 3);
     directed("after reset", 1, 1, 1, 2, 0, 0);
 
     if (vetoes_seen < RANDOM_XINGS) fail($sformatf("only %0d vetoes in the random part", vetoes_seen));
-    $display("%s: %0d candidate checks, %0d expected vetoes", NAME, checks, vetoes_seen);
+    $display("%s: %0d candidate checks, %0d expected vetoes, %0d read-back checks", NAME, checks,
+             vetoes_seen, reads_checked);
     $display("PASS: %s", NAME);
     $finish(0);
   end

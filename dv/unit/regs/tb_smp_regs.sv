@@ -196,12 +196,15 @@ module tb_smp_regs #(
   );
 
   // OVERLAP TABLE STAND-IN
-  // Combinational read of the addressed entry and a write of the bits under
-  // the byte mask at the edge, as the table in the overlap unit behaves on the
-  // internal bus.
+  // The read-back selects the entry by the word address of PADDR taken at the
+  // last edge, and a write takes the bits under the byte mask at the edge, as
+  // the overlap unit behaves.
   logic [16:0] table_mem[OVL_ENTRIES];
+  logic [9:0] table_raddr;
 
-  assign rbus_ovl_rdata = (int'(rbus_ovl_addr) < OVL_ENTRIES) ? table_mem[int'(rbus_ovl_addr)] : 17'h1FFFF;
+  always @(posedge clk_sys) table_raddr <= apb_paddr[11:2];
+
+  assign rbus_ovl_rdata = (int'(table_raddr) < OVL_ENTRIES) ? table_mem[int'(table_raddr)] : 17'h1FFFF;
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
@@ -462,6 +465,7 @@ module tb_smp_regs #(
   int n_writes;
   int n_refused;
   int n_table_writes;
+  int n_table_reads;
   int n_align_pulses;
   int n_sticky_collisions;
 
@@ -538,6 +542,7 @@ module tb_smp_regs #(
     if (m_complete) begin
       if (!apb_pwrite) begin
         n_reads++;
+        if ((apb_paddr & 16'hF000) == OVL_BASE) n_table_reads++;
         `CHECK($sformatf("read data of 0x%04h", apb_paddr), apb_prdata, read_expect_prev)
       end
       m_setup_seen = 1'b0;
@@ -551,6 +556,9 @@ module tb_smp_regs #(
     end
     m_complete = act;
     m_refused  = 1'b0;
+    // The table is read back through its own copy of the address, which
+    // must agree with the register file in the cycle the transfer acts.
+    if (act) `CHECK("table address copy", table_raddr, rbus_ovl_addr)
 
     if (act && apb_pwrite) begin
       n_writes++;
@@ -1037,7 +1045,7 @@ module tb_smp_regs #(
           rd_expect(R_TIM_CFG, 32'd0);
         end
         default: begin
-          xfer_over_reset(1'b0, R_TIM_CFG, 32'd0, k % 2, 1'b0, data);
+          xfer_over_reset(1'b0, (k % 2 == 0) ? R_TIM_CFG : ovl_addr(k), 32'd0, k % 2, 1'b0, data);
           if (data !== 32'd0) fail("read over reset did not return the reset value");
         end
       endcase
@@ -1258,10 +1266,10 @@ module tb_smp_regs #(
     for (int e = 0; e < OVL_ENTRIES; e++)
     if (table_mem[e] !== m_table[e]) fail($sformatf("table entry %0d differs", e));
     $display("cycles %0d, links %0d, table entries %0d", cyc, NL, OVL_ENTRIES);
-    $display("reads %0d, writes %0d, refused %0d, table writes %0d, sticky collisions %0d",
-             n_reads, n_writes, n_refused, n_table_writes, n_sticky_collisions);
+    $display("reads %0d, writes %0d, refused %0d, table reads %0d, table writes %0d, sticky collisions %0d",
+             n_reads, n_writes, n_refused, n_table_reads, n_table_writes, n_sticky_collisions);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
-    if (n_refused == 0 || n_table_writes == 0 || n_sticky_collisions == 0)
+    if (n_refused == 0 || n_table_reads == 0 || n_table_writes == 0 || n_sticky_collisions == 0)
       fail("a counted event never happened");
     $display("PASS: smp_regs");
     $finish;
