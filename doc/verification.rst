@@ -1471,6 +1471,18 @@ of the slice network, with the pair hold register loaded one cycle late,
 and with the final merge fed from the slice register instead of the pair
 hold register.
 
+We checked that the readout progress stage is not vacuous on two copies of
+the design. In one, the head event never becomes ready when its window is 3
+and its event number is odd. In the other, the readout issues nothing in one
+crossing of every eight. Both copies pass the order stage, the first also
+passes the tracking stage, and both fail the progress stage at ``i_rank`` in
+the induction step (a trace from reset to the violation would be longer than
+the bound). On the first copy ``test-l1`` also fails at ``a_progress`` in
+both builds. The second copy was not run in simulation. ``a_progress`` in
+``smp_l1_chk`` checks the same bound in every cycle for each event whose
+L1A came with ``ro_tready`` high in every cycle since, in the segments of
+``test-l1`` and ``test-top-l1-rate`` that hold ``ro_tready`` high.
+
 Mutant proofs
 ~~~~~~~~~~~~~
 

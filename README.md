@@ -223,7 +223,7 @@ Proofs (`make formal`):
 | Sorter, 24 candidates to 4: sorted, drawn from the inputs of its crossing, no duplicates, no rejected candidate above an output | unbounded (k-induction, depth 14), a new candidate set in every crossing |
 | Synchronization buffer: a read never meets the frame being written, any offset in the usable window, read lasting to the end of cycle 4, any link phase, metastable first pulse sample | unbounded (k-induction, depth 1), both link types |
 | Output timing depends only on the strobe count | unbounded (abc pdr), both builds |
-| Readout: accepted events leave in L1A order, none lost or duplicated, busy before any refusal, a beat offered two cycles after every cycle with a copied beat left to issue and no copy write | unbounded (k-induction, depth 4), small and large build, pipeline of 8 crossings |
+| Readout: accepted events leave in L1A order, none lost or duplicated, busy before any refusal, a beat offered two cycles after every cycle with a copied beat left to issue and no copy write, and with `ro_tready` high from the cycle after its L1A an event's last beat leaves within 567 cycles (small build) or 620 cycles (large build) of its L1A | unbounded (k-induction in three stages, each assuming the ones before: order at depth 4, tracking invariants at depth 4, progress at depth 2), small and large build, pipeline of 8 crossings |
 | Calibration ends within the bound of the specification | unbounded (k-induction, depth 2), 2 links, `ORBIT_LEN` 16, three settings of retries and observation window |
 | Surviving mutant M023 is equivalent to the design (`formal-link-rx-eqv`) | unbounded eqy proof from reset |
 | Surviving mutant M038 is equivalent to the design (`formal-calib-m038`) | unbounded, k-induction on a miter of both copies with an invariant relating their registers (the eqy proof `make formal-calib-eqv` runs outside CI) |
@@ -279,12 +279,15 @@ it. None of the lines below is data corruption or a hang.
 - The calibration bound is proved at two links and `ORBIT_LEN` 16. That the
   whole-run bound holds at other sizes is argued by hand in
   `doc/design.rst`.
-- The readout proof covers control only, with a pipeline of 8 crossings: it
-  shows that events leave in L1A order and that nothing is skipped,
-  duplicated or sent unasked, but it has no progress property, so that every
-  accepted event leaves is shown by simulation only. Record content, the
-  `LOST` and `UNWRITTEN` flags, the bunch counter and the upper event-number
-  bits are left to simulation too.
+- The readout proof covers control only, with a pipeline of 8 crossings and
+  one reset. An event that meets `ro_tready` low after its L1A has no bound.
+  Record content, the `LOST` and `UNWRITTEN` flags, the bunch counter, the
+  upper event-number bits and later resets are left to simulation.
+- The readout bound is stated and proved at window 3 for every setting.
+  Windows 1 and 2 have smaller bounds by the same formula, which are neither
+  stated nor proved. The progress stage of `formal-l1` holds only together
+  with its order and tracking stages, so the target fails unless all three
+  pass.
 - In the large build the calibration engine runs at the top level on selected
   links of all four `CAL_SEL` words: five links in `test-top-cal-large`, its
   error, reset and software cases in `test-top-cal-errors-large` and its corner
