@@ -39,6 +39,18 @@ YOSYS ?= yosys
 SBY ?= sby
 VERIBLE_FORMAT ?= verible-verilog-format
 
+# COMPILER CACHE
+# Where ccache is installed, Verilator compiles its C++ through it, with the
+# cache under $(BUILD) so that a clean build folder starts empty. Every
+# testbench then takes the Verilator runtime from the cache, and a mutant copy
+# whose test another row has built compiles only the files that its changed
+# line reaches. The folder is exported as an absolute path, so the mutant
+# copies share it.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
 # BUILDS
 BUILDS := large small
 TOP := smp_top
@@ -56,7 +68,8 @@ VLT_MUTANT_FLAGS ?=
 # the RTL, and each run writes its data file as $(BUILD)/data/<run>.dat. A
 # fragment adds $(VLT_COVER_FLAGS) to its build and $(call COVER_FILE,<run>)
 # to each run. The run name is the target, or <target>.<suffix> for a target
-# that runs several binaries.
+# that runs several binaries. make test COVER=1 first deletes the data files
+# of an earlier run, so that the folder holds those of this run alone.
 COVER ?=
 VLT_COVER_FLAGS = $(if $(filter 1,$(COVER)),--coverage-line dv/coverage/verilator.vlt)
 COVER_FILE = $(if $(filter 1,$(COVER)),+verilator+coverage+file+$(abspath $(BUILD))/data/$(1).dat)
@@ -115,11 +128,11 @@ endef
 
 include $(sort $(wildcard mk/*.mk))
 
-.PHONY: help lint test elab formal mutants coverage synth synth-flops synth-timing synth-small \
+.PHONY: help lint test elab formal mutants coverage coverage-report synth synth-flops synth-timing synth-small \
         pnr ci format clean FORCE
 
 help:
-	@echo "targets: lint test elab coverage formal mutants synth synth-small pnr gls sweep sweep-cal sweep-cal-large ci format clean"
+	@echo "targets: lint test elab coverage coverage-report formal mutants synth synth-small pnr gls sweep sweep-cal sweep-cal-large ci format clean"
 
 # LINT
 lint:
@@ -138,6 +151,7 @@ TEST_BUILD_TIMEOUT ?= 1800
 test:
 	@mkdir -p $(LOGS)
 	@rm -f $(addprefix $(LOGS)/,$(addsuffix .rc,$(TEST_TARGETS)))
+	@$(if $(filter 1,$(COVER)),rm -f $(BUILD)/data/*.dat,true)
 	@echo "build $(words $(TEST_TARGETS)) test targets, log $(LOGS)/build.log"
 	@start=$$(date +%s); \
 	$(if $(TEST_TARGETS),timeout -k 10 $(TEST_BUILD_TIMEOUT) $(MAKE) -k -j$(NPROC) VLT_JOBS=$(TEST_VLT_JOBS) VLT_JOBS_LONG=$(TEST_VLT_JOBS_LONG) \
@@ -168,13 +182,21 @@ elab:
 	@bash scripts/elab.sh $(foreach b,$(BUILDS),$(b):"$(PARAMS_$(b))")
 
 # MUTANTS
+# MUTANT_FORMAL_DONE names the exit code file of a make formal that runs
+# beside this one, as in make ci.
+MUTANT_FORMAL_DONE ?=
+
 mutants:
-	@$(PYTHON) scripts/mutants.py run --timeout $(MUTANT_TIMEOUT)
+	@$(PYTHON) scripts/mutants.py run --timeout $(MUTANT_TIMEOUT) --logs $(LOGS) \
+	  $(if $(MUTANT_FORMAL_DONE),--formal-done $(MUTANT_FORMAL_DONE) --formal-timeout $(FORMAL_TIMEOUT))
 
 # COVERAGE
-# Every test target runs again in $(BUILD)/coverage with COVER=1. The script
-# merges the data files of the RTL, applies the listed exclusions, collects the
-# cover points of the test plan from the logs and decides the result.
+# make test COVER=1 leaves one data file per run in $(BUILD)/data, and
+# coverage-report reads them with the logs of the same run. The script merges
+# the data files of the RTL, applies the listed exclusions, collects the cover
+# points of the test plan from the logs and decides the result. make coverage
+# does both in $(BUILD)/coverage, so that its binaries never replace those of
+# a plain make test. make ci reports on the coverage build of its test step.
 COVER_BUILD := $(BUILD)/coverage
 
 coverage:
@@ -183,7 +205,10 @@ coverage:
 	@start=$$(date +%s); \
 	$(MAKE) BUILD=$(COVER_BUILD) COVER=1 test || true; \
 	echo "coverage: tests took $$(( $$(date +%s) - start )) s"
-	@$(PYTHON) scripts/coverage.py --build $(COVER_BUILD) --plan doc/verification.rst \
+	@$(MAKE) BUILD=$(COVER_BUILD) COVER=1 coverage-report
+
+coverage-report:
+	@$(PYTHON) scripts/coverage.py --build $(BUILD) --plan doc/verification.rst \
 	  --exclusions dv/coverage/exclusions.txt $(addprefix --filelist ,$(foreach b,$(BUILDS),rtl/smp_$(b).f)) \
 	  $(TEST_TARGETS)
 
@@ -192,10 +217,12 @@ coverage:
 
 # CI
 # Lint, test and elab run in turn, and each must pass before the next one
-# starts. Coverage then runs beside formal and mutants, which run in turn
-# because a mutant proved equivalent reuses the pass of its proof in this
-# make formal. Each step writes its own log, printed when all have ended, and
-# the run fails when any step fails or leaves no exit code.
+# starts. The test step builds and runs with COVER=1, so the coverage step
+# only reports on the data files and logs of that run. Coverage, formal and
+# mutants then run side by side. A survivor whose equivalence proof is a
+# target of make formal waits for that target's exit code instead of running
+# the proof again. Each late step writes its own log, printed when all have
+# ended, and the run fails when any step fails or leaves no exit code.
 CI_LATE_STEPS := coverage formal mutants
 
 ci:
@@ -203,16 +230,20 @@ ci:
 	@rm -f $(BUILD)/ci/*.rc
 	@date +%s > $(BUILD)/ci/start
 	$(MAKE) lint
-	$(MAKE) test
+	$(MAKE) test COVER=1
 	$(MAKE) elab
 	@echo "ci: lint, test and elab took $$(( $$(date +%s) - $$(cat $(BUILD)/ci/start) )) s"
+	@rm -f $(addprefix $(LOGS)/,$(addsuffix .rc,$(FORMAL_TARGETS)))
 	@start=$$(date +%s); \
 	ci_step() { \
-	  status=0; $(MAKE) $$1 > $(BUILD)/ci/$$1.log 2>&1 < /dev/null || status=$$?; \
-	  echo "$$status $$(( $$(date +%s) - start ))" > $(BUILD)/ci/$$1.rc; return $$status; \
+	  step=$$1; shift; status=0; \
+	  $(MAKE) "$$@" > $(BUILD)/ci/$$step.log 2>&1 < /dev/null || status=$$?; \
+	  echo "$$status $$(( $$(date +%s) - start ))" > $(BUILD)/ci/$$step.rc.tmp; \
+	  mv $(BUILD)/ci/$$step.rc.tmp $(BUILD)/ci/$$step.rc; return $$status; \
 	}; \
-	ci_step coverage & \
-	{ ci_step formal && ci_step mutants; } & \
+	ci_step coverage coverage-report COVER=1 & \
+	ci_step formal formal & \
+	ci_step mutants mutants MUTANT_FORMAL_DONE=$(BUILD)/ci/formal.rc & \
 	wait; \
 	fail=0; \
 	for step in $(CI_LATE_STEPS); do \

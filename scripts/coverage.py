@@ -14,7 +14,7 @@ TARGET_PERCENT = 90.0
 KNOWN_NAME = "coverage"
 COVER_LINE = re.compile(r"^cover: (\S+) (\d+)$")
 DAT_LINE = re.compile(r"^C '(.*)' (\d+)$")
-TOOL_FIGURE = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)% \((\d+)/(\d+)\)")
+TOOL_FIGURE = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)% \(\s*(\d+)/\s*(\d+)\)")
 
 
 class CoverageError(Exception):

@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import hashlib
+import heapq
+import itertools
 import os
 import random
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 TABLE = "dv/mutants/table.tsv"
@@ -308,20 +310,21 @@ def make_has_target(copy, target):
     return run.returncode == 0
 
 
-def run_one(row, files, timeout, jobs):
+def run_one(row, files, timeout, jobs, built):
     # The copy is deleted once its mutant is decided, to keep the run's disk
     # use to the copies in flight; its log is kept as build/mutants/<id>.log.
     copy = os.path.join(WORK, row["id"])
     try:
-        return run_copy(row, files, timeout, jobs, copy)
+        return run_copy(row, files, timeout, jobs, copy, built)
     finally:
+        built(0.0)
         log_path = os.path.join(copy, "mutant.log")
         if os.path.exists(log_path):
             shutil.move(log_path, os.path.join(WORK, row["id"] + ".log"))
         shutil.rmtree(copy, ignore_errors=True)
 
 
-def run_copy(row, files, timeout, jobs, copy):
+def run_copy(row, files, timeout, jobs, copy, built):
     shutil.rmtree(copy, ignore_errors=True)
     for path in files:
         target = os.path.join(copy, path)
@@ -354,11 +357,16 @@ def run_copy(row, files, timeout, jobs, copy):
                 build = subprocess.run(make + [row["test"] + "-build"], cwd=copy, stdout=log,
                                        stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                        timeout=timeout)
+                log.write("mutants: build took %.0f s\n" % (time.time() - started))
+                built(time.time() - started)
                 if build.returncode != 0:
                     return "no-build", time.time() - started, "build failed"
+            tested = time.time()
+            log.flush()
             test = subprocess.run(make + [row["test"]], cwd=copy, stdout=log,
                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                   timeout=max(1, timeout - (time.time() - started)))
+            log.write("mutants: test took %.0f s\n" % (time.time() - tested))
         except subprocess.TimeoutExpired:
             return "timeout", time.time() - started, "wall-clock limit %d s" % timeout
     elapsed = time.time() - started
@@ -419,20 +427,133 @@ def read_proofs():
     return proofs
 
 
-def run_proof(target, timeout, row_file):
-    # A pass of the same target in the make formal of this tree is reused.
-    status = os.path.join(os.environ.get("BUILD", "build"), "logs", target + ".rc")
-    if os.path.exists(status) and os.path.getmtime(status) > os.path.getmtime(row_file):
-        with open(status) as handle:
+def proof_status(logs, target):
+    """Exit code of a proof target from its .rc file, or None while it has none."""
+    try:
+        with open(os.path.join(logs, target + ".rc")) as handle:
             fields = handle.read().split()
-            if fields and fields[0] == "0":
-                return True
+    except OSError:
+        return None
+    if len(fields) < 2 or not fields[0].isdigit():
+        return None
+    return int(fields[0])
+
+
+def run_proof(target, timeout, row_file, logs, formal_done, deadline):
+    # In make ci the proof runs in the make formal beside this run, so its
+    # exit code is awaited instead of running the proof a second time. The
+    # proof is run here only if make formal ended without running it, and a
+    # make formal that outlives its own time limit leaves the survivor open.
+    if formal_done:
+        while True:
+            ended = os.path.exists(formal_done)
+            status = proof_status(logs, target)
+            if status is not None:
+                return status == 0
+            if ended:
+                break
+            if time.time() > deadline:
+                return False
+            time.sleep(5)
+    else:
+        # A pass of the same target in an earlier make formal of this tree is reused.
+        path = os.path.join(logs, target + ".rc")
+        if (proof_status(logs, target) == 0
+                and os.path.getmtime(path) > os.path.getmtime(row_file)):
+            return True
     try:
         result = subprocess.run(["make", target], capture_output=True, text=True,
                                 timeout=timeout, stdin=subprocess.DEVNULL)
     except subprocess.TimeoutExpired:
         return False
     return result.returncode == 0
+
+
+def expected_seconds(rows, logs):
+    """Expected run time of each row, from an earlier run of the row or its test."""
+    earlier = {}
+    if os.path.exists(RESULTS):
+        with open(RESULTS) as handle:
+            for text in handle:
+                fields = text.rstrip("\n").split("\t")
+                if len(fields) >= 5 and re.match(r"^\d+$", fields[4]):
+                    earlier[fields[0]] = int(fields[4])
+    expected = {}
+    for row in rows:
+        if row["id"] in earlier:
+            expected[row["id"]] = earlier[row["id"]]
+            continue
+        path = os.path.join(logs, row["test"] + ".rc")
+        fields = []
+        if os.path.exists(path):
+            with open(path) as handle:
+                fields = handle.read().split()
+        # A row without a figure is taken as the longest, so it is not left to the end.
+        expected[row["id"]] = int(fields[1]) if len(fields) >= 2 and fields[1].isdigit() else None
+    return expected
+
+
+def schedule(rows, expected, workers, work):
+    """Calls work(row, built) for every row on the given number of threads.
+
+    The longest expected row that is ready starts first, and a row without a
+    figure counts as the longest. The other rows of a test become ready only
+    when the first row of that test has built, so that they take its
+    unchanged files from the compiler cache instead of compiling them beside
+    it. Their figure then grows by the time of that build.
+    """
+    condition = threading.Condition()
+    ready = []
+    held = {}
+    running = [0]
+    sequence = itertools.count()
+
+    def push(row, seconds):
+        key = float("inf") if seconds is None else seconds
+        heapq.heappush(ready, (-key, next(sequence), row))
+
+    for row in rows:
+        if row["test"] in held:
+            held[row["test"]].append(row)
+        else:
+            held[row["test"]] = []
+            push(row, expected[row["id"]])
+
+    def worker():
+        while True:
+            with condition:
+                while not ready and (held or running[0]):
+                    condition.wait()
+                if not ready:
+                    condition.notify_all()
+                    return
+                row = heapq.heappop(ready)[2]
+                running[0] += 1
+            released = [False]
+
+            def built(seconds, row=row, released=released):
+                with condition:
+                    if released[0]:
+                        return
+                    released[0] = True
+                    for other in held.pop(row["test"], []):
+                        figure = expected[other["id"]]
+                        push(other, seconds + (figure or 0))
+                    condition.notify_all()
+
+            try:
+                work(row, built)
+            finally:
+                built(0.0)
+                with condition:
+                    running[0] -= 1
+                    condition.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(workers)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
 
 def run(args):
@@ -450,17 +571,20 @@ def run(args):
     known = read_known()
     files = tree_files()
     workers = max(1, (os.cpu_count() or 2) // args.jobs)
+    # Run alone, the copies share the compiler cache that make would give them.
+    os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(os.environ.get("BUILD", "build"), "ccache")))
     os.makedirs(WORK, exist_ok=True)
+    formal_deadline = time.time() + args.formal_timeout + 60
 
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(run_one, row, files, args.timeout, args.jobs): row for row in rows}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            try:
-                results[row["id"]] = future.result()
-            except Exception as error:  # a crash of the runner is no kill
-                results[row["id"]] = ("error", 0.0, str(error))
+
+    def work(row, built):
+        try:
+            results[row["id"]] = run_one(row, files, args.timeout, args.jobs, built)
+        except Exception as error:  # a crash of the runner is no kill
+            results[row["id"]] = ("error", 0.0, str(error))
+
+    schedule(rows, expected_seconds(rows, args.logs), workers, work)
 
     bad = 0
     counts = {}
@@ -470,7 +594,8 @@ def run(args):
             status, seconds, note = results[row["id"]]
             if status == "survived" and row["id"] in proofs:
                 target, reason = proofs[row["id"]]
-                if run_proof(target, args.timeout, row["file"]):
+                if run_proof(target, args.timeout, row["file"], args.logs, args.formal_done,
+                             formal_deadline):
                     status, note = "proved", "%s passes: %s" % (target, reason)
                 else:
                     note = "proof target %s failed" % target
@@ -523,6 +648,12 @@ def main():
     run_parser.add_argument("--ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=2, help="cores per mutant")
+    run_parser.add_argument("--logs", default=os.path.join(os.environ.get("BUILD", "build"), "logs"),
+                            help="folder of the .rc files of make test and make formal")
+    run_parser.add_argument("--formal-done",
+                            help="file that a make formal running beside this run writes when it ends")
+    run_parser.add_argument("--formal-timeout", type=int, default=1800,
+                            help="time limit of that make formal in seconds")
     apply_parser = commands.add_parser("apply")
     apply_parser.add_argument("--id", required=True)
     apply_parser.add_argument("--out", required=True)
