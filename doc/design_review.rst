@@ -121,7 +121,7 @@ tests, and each row names the test or run that covers it.
      - medium
      - Max delay of one period less the pulse path, uncertainty and margin.
      - ``syn/smp.sdc``, timing report of ``make synth`` (slot paths into the
-       monitors +374 ps at the slow corner, before placement)
+       monitors +308 ps at the slow corner, before placement)
    * - DR-12
      - A busy threshold of 8 or more never warns before the derandomizer
        fills.
@@ -478,3 +478,51 @@ tests, and each row names the test or run that covers it.
      - ``sweep-cal-large`` also runs 20 rounds of PHY resets per link after
        engine calibration of all 104 links in both modes.
      - ``sweep-cal-large-phyreset`` (in ``make sweep-cal-large``)
+   * - R-30
+     - The overlap-table read-back ran from the register file's address
+       register through the 80-entry (small) or 352-entry (large) table
+       multiplexer of ``smp_overlap`` to its port ``rbus_ovl_rdata``, which
+       its port budget lets leave at 45% of the period. After layout the
+       unit missed setup at the slow corner by 1.2 ps on that port.
+     - medium
+     - ``smp_overlap`` keeps its own copy of the entry address, loaded from
+       ``PADDR`` at every edge. A transfer acts in the cycle after its
+       address is taken and ``PADDR`` is stable through it, so the copy then
+       equals the register file's address. The multiplexer starts at a
+       register of the unit, and wait states, budgets and ``smp_regs`` are
+       unchanged.
+     - ``make pnr`` (``overlap``, ``regs``), ``make synth``,
+       ``test-overlap``, ``test-regs``, ``test-top-e2e`` (every entry read
+       back)
+   * - R-31
+     - ``bash .ci/run`` on a clean clone with an empty HOME on an 8-core
+       machine took 35 min 46 s, past the half hour of the requirements.
+       ``make coverage`` built every testbench a second time with coverage
+       and ran all tests again, and every mutant copy compiled its testbench
+       from nothing after ``make formal`` had ended.
+     - medium
+     - The test step of ``make ci`` builds and runs with coverage, and the
+       coverage step only reports on the data files and logs of that run.
+       Formal and mutants run beside it. Verilator compiles through
+       ``ccache`` with the cache in the build folder, so it starts empty on a
+       clean clone, and a mutant copy takes every object that its line leaves
+       unchanged from the test step. The longest rows start first, and a
+       survivor's proof waits for the exit code of the same target in
+       ``make formal``. No test, proof or mutant was dropped.
+     - ``.ci/run`` (step times in its log and in the README)
+   * - R-32
+     - The readout proof showed order, no duplicate and busy before a
+       refusal, but had no progress property, so that every accepted event
+       leaves rested on simulation. A copy of the design in which the head
+       event of window 3 with an odd event number never becomes ready passes
+       every property of that proof.
+     - medium
+     - The specification bounds the time from an L1A to the transfer of the
+       event's last beat with ``ro_tready`` high from the next cycle on (567
+       cycles small, 620 large, from the derandomizer depth, the window, the
+       beats per record and the copy cycles). ``formal-l1`` proves it by
+       k-induction in two further stages, and ``smp_l1_chk`` checks it as
+       ``a_progress``.
+     - ``formal-l1`` (tasks ``track``, ``track_large``, ``progress``,
+       ``progress_large``), ``a_progress`` in ``smp_l1_chk`` in ``test-l1``
+       and every top-level test

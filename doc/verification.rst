@@ -1172,14 +1172,17 @@ edge that ends its first access cycle. Still open:
 Results
 -------
 
-Runs of the small and large builds of release 1.0, each target on its fixed
-seed, in one ``make ci`` on a clean clone, and ``sweep``, ``sweep-cal`` and
-``sweep-cal-large`` on the same RTL and testbench. The rows of
+The figures below come from runs of the small and large builds on the RTL
+before the overlap-table read-back change, each target on its fixed seed, in
+one ``make ci`` on a clean clone, and from ``sweep``, ``sweep-cal`` and
+``sweep-cal-large`` on the same RTL and testbench. In the ``make ci`` of a
+clean clone of this tree all 62 test targets passed again; their counts were
+not read again from that run. The rows of
 ``test-top-meet-*``, ``test-top-cal-wait``, ``test-top-cal-wait-large``,
 ``test-top-cal-wrap`` and ``sweep-cal-large-phyreset``, and the count of
 ``test-top-cal-errors-large``, come instead from runs of each target on its
-own after these tests and the model changes above were added, with the RTL
-of the release, and not from one ``make ci``. Every target below passed,
+own after these tests and the model changes above were added, and not from
+one ``make ci``. Every target below passed,
 and none is on the known-issues list.
 
 .. list-table::
@@ -1510,7 +1513,16 @@ Mutant proofs
 
 ``make mutants`` accepts such a survivor only when its proof target passes,
 in the ``make formal`` of the same tree or in the mutant run itself
-(``dv/mutants/proofs.tsv``).
+(``dv/mutants/proofs.tsv``). In ``make ci`` the two steps run side by side,
+and the mutant step waits for the exit code of the proof target in the
+formal step instead of running the proof again.
+
+Every mutant copy builds its testbench with the flags of the test step and
+through ``ccache``, whose cache lies in the build folder and starts empty on
+a clean clone. A copy then compiles only the C++ files that its changed line
+reaches and takes the others from the objects of the test step. The rows of
+one test wait until the first of them has built, and the rows with the
+longest run of an earlier run (or of their test) start first.
 
 Open failures
 ~~~~~~~~~~~~~
@@ -1546,7 +1558,7 @@ Not covered
 Layout
 ------
 
-``make pnr`` lays out the small build unit by unit, because its 179,847 cells
+``make pnr`` lays out the small build unit by unit, because its 178,912 cells
 (``make synth-small``) are far past the 40,000 cells up to
 which a block is laid out whole. Every module that ``smp_top`` instantiates is
 one run of the stock ORFS flow on ASAP7, from ``syn/unit/config.mk`` and
@@ -1562,10 +1574,10 @@ endpoint is unconstrained. ``scripts/pnr_table.py`` collects the results of
 all units into one table and fails on a missing report or a line it cannot
 parse.
 
-On release 1.0 ten of the eleven units pass. ``smp_overlap`` fails setup at
-the slow corner by 1.2 ps on one endpoint, its read-back port
-``rbus_ovl_rdata``, and passes every other check. The table of the README
-gives the figures of every unit.
+Every unit passes in its last layout. ``smp_overlap``, ``smp_regs`` and both
+links were laid out on the RTL and constraints of this tree, the other seven
+units on earlier commits with the same unit files. The table of the README
+gives the figures of every unit and says which commit each comes from.
 
 It does not cover:
 
@@ -1718,9 +1730,12 @@ Not covered by the gate-level checks:
 Coverage
 --------
 
-``make coverage`` runs every target of ``make test`` again with ``COVER=1``
-in ``$(BUILD)/coverage``, so the coverage binaries never replace the normal
-ones. With that switch every Verilator build adds ``--coverage-line``, which
+In ``make ci`` the test step itself builds and runs with ``COVER=1``, and
+the coverage step (``make coverage-report``) only reads the data files and
+logs of that run, so the suite runs once. ``make coverage`` alone runs every
+target of ``make test`` with ``COVER=1`` in ``$(BUILD)/coverage``, so that its
+binaries never replace those of a plain ``make test``, and then reports in
+the same way. With that switch every Verilator build adds ``--coverage-line``, which
 gives both line points (statement blocks and case items) and branch points
 (both arms of every ``if`` and ``?:``), and ``dv/coverage/verilator.vlt``,
 which turns coverage off under ``dv/``. Every run writes its own data file,
@@ -1786,8 +1801,9 @@ Exclusions
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` in the ``make ci`` of a clean clone of
-release 1.0, with every test on its fixed seed and every test passing. Files
+Measured by the coverage step of ``make ci`` on a clean clone of this tree,
+from the test step's own run, with every test on its fixed seed and every
+test passing. Files
 without a row have no points (``smp_top`` and ``smp_link`` only connect
 instances).
 
@@ -1831,7 +1847,7 @@ instances).
      - 12 of 12
      - 16 of 16
    * - ``rtl/smp_overlap.v``
-     - 18 of 18
+     - 19 of 19
      - 14 of 14
    * - ``rtl/smp_ram_2c.v``
      - 1 of 1
@@ -1861,7 +1877,7 @@ instances).
      - 12 of 12
      - 24 of 24
    * - total
-     - 248 of 248 (100%)
+     - 249 of 249 (100%)
      - 410 of 410 (100%)
 
 

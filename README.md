@@ -69,11 +69,11 @@ plan in `doc/verification.rst`.
 
 | Command | What it runs |
 |---|---|
-| `make ci` | the test command of CI: lint, test and elab in turn, then coverage beside formal followed by mutants |
+| `make ci` | the test command of CI: lint, test (built and run with coverage) and elab in turn, then the coverage report, formal and mutants side by side |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | unit and top-level tests |
 | `make elab` | Yosys elaboration of both builds with latch, loop and driver checks |
-| `make coverage` | line and branch coverage of `rtl/` over every test, and the test plan's cover points |
+| `make coverage` | line and branch coverage of `rtl/` over every test, and the test plan's cover points (`make coverage-report` reports on an earlier `make test COVER=1`) |
 | `make formal` | SymbiYosys proofs and the eqy equivalence proofs of surviving mutants |
 | `make mutants` | the mutant table against its tests |
 | `make formal-calib-eqv` | the eqy proof that mutant M038 is equivalent to the design (not in CI, see known issues; `make formal` proves it by k-induction) |
@@ -95,14 +95,16 @@ packages a new machine may lack and fails if an EDA tool is missing.
 
 ## Measured results
 
-Figures measured on release 1.0 (`ID` reads `0x534D0100`), each with the
+Figures measured on this tree (`ID` reads `0x534D0100`), each with the
 target of the requirements and the make target that measured it. The
-synthesis, gate-level, sweep and CI runs and the layouts of `regs`,
-`overlap`, `l1` and `timing` ran on the RTL and testbench of this release.
-The other seven units were laid out on earlier commits whose files for those
-units are the same (see Layout and area per unit). The large-build row of the
-20 PHY resets per link comes from a run of `sweep-cal-large-phyreset` on its
-own, on the RTL of this release and the testbench that added that target.
+synthesis, gate-level and CI runs, `sweep-cal-large-phyreset` and the
+layouts of `overlap`, `regs`, `link_endcap` and `link_barrel` ran on the RTL
+of this tree. `make sweep`, `make sweep-cal` and the phase-sweep batch of
+`make sweep-cal-large` ran on the RTL before the overlap-table read-back
+change (`rtl/smp_overlap.v` and its connection in `rtl/smp_top.v`), with
+the testbench of that time. The other seven units were laid out on earlier
+commits whose files for those units are the same (see Layout and area per
+unit).
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -120,18 +122,18 @@ own, on the RTL of this release and the testbench that added that target.
 | Readout with `ro_tready` held high | a beat in every cycle in which one was due, record beats held only in copy cycles; 0.875, 0.856 and 0.851 beats per cycle for windows 1, 2 and 3, lowest event 0.463 at window 3 with an L1A in every crossing | one beat per cycle except in copy cycles | `make test` (`test-top-l1-rate`) |
 | Synchronization latency with the pulse taken one edge late (model window 0.30 ns), end-of-frame word written inside the pulse budget after the strobe edge | 2.116 ns, captured at the end of cycle 0, no BCID or CRC error | at most 35 ns, no error | `make test` (`test-top-meta-pulse-path`) |
 | `L1_OVF` over more than 65,600 refused L1As | holds at 65,535, cleared by a write with a byte strobe set | saturates at 65,535 | `make test` (`test-top-l1-ovf`) |
-| Line and branch coverage of `rtl/` | 100% of lines (248 of 248), 100% of branches (410 of 410), five exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make coverage` |
-| Large build, ASAP7 synthesis | 722,442 cells, 107,995 um2 (two fakeram7_256x256 and two fakeram7_64x256) | least area | `make synth` |
-| Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) on the pulse path (0.30 ns max delay), +374 ps slot to system (1.77 ns max delay), +715 ps in `clk_sys`, +842 ps in the sorter, +2,070 ps in the link domain | no negative slack at 440 and 320 MHz | `make synth` |
-| Small build, ASAP7 synthesis | 179,847 cells, 29,154 um2 (one fakeram7_256x256 and one fakeram7_64x256) | least area | `make synth-small` |
-| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 10 of 11 units; `overlap` fails WC setup by 1.2 ps on one endpoint (see known issues) | every unit | `make pnr` |
+| Line and branch coverage of `rtl/` | 100% of lines (249 of 249), 100% of branches (410 of 410), five exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make ci` (coverage step), `make coverage` |
+| Large build, ASAP7 synthesis | 720,060 cells, 107,727 um2 (two fakeram7_256x256 and two fakeram7_64x256) | least area | `make synth` |
+| Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) on the pulse path (0.30 ns max delay), +308 ps slot to system (1.77 ns max delay), +690 ps in `clk_sys`, +858 ps in the sorter, +776 ps into the register file (the overlap-table read-back included), +2,070 ps in the link domain | no negative slack at 440 and 320 MHz | `make synth` |
+| Small build, ASAP7 synthesis | 178,912 cells, 29,071 um2 (one fakeram7_256x256 and one fakeram7_64x256) | least area | `make synth-small` |
+| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 11 of 11 units (`overlap`, `regs` and both links on this tree, the other seven on earlier commits with the same unit files) | every unit | `make pnr` |
 | Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (179,847 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
 | CI run (`bash .ci/run`) | 22 min 46 s in all, of which lint, test and elab 7 min 43 s; coverage ended 11 min 26 s after `elab`, formal 6 min 1 s and mutants 15 min 2 s after it; on a clean clone of this release with an empty HOME on an otherwise idle 8-core machine (user CPU time 154 min); 52 tests, 7 proofs, mutants 33 killed, 2 proved, 2 waived; build output 1.1 GB at its end. With the large-build unit synthesis and a unit layout beside it for its first 23 minutes the same run took 31 min 13 s (lint, test and elab 13 min 12 s) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 ## Layout and area per unit
 
-The small build is laid out unit by unit (`make pnr`), because its 179,000
+The small build is laid out unit by unit (`make pnr`), because its 178,900
 cells are far past the 40,000 cells up to which a block is laid out whole.
 Every module that `smp_top` instantiates is laid out alone from
 `syn/unit/config.mk` and `syn/unit/unit.sdc` at the small build's
@@ -145,22 +147,24 @@ Paths between units are timed by `make synth` before placement only, and
 after layout by the port budgets in `doc/design.rst`.
 
 Layout of each unit (`make pnr`, slack in ps as worst and total negative,
-after detailed routing with parasitics extracted by OpenRCX). `regs`,
-`overlap`, `l1` and `timing` were laid out on this release. The other seven
-units have the same files as before the register file and overlap-table
-changes of this release, and their rows come from those earlier layouts,
-some of which ran before the flow repaired hold with 20 ps to spare
-(`HOLD_SLACK_MARGIN`). All seven were laid out again with the committed
-config on an intermediate commit of this release and passed every check.
-Only the sorter's figures were kept from that run, and they equal the row
-below.
+after detailed routing with parasitics extracted by OpenRCX). `overlap`,
+`regs`, `link_endcap` and `link_barrel` were laid out on the RTL and
+constraints of this tree. `l1` and `timing` were laid out on the RTL of the
+last register-file change, and the other five units on earlier commits, all
+with the same files for those units as this tree. `syn/unit/unit.sdc`
+changed since only in the slot-path limit, which applies to the link units
+alone. Some of those earlier
+layouts ran before the flow repaired hold with 20 ps to spare
+(`HOLD_SLACK_MARGIN`). All five were laid out again with the committed config
+on an intermediate commit and passed every check. Only the sorter's figures
+were kept from that run, and they equal the row below.
 
 | Unit | Cells | Area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
 | sort | 34,557 | 4,959 | 41% | +266 / 0 | +42 / 0 | +340 / 0 | +19 / 0 | 0 | 0 |
-| overlap | 20,516 | 2,672 | 41% | -1 / -1 | +50 / 0 | +167 / 0 | +27 / 0 | 0 | 0 |
-| link_endcap | 5,298 | 741 | 52% | +17 / 0 | +12 / 0 | +53 / 0 | +10 / 0 | 0 | 0 |
-| link_barrel | 3,861 | 532 | 52% | +28 / 0 | +10 / 0 | +53 / 0 | +7 / 0 | 0 | 0 |
+| overlap | 20,294 | 2,641 | 41% | +41 / 0 | +47 / 0 | +173 / 0 | +28 / 0 | 0 | 0 |
+| link_endcap | 5,325 | 742 | 52% | +20 / 0 | +35 / 0 | +53 / 0 | +20 / 0 | 0 | 0 |
+| link_barrel | 3,873 | 533 | 52% | +29 / 0 | +34 / 0 | +53 / 0 | +19 / 0 | 0 | 0 |
 | regs | 10,775 | 1,136 | 30% | +11 / 0 | +35 / 0 | +214 / 0 | +6 / 0 | 0 | 0 |
 | calib | 4,117 | 446 | 46% | +48 / 0 | +28 / 0 | +118 / 0 | +21 / 0 | 0 | 0 |
 | l1 | 7,244 | 5,368 | 36% | +20 / 0 | +40 / 0 | +130 / 0 | +14 / 0 | 0 | 0 |
@@ -175,12 +179,12 @@ own core and says nothing about the block's area (the cores of `regs` and
 
 Each unit of `smp_top` is synthesized alone at the parameters of a build
 (`syn/unit/config.mk`), and the links are multiplied by their count. The sums
-are larger than the whole-build synthesis (722,442 and 179,847 cells) because
+are larger than the whole-build synthesis (720,060 and 178,912 cells) because
 a unit synthesized alone keeps logic that the whole build removes across unit
 boundaries (constant and unused ports). Areas include the macros of `l1`.
 The large table was measured by the unit step of `make synth`
 (`synth-units-large`) and the small table by that of `make synth-small`
-(`synth-units-small`), both on this release.
+(`synth-units-small`), both on the RTL of this tree.
 
 Large build (`make synth`):
 
@@ -189,7 +193,7 @@ Large build (`make synth`):
 | link_endcap | 72 | 5,106 | 717 | 367,632 | 51,598 | 45.0% |
 | sort | 1 | 133,679 | 17,991 | 133,679 | 17,991 | 15.7% |
 | link_barrel | 32 | 3,661 | 511 | 117,152 | 16,337 | 14.2% |
-| overlap | 1 | 85,272 | 11,244 | 85,272 | 11,244 | 9.8% |
+| overlap | 1 | 85,672 | 11,288 | 85,672 | 11,288 | 9.8% |
 | l1 | 1 | 6,309 | 9,400 | 6,309 | 9,400 | 8.2% |
 | regs | 1 | 31,820 | 3,531 | 31,820 | 3,531 | 3.1% |
 | cand_dec | 1 | 9,354 | 1,527 | 9,354 | 1,527 | 1.3% |
@@ -197,7 +201,7 @@ Large build (`make synth`):
 | calib | 1 | 9,943 | 1,074 | 9,943 | 1,074 | 0.9% |
 | out_fmt | 1 | 1,994 | 299 | 1,994 | 299 | 0.3% |
 | timing | 1 | 1,207 | 173 | 1,207 | 173 | 0.2% |
-| all units | | | | 777,384 | 114,655 | 100% |
+| all units | | | | 777,784 | 114,699 | 100% |
 
 Small build (`make synth-small`):
 
@@ -207,14 +211,14 @@ Small build (`make synth-small`):
 | l1 | 1 | 6,528 | 5,201 | 6,528 | 5,201 | 17.0% |
 | sort | 1 | 34,706 | 4,821 | 34,706 | 4,821 | 15.8% |
 | link_barrel | 8 | 3,661 | 511 | 29,288 | 4,084 | 13.4% |
-| overlap | 1 | 19,833 | 2,612 | 19,833 | 2,612 | 8.6% |
+| overlap | 1 | 19,756 | 2,594 | 19,756 | 2,594 | 8.5% |
 | regs | 1 | 8,255 | 947 | 8,255 | 947 | 3.1% |
 | calib | 1 | 3,353 | 393 | 3,353 | 393 | 1.3% |
 | mult | 1 | 3,290 | 388 | 3,290 | 388 | 1.3% |
 | cand_dec | 1 | 2,006 | 330 | 2,006 | 330 | 1.1% |
 | out_fmt | 1 | 1,478 | 213 | 1,478 | 213 | 0.7% |
 | timing | 1 | 510 | 70 | 510 | 70 | 0.2% |
-| all units | | | | 190,943 | 30,525 | 100% |
+| all units | | | | 190,866 | 30,507 | 100% |
 
 Proofs (`make formal`):
 
@@ -246,13 +250,6 @@ it. None of the lines below is data corruption or a hang.
 - The flip-flop count of receivers, buffers and monitors is 80,000, exactly at
   the limit, so any further per-link flop must be paid for inside the link
   path.
-- `make pnr`: on this release `smp_overlap` fails setup at the slow corner
-  by 1.2 ps on one endpoint, the table read-back port `rbus_ovl_rdata`
-  (120-entry multiplexer, leaving at 45% of the period by its port budget).
-  Every other check of the unit passes (BC setup +167 ps, hold +50 and
-  +27 ps, no DRC violation). The same unit with the bit-mask table write
-  passed at +4 ps before. This is the unit's third layout, and the fix
-  belongs in the RTL of the read-back, not in its budget.
 - `make pnr`: a sorter layout needs about half the memory of a machine of
   this kind (12.1 GB peak in detailed routing at 40% utilization and a
   density of 0.55). Its first layout, at 50% and 0.60, was killed for memory
