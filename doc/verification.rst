@@ -1684,7 +1684,7 @@ event, exactly as in ``test-top-l1``.
 Results
 ~~~~~~~
 
-Runs of ``make -j3 gls`` on release 1.0, whose X check compares ``ID``
+Runs of ``make gls`` on the RTL of this tree, whose X check compares ``ID``
 with ``0x534D0100``.
 
 .. list-table::
@@ -1710,9 +1710,10 @@ with ``0x534D0100``.
        refused), the same figures as ``test-top-l1`` on the RTL
      - build 10 to 16 min (3.4 GB), run 6 s
 
-The netlist had 179,847 cells (29,154 um2) with the two macros, among them
-22,403 ``DFFHQx4`` and 5,894 ``DFFASRHQNx1`` flops. ``make -j3 gls`` took
-999 s with the netlist already synthesized, beside other runs.
+The netlist had 178,912 cells (29,071 um2) with the two macros, among them
+22,410 ``DFFHQx4`` and 5,894 ``DFFASRHQNx1`` flops. An earlier
+``make -j3 gls`` took 999 s with the netlist already synthesized, beside
+other runs.
 
 No control register of the RTL was found to rely on an initial value.
 

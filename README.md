@@ -127,9 +127,9 @@ unit).
 | Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) on the pulse path (0.30 ns max delay), +308 ps slot to system (1.77 ns max delay), +690 ps in `clk_sys`, +858 ps in the sorter, +776 ps into the register file (the overlap-table read-back included), +2,070 ps in the link domain | no negative slack at 440 and 320 MHz | `make synth` |
 | Small build, ASAP7 synthesis | 178,912 cells, 29,071 um2 (one fakeram7_256x256 and one fakeram7_64x256) | least area | `make synth-small` |
 | Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 11 of 11 units (`overlap`, `regs` and both links on this tree, the other seven on earlier commits with the same unit files) | every unit | `make pnr` |
-| Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (179,847 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
+| Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (178,912 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
-| CI run (`bash .ci/run`) | 22 min 46 s in all, of which lint, test and elab 7 min 43 s; coverage ended 11 min 26 s after `elab`, formal 6 min 1 s and mutants 15 min 2 s after it; on a clean clone of this release with an empty HOME on an otherwise idle 8-core machine (user CPU time 154 min); 52 tests, 7 proofs, mutants 33 killed, 2 proved, 2 waived; build output 1.1 GB at its end. With the large-build unit synthesis and a unit layout beside it for its first 23 minutes the same run took 31 min 13 s (lint, test and elab 13 min 12 s) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
+| CI run (`bash .ci/run`) | passed in 44 min 25 s on a clean clone of this tree with an empty HOME, on an 8-core machine loaded by other runs (load average 12 to 27: a unit layout, `make gls` and a second CI run beside it); lint, test and elab 26 min 2 s, coverage report 3 s, formal 13 min 34 s and mutants 18 min 23 s after `elab`; user CPU time 156 min; 62 tests, 7 proofs, mutants 33 killed, 2 proved, 2 waived, compiler cache hits 49%; build output 1.9 GB. Not measured on an idle machine for this tree (see known issues) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 ## Layout and area per unit
 
@@ -238,10 +238,11 @@ No test or mutant is listed in `dv/known_issues.txt` on this tree. A test
 or mutant listed there runs in every CI run and is reported without failing
 it. None of the lines below is data corruption or a hang.
 
-- CI holds its aims on an idle machine (22 min 46 s in all, 7 min 43 s for
-  lint, test and elab) but not with long runs beside it (31 min 13 s and
-  13 min 12 s with the large-build unit synthesis and a unit layout on the
-  same 8 cores).
+- CI time on this tree was measured only on a loaded machine (44 min 25 s
+  in all, 26 min 2 s for lint, test and elab, with a layout, `make gls` and a
+  second CI run on the same 8 cores), so the aims of ten minutes and half an
+  hour are not shown for it. The same run on an idle machine took
+  22 min 46 s before the coverage step was folded into the test step.
 - The eqy proof of mutant M038 (`make formal-calib-eqv`) is not in CI. Its
   `abc pdr` run ended in 224 to 627 s in eight runs on the same miter and was
   stopped unfinished after 942 s and 1,715 s in two others. CI proves the same
