@@ -367,12 +367,10 @@ it. None of the lines below is data corruption or a hang.
   crossings makes the link model repeat a BCID inside the eight crossings in
   which the top-level model looks a frame up by its BCID, so that case is not
   run at the top level.
-- The specification does not say in which cycle an engine write of
-  `LNK_CFG` meets an APB write. `test-regs` takes the completing cycle, where
-  both reach the link configuration, and expects an engine write in the
-  first access cycle to be applied before the APB bytes and one in the cycle
-  after to be applied over them. The cycle of an engine write cannot be
-  placed at the top level, so this meeting is tested at the unit only.
+- The meeting of an engine write of `LNK_CFG` with an APB write (the
+  completing cycle, and one cycle either side) is tested at the unit only
+  (`test-regs`), because the cycle of an engine write cannot be placed at
+  the top level.
 - `test-top-meet-link-cal` checks that a `DONE` link keeps what software
   wrote after the engine's last write for `AUTO`, which the engine never
   writes, and for a `BCID_OFS` written after the final settings. The
