@@ -89,10 +89,11 @@ $(shell mkdir -p $(BUILD) && { echo '$(VLT_FLAGS_TEXT)' | cmp -s - $(VLT_FLAGS_F
 # target takes the whole machine. make test runs NPROC targets at once, so it
 # gives each TEST_VLT_JOBS to keep the machine from thrashing, and
 # TEST_VLT_JOBS_LONG to a build that a fragment passes VLT_JOBS_LONG because
-# it is the longest.
+# the most runs wait for it: such a build may take every core that the runs
+# and the other builds leave idle.
 VLT_JOBS ?= 0
 TEST_VLT_JOBS ?= 2
-TEST_VLT_JOBS_LONG ?= 4
+TEST_VLT_JOBS_LONG ?= $(NPROC)
 
 # The generated C++ is compiled at -O1 and its start-up code at -O0. This
 # takes about a third less compiler time than the default -Os, and no test
@@ -141,24 +142,34 @@ lint:
 # TESTS
 # Every registered target runs in its own make, under a wall-clock limit. The
 # summary decides the result from the exit code and the PASS: and FAIL: lines.
-# The compile-only companions are built first, in one make, so a testbench
-# that several targets share is built once and no target holds a job slot
-# while it waits for another to build it. A failed or missing companion is
-# only logged there, because its target rebuilds it and fails in its own log.
+# make test is one make over the exit code files of all targets, and each of
+# them depends on its compile-only companion, so a run starts as soon as its
+# own testbench is built while the others are still building. A testbench
+# that several targets share is built once, by this make, and no target holds
+# a job slot while it waits for another to build it. The builds and the runs
+# of this pass log to $(LOGS)/build.log. A target whose companion failed to
+# build, or that this pass left without an exit code, runs once more without
+# the prerequisite, so that it rebuilds and fails in its own log.
 TEST_ORDER = $(filter $(TEST_FIRST),$(TEST_TARGETS)) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
-TEST_BUILD_TIMEOUT ?= 1800
+TEST_STEP_TIMEOUT ?= 3600
+TEST_RC_BUILD ?= %-build
+TEST_RC_FILES = $(addprefix $(LOGS)/,$(addsuffix .rc,$(1)))
+TEST_MAKE = $(MAKE) -k -j$(NPROC) VLT_JOBS=$(TEST_VLT_JOBS) VLT_JOBS_LONG=$(TEST_VLT_JOBS_LONG)
 
 test:
 	@mkdir -p $(LOGS)
-	@rm -f $(addprefix $(LOGS)/,$(addsuffix .rc,$(TEST_TARGETS)))
+	@rm -f $(call TEST_RC_FILES,$(TEST_TARGETS))
 	@$(if $(filter 1,$(COVER)),rm -f $(BUILD)/data/*.dat,true)
-	@echo "build $(words $(TEST_TARGETS)) test targets, log $(LOGS)/build.log"
+	@echo "build and run $(words $(TEST_TARGETS)) test targets, log $(LOGS)/build.log"
 	@start=$$(date +%s); \
-	$(if $(TEST_TARGETS),timeout -k 10 $(TEST_BUILD_TIMEOUT) $(MAKE) -k -j$(NPROC) VLT_JOBS=$(TEST_VLT_JOBS) VLT_JOBS_LONG=$(TEST_VLT_JOBS_LONG) \
-	  $(addsuffix -build,$(TEST_ORDER)) > $(LOGS)/build.log 2>&1 < /dev/null || true;) \
-	echo "build took $$(( $$(date +%s) - start )) s"
-	@$(if $(TEST_TARGETS),$(MAKE) -k -j$(NPROC) VLT_JOBS=$(TEST_VLT_JOBS) VLT_JOBS_LONG=$(TEST_VLT_JOBS_LONG) \
-	  $(addprefix $(LOGS)/,$(addsuffix .rc,$(TEST_ORDER))) || true)
+	$(if $(TEST_TARGETS),timeout -k 10 $(TEST_STEP_TIMEOUT) $(TEST_MAKE) \
+	  $(call TEST_RC_FILES,$(TEST_ORDER)) > $(LOGS)/build.log 2>&1 < /dev/null || true;) \
+	echo "builds and runs took $$(( $$(date +%s) - start )) s"
+	@missing=; for t in $(TEST_ORDER); do [ -s $(LOGS)/$$t.rc ] || missing="$$missing $$t"; done; \
+	if [ -n "$$missing" ]; then \
+	  echo "run again, each with its own build:$$missing"; \
+	  $(TEST_MAKE) TEST_RC_BUILD= $$(for t in $$missing; do echo $(LOGS)/$$t.rc; done) || true; \
+	fi
 	@SMP_LOGS=$(LOGS) $(PYTHON) scripts/summary.py test $(TEST_TARGETS)
 
 formal:
@@ -167,13 +178,22 @@ formal:
 	@$(if $(FORMAL_TARGETS),$(MAKE) -k -j$(NPROC) $(addprefix $(LOGS)/,$(addsuffix .rc,$(FORMAL_TARGETS))) || true)
 	@SMP_LOGS=$(LOGS) $(PYTHON) scripts/summary.py formal $(FORMAL_TARGETS)
 
+# The run of one target. The time in the exit code file is that of the run
+# alone, since a test target's build is its prerequisite.
+define RUN_RC
+@mkdir -p $(LOGS)
+@echo "run $*"
+@status=0; start=$$(date +%s); \
+timeout -k 10 $(or $($*_TIMEOUT),$(if $(filter $*,$(FORMAL_TARGETS)),$(FORMAL_TIMEOUT),$(TEST_TIMEOUT))) \
+  $(MAKE) $* > $(LOGS)/$*.log 2>&1 < /dev/null || status=$$?; \
+echo "$$status $$(( $$(date +%s) - start ))" > $@
+endef
+
+$(call TEST_RC_FILES,$(TEST_TARGETS)): $(LOGS)/%.rc: $(TEST_RC_BUILD) FORCE
+	$(RUN_RC)
+
 $(LOGS)/%.rc: FORCE
-	@mkdir -p $(LOGS)
-	@echo "run $*"
-	@status=0; start=$$(date +%s); \
-	timeout -k 10 $(or $($*_TIMEOUT),$(if $(filter $*,$(FORMAL_TARGETS)),$(FORMAL_TIMEOUT),$(TEST_TIMEOUT))) \
-	  $(MAKE) $* > $(LOGS)/$*.log 2>&1 < /dev/null || status=$$?; \
-	echo "$$status $$(( $$(date +%s) - start ))" > $@
+	$(RUN_RC)
 
 FORCE:
 
@@ -216,43 +236,57 @@ coverage-report:
 # Targets synth, synth-small and pnr are defined in mk/pnr.mk.
 
 # CI
-# Lint, test and elab run in turn, and each must pass before the next one
-# starts. The test step builds and runs with COVER=1, so the coverage step
-# only reports on the data files and logs of that run. Coverage, formal and
+# Lint and elab run beside the test step, which builds and runs with COVER=1,
+# so the coverage step only reports on the data files and logs of that run.
+# All three take COVER=1, because each make rewrites the flag file of the
+# build folder that the test step's binaries depend on.
+# The late steps start only when all three have passed: coverage, formal and
 # mutants then run side by side. A survivor whose equivalence proof is a
 # target of make formal waits for that target's exit code instead of running
-# the proof again. Each late step writes its own log, printed when all have
+# the proof again. Each step writes its own log, printed when its group has
 # ended, and the run fails when any step fails or leaves no exit code.
+CI_EARLY_STEPS := lint test elab
 CI_LATE_STEPS := coverage formal mutants
+
+# $(1) steps of one group. Prints each log with its exit code and the time
+# from the group's start, and fails when any step failed or left no exit code.
+define CI_REPORT
+fail=0; \
+for step in $(1); do \
+  echo "make $$step"; \
+  if [ -s $(BUILD)/ci/$$step.rc ]; then cat $(BUILD)/ci/$$step.log; read rc took < $(BUILD)/ci/$$step.rc; \
+  else rc="none (not run)"; took=0; fi; \
+  echo "ci: $$step ended $$took s after $(2) with exit code $$rc"; \
+  [ "$$rc" = 0 ] || { echo "CI: FAIL $$step"; fail=1; }; \
+done
+endef
+
+CI_STEP = ci_step() { \
+  step=$$1; shift; status=0; \
+  $(MAKE) "$$@" > $(BUILD)/ci/$$step.log 2>&1 < /dev/null || status=$$?; \
+  echo "$$status $$(( $$(date +%s) - start ))" > $(BUILD)/ci/$$step.rc.tmp; \
+  mv $(BUILD)/ci/$$step.rc.tmp $(BUILD)/ci/$$step.rc; return $$status; \
+}
 
 ci:
 	@mkdir -p $(BUILD)/ci
 	@rm -f $(BUILD)/ci/*.rc
 	@date +%s > $(BUILD)/ci/start
-	$(MAKE) lint
-	$(MAKE) test COVER=1
-	$(MAKE) elab
-	@echo "ci: lint, test and elab took $$(( $$(date +%s) - $$(cat $(BUILD)/ci/start) )) s"
+	@start=$$(date +%s); $(CI_STEP); \
+	ci_step lint lint COVER=1 & \
+	ci_step test test COVER=1 & \
+	ci_step elab elab COVER=1 & \
+	wait; \
+	$(call CI_REPORT,$(CI_EARLY_STEPS),the start); \
+	echo "ci: lint, test and elab took $$(( $$(date +%s) - $$(cat $(BUILD)/ci/start) )) s"; \
+	exit $$fail
 	@rm -f $(addprefix $(LOGS)/,$(addsuffix .rc,$(FORMAL_TARGETS)))
-	@start=$$(date +%s); \
-	ci_step() { \
-	  step=$$1; shift; status=0; \
-	  $(MAKE) "$$@" > $(BUILD)/ci/$$step.log 2>&1 < /dev/null || status=$$?; \
-	  echo "$$status $$(( $$(date +%s) - start ))" > $(BUILD)/ci/$$step.rc.tmp; \
-	  mv $(BUILD)/ci/$$step.rc.tmp $(BUILD)/ci/$$step.rc; return $$status; \
-	}; \
+	@start=$$(date +%s); $(CI_STEP); \
 	ci_step coverage coverage-report COVER=1 & \
 	ci_step formal formal & \
 	ci_step mutants mutants MUTANT_FORMAL_DONE=$(BUILD)/ci/formal.rc & \
 	wait; \
-	fail=0; \
-	for step in $(CI_LATE_STEPS); do \
-	  echo "make $$step"; \
-	  if [ -s $(BUILD)/ci/$$step.rc ]; then cat $(BUILD)/ci/$$step.log; read rc took < $(BUILD)/ci/$$step.rc; \
-	  else rc="none (not run)"; took=0; fi; \
-	  echo "ci: $$step ended $$took s after elab with exit code $$rc"; \
-	  [ "$$rc" = 0 ] || { echo "CI: FAIL $$step"; fail=1; }; \
-	done; \
+	$(call CI_REPORT,$(CI_LATE_STEPS),the early steps); \
 	echo "ci: all steps took $$(( $$(date +%s) - $$(cat $(BUILD)/ci/start) )) s"; \
 	exit $$fail
 

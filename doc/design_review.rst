@@ -508,7 +508,10 @@ tests, and each row names the test or run that covers it.
        clean clone, and a mutant copy takes every object that its line leaves
        unchanged from the test step. The longest rows start first, and a
        survivor's proof waits for the exit code of the same target in
-       ``make formal``. No test, proof or mutant was dropped.
+       ``make formal``. ``make test`` is one make over the runs, each of
+       which depends on its own testbench build, so runs start while other
+       testbenches still build, and lint and elab run beside the test step.
+       No test, proof or mutant was dropped.
      - ``.ci/run`` (step times in its log and in the README)
    * - R-32
      - The readout proof showed order, no duplicate and busy before a

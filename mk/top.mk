@@ -17,9 +17,10 @@ TOP_TB := dv/top/tb_smp_top.vlt dv/top/smp_tb_pkg.sv dv/top/smp_tb_if.sv dv/top/
 TOP_TB_DEPS := $(TOP_TB) $(wildcard dv/top/*.svh) $(wildcard dv/checkers/smp_*_chk.sv dv/checkers/*.svh) \
                $(wildcard rtl/*.v rtl/include/*.vh rtl/*.f) $(wildcard dv/models/*.v)
 TOP_PARAMS_small := -GNUM_BARREL=8 -GNUM_ENDCAP=16
-# The large testbench is the longest build of make test, so it may take more
-# Verilator jobs than the others.
-TOP_JOBS_small = $(or $(VLT_JOBS),0)
+# The large testbench is the longest build of make test, and the small one is
+# shared by most of its runs, so both may take more Verilator jobs than the
+# others.
+TOP_JOBS_small = $(or $(VLT_JOBS_LONG),$(VLT_JOBS),0)
 TOP_JOBS_large = $(or $(VLT_JOBS_LONG),$(VLT_JOBS),0)
 TOP_PARAMS_large := -GNUM_BARREL=32 -GNUM_ENDCAP=72
 TOP_MODEL := dv/model/smp_check.py

@@ -69,7 +69,7 @@ plan in `doc/verification.rst`.
 
 | Command | What it runs |
 |---|---|
-| `make ci` | the test command of CI: lint, test (built and run with coverage) and elab in turn, then the coverage report, formal and mutants side by side |
+| `make ci` | the test command of CI: lint, test (built and run with coverage, each test run starting as soon as its own testbench is built) and elab side by side, then the coverage report, formal and mutants side by side |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | unit and top-level tests |
 | `make elab` | Yosys elaboration of both builds with latch, loop and driver checks |
