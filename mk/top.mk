@@ -76,7 +76,9 @@ $(eval $(call TOP_TEST,test-top-meet-link-cal,small,26,meet_link_cal,300000,))
 $(eval $(call TOP_TEST,test-top-meet-link-large,large,27,meet_link,200000,))
 $(eval $(call TOP_TEST,sweep,small,21,sweep,60000000,--latency-label min --max-latency-ns 35,+sweep_full))
 
-.PHONY: test-top-model
+.PHONY: test-top-model test-top-model-build
+test-top-model-build:
+
 test-top-model:
 	@$(TOP_PYTHON) dv/model/test_smp_model.py
 
