@@ -502,8 +502,8 @@ tests, and each row names the test or run that covers it.
        from nothing after ``make formal`` had ended.
      - medium
      - The test step of ``make ci`` builds and runs with coverage, and the
-       coverage step only reports on the data files and logs of that run.
-       Formal and mutants run beside it. Verilator compiles through
+       coverage step only reports on the data files and logs of that run,
+       beside formal and mutants. Verilator compiles through
        ``ccache`` with the cache in the build folder, so it starts empty on a
        clean clone, and a mutant copy takes every object that its line leaves
        unchanged from the test step. The longest rows start first, and a
@@ -512,7 +512,10 @@ tests, and each row names the test or run that covers it.
        which depends on its own testbench build, so runs start while other
        testbenches still build, and lint and elab run beside the test step.
        No test, proof or mutant was dropped.
-     - ``.ci/run`` (step times in its log and in the README)
+     - ``.ci/run`` (step times in its log and in the README). The whole
+       run now takes 23 min 42 s, but lint, test and elab still take
+       722 s against the ten minutes, which the README lists as a known
+       issue
    * - R-32
      - The readout proof showed order, no duplicate and busy before a
        refusal, but had no progress property, so that every accepted event

@@ -1172,18 +1172,12 @@ edge that ends its first access cycle. Still open:
 Results
 -------
 
-The figures below come from runs of the small and large builds on the RTL
-before the overlap-table read-back change, each target on its fixed seed, in
-one ``make ci`` on a clean clone, and from ``sweep``, ``sweep-cal`` and
-``sweep-cal-large`` on the same RTL and testbench. In the ``make ci`` of a
-clean clone of this tree all 62 test targets passed again; their counts were
-not read again from that run. The rows of
-``test-top-meet-*``, ``test-top-cal-wait``, ``test-top-cal-wait-large``,
-``test-top-cal-wrap`` and ``sweep-cal-large-phyreset``, and the count of
-``test-top-cal-errors-large``, come instead from runs of each target on its
-own after these tests and the model changes above were added, and not from
-one ``make ci``. Every target below passed,
-and none is on the known-issues list.
+The counts below come from the test step of one ``make ci`` on a clean clone
+of this tree, each target on its fixed seed. The rows of ``sweep``,
+``sweep-cal`` and ``sweep-cal-large`` come from those make targets run on the
+same tree, and ``sweep-cal-meta`` and ``sweep-cal-large-phyreset`` ran as part
+of ``sweep-cal`` and ``sweep-cal-large``. Every target below passed, and none
+is on the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -1446,23 +1440,21 @@ bound checkers, so every simulation that binds ``smp_sort_chk`` or
    * - ``formal-sort``
      - k-induction, ``smtbmc`` with bitwuzla, depth 14
      - proof, and a cover of a full output list in crossing 1
-     - 218 s in a ``make ci`` of release 1.0 beside ``coverage``, with
-       other runs on the machine (164 s on an idle machine)
+     - 208 s in the ``make ci`` of this tree, beside ``make mutants``
      - ``test-sort-large``, ``test-sort-small``, top-level tests
    * - ``formal-sync-buf``
      - k-induction, ``smtbmc`` with yices, depth 1
      - proofs of a barrel and an endcap link, and covers of the window
        edges to depth 320
-     - 476 s in a ``make ci`` of release 1.0 beside ``coverage``, with
-       other runs on the machine (360 s on an idle machine). The
+     - 463 s in the ``make ci`` of this tree, beside ``make mutants``. The
        proofs take a few seconds and the covers, which run from reset to
        the first write, the rest
      - ``test-sync-buf``, ``test-link``, top-level tests
 
 In the same run ``formal-l1`` (Readout proof in ``doc/design.rst``) took
-122 s, ``formal-calib`` 92 s and ``formal-link-rx-eqv`` 63 s, and the whole
-``make formal`` step ended 477 s after ``elab``. On an idle machine the
-step ended 361 s after ``elab``, with ``formal-l1`` at 91 s.
+267 s, ``formal-calib`` 106 s, ``formal-link-rx-eqv`` 73 s,
+``formal-out-timing`` 28 s and ``formal-calib-m038`` 14 s, and the whole
+``make formal`` step ended 463 s after the early steps.
 
 We checked that the buffer proof is not vacuous by widening its
 assumptions one step at a time: one crossing more at either end of the
@@ -1574,10 +1566,8 @@ endpoint is unconstrained. ``scripts/pnr_table.py`` collects the results of
 all units into one table and fails on a missing report or a line it cannot
 parse.
 
-Every unit passes in its last layout. ``smp_overlap``, ``smp_regs`` and both
-links were laid out on the RTL and constraints of this tree, the other seven
-units on earlier commits with the same unit files. The table of the README
-gives the figures of every unit and says which commit each comes from.
+Every unit was laid out on the RTL and constraints of this tree and passes.
+The table of the README gives the figures of every unit.
 
 It does not cover:
 

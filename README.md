@@ -96,15 +96,14 @@ packages a new machine may lack and fails if an EDA tool is missing.
 ## Measured results
 
 Figures measured on this tree (`ID` reads `0x534D0100`), each with the
-target of the requirements and the make target that measured it. The
-synthesis, gate-level and CI runs, `sweep-cal-large-phyreset` and the
-layouts of `overlap`, `regs`, `link_endcap` and `link_barrel` ran on the RTL
-of this tree. `make sweep`, `make sweep-cal` and the phase-sweep batch of
-`make sweep-cal-large` ran on the RTL before the overlap-table read-back
-change (`rtl/smp_overlap.v` and its connection in `rtl/smp_top.v`), with
-the testbench of that time. The other seven units were laid out on earlier
-commits whose files for those units are the same (see Layout and area per
-unit).
+target of the requirements and the make target that measured it. Every make
+target named below ran on the RTL, testbench, constraints and make files of
+this tree: `make ci` on a clean clone, and `make synth`, `make synth-small`,
+`make pnr`, `make gls`, `make sweep`, `make sweep-cal` and
+`make sweep-cal-large` in one working copy. With other runs beside them, the
+layouts of `l1` and `link_barrel` were stopped by the out-of-memory killer in
+detailed routing, and `make pnr-l1` and `make pnr-link_barrel` then finished
+them from their stored global routes.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -117,7 +116,7 @@ unit).
 | Output BCID and frame age over 20 PHY resets per link, small build | unchanged (software alignment in target mode, engine in both modes, engine on the synchronizer resolution model) | identical | `make test` (`test-top-phyreset`, `test-top-cal-phyreset`, `test-top-meta-phyreset`) |
 | Output BCID and frame age over 20 PHY resets per link, large build, all 104 links after engine calibration, both modes | unchanged over 4,160 PHY resets (latency moved one word both ways on every link), every link in the used-link map after every round, no CRC or BCID flag, 0 model mismatches over 1,331 checked crossings, trigger-path latency 22 cycles on all 54,913 TX frames | identical | `make sweep-cal-large` (`sweep-cal-large-phyreset`) |
 | BCID and CRC errors after engine calibration, large build, all 104 links, running phase within one word, both modes | 0 at 104 calibration points per mode and 5 running offsets each (1,040 points), latency 2.273 to 33.210 ns | 0, at most 35 ns | `make sweep-cal-large` |
-| Calibration run time against the bound of the specification | 6,143 to 6,154 crossings for 24 links at `ORBIT_LEN` 16 (bound 62,018); 26,623 and 26,632 crossings for 104 links (bound 268,738) | within the bound | `make sweep-cal`, `make sweep-cal-large` |
+| Calibration run time against the bound of the specification | 6,143 to 6,154 crossings for 24 links at `ORBIT_LEN` 16 (bound 62,018); 26,620 to 26,632 crossings for 104 links (bound 268,738) | within the bound | `make sweep-cal`, `make sweep-cal-large` |
 | Configuration writes in traffic: every TX frame against the frames the links sent, with `TRIG_AGE`, `BCID_OFS` and `ORBIT_LEN` writes completing in each of the 11 cycles | 0 errors over 2,175 TX frames of the small build and 4,479 of the large; the admission and labelling of the previous register file fail the small-build test on a copy with 1,409 errors | every frame BCID equal to the BCID of every frame used | `make test` (`test-top-cfg-meet`, `test-top-cfg-meet-large`) |
 | Readout with `ro_tready` held high | a beat in every cycle in which one was due, record beats held only in copy cycles; 0.875, 0.856 and 0.851 beats per cycle for windows 1, 2 and 3, lowest event 0.463 at window 3 with an L1A in every crossing | one beat per cycle except in copy cycles | `make test` (`test-top-l1-rate`) |
 | Synchronization latency with the pulse taken one edge late (model window 0.30 ns), end-of-frame word written inside the pulse budget after the strobe edge | 2.116 ns, captured at the end of cycle 0, no BCID or CRC error | at most 35 ns, no error | `make test` (`test-top-meta-pulse-path`) |
@@ -126,10 +125,10 @@ unit).
 | Large build, ASAP7 synthesis | 720,060 cells, 107,727 um2 (two fakeram7_256x256 and two fakeram7_64x256) | least area | `make synth` |
 | Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) on the pulse path (0.30 ns max delay), +308 ps slot to system (1.77 ns max delay), +690 ps in `clk_sys`, +858 ps in the sorter, +776 ps into the register file (the overlap-table read-back included), +2,070 ps in the link domain | no negative slack at 440 and 320 MHz | `make synth` |
 | Small build, ASAP7 synthesis | 178,912 cells, 29,071 um2 (one fakeram7_256x256 and one fakeram7_64x256) | least area | `make synth-small` |
-| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 11 of 11 units (`overlap`, `regs` and both links on this tree, the other seven on earlier commits with the same unit files) | every unit | `make pnr` |
+| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 11 of 11 units | every unit | `make pnr` |
 | Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (178,912 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
-| CI run (`bash .ci/run`) | passed in 44 min 25 s on a clean clone of this tree with an empty HOME, on an 8-core machine loaded by other runs (load average 12 to 27: a unit layout, `make gls` and a second CI run beside it); lint, test and elab 26 min 2 s, coverage report 3 s, formal 13 min 34 s and mutants 18 min 23 s after `elab`; user CPU time 156 min; 62 tests, 7 proofs, mutants 33 killed, 2 proved, 2 waived, compiler cache hits 49%; build output 1.9 GB. Not measured on an idle machine for this tree (see known issues) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
+| CI run (`bash .ci/run`) | passed in 23 min 42 s on a clean clone of this tree with an empty HOME and an empty compiler cache, on 8 cores with `make synth` (one core) running beside its first 12 minutes (load average 9 at the median); lint 80 s and elab 78 s beside the test step, which built and ran all 62 tests with coverage in 722 s (12 min 2 s); then coverage report 3 s, formal 463 s and mutants 699 s after the early steps; user CPU time 141 min; 7 proofs, mutants 33 killed, 2 proved, 2 waived, compiler cache hits 46%; build output 1.9 GB | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 ## Layout and area per unit
 
@@ -147,17 +146,8 @@ Paths between units are timed by `make synth` before placement only, and
 after layout by the port budgets in `doc/design.rst`.
 
 Layout of each unit (`make pnr`, slack in ps as worst and total negative,
-after detailed routing with parasitics extracted by OpenRCX). `overlap`,
-`regs`, `link_endcap` and `link_barrel` were laid out on the RTL and
-constraints of this tree. `l1` and `timing` were laid out on the RTL of the
-last register-file change, and the other five units on earlier commits, all
-with the same files for those units as this tree. `syn/unit/unit.sdc`
-changed since only in the slot-path limit, which applies to the link units
-alone. Some of those earlier
-layouts ran before the flow repaired hold with 20 ps to spare
-(`HOLD_SLACK_MARGIN`). All five were laid out again with the committed config
-on an intermediate commit and passed every check. Only the sorter's figures
-were kept from that run, and they equal the row below.
+after detailed routing with parasitics extracted by OpenRCX). All eleven
+units were laid out on the RTL and constraints of this tree.
 
 | Unit | Cells | Area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
@@ -168,8 +158,8 @@ were kept from that run, and they equal the row below.
 | regs | 10,775 | 1,136 | 30% | +11 / 0 | +35 / 0 | +214 / 0 | +6 / 0 | 0 | 0 |
 | calib | 4,117 | 446 | 46% | +48 / 0 | +28 / 0 | +118 / 0 | +21 / 0 | 0 | 0 |
 | l1 | 7,244 | 5,368 | 36% | +20 / 0 | +40 / 0 | +130 / 0 | +14 / 0 | 0 | 0 |
-| mult | 3,257 | 386 | 50% | +264 / 0 | +14 / 0 | +340 / 0 | +10 / 0 | 0 | 0 |
-| cand_dec | 3,822 | 472 | 14% | +175 / 0 | +6 / 0 | +304 / 0 | +3 / 0 | 0 | 0 |
+| mult | 3,259 | 386 | 50% | +265 / 0 | +36 / 0 | +340 / 0 | +20 / 0 | 0 | 0 |
+| cand_dec | 3,907 | 478 | 15% | +162 / 0 | +36 / 0 | +300 / 0 | +20 / 0 | 0 | 0 |
 | out_fmt | 2,395 | 278 | 66% | +762 / 0 | +28 / 0 | +1,255 / 0 | +10 / 0 | 0 | 0 |
 | timing | 736 | 85 | 62% | +21 / 0 | +33 / 0 | +108 / 0 | +21 / 0 | 0 | 0 |
 
@@ -238,11 +228,18 @@ No test or mutant is listed in `dv/known_issues.txt` on this tree. A test
 or mutant listed there runs in every CI run and is reported without failing
 it. None of the lines below is data corruption or a hang.
 
-- CI time on this tree was measured only on a loaded machine (44 min 25 s
-  in all, 26 min 2 s for lint, test and elab, with a layout, `make gls` and a
-  second CI run on the same 8 cores), so the aims of ten minutes and half an
-  hour are not shown for it. The same run on an idle machine took
-  22 min 46 s before the coverage step was folded into the test step.
+- CI misses its ten-minute aim for lint, test and elab: 722 s (12 min 2 s)
+  on a clean clone with an empty compiler cache, with one core taken by
+  `make synth` for the whole test step. The whole run meets the half hour
+  (23 min 42 s). Lint and elab end after 80 s beside the test step. The test
+  step is set by its builds and its job order. The three top-level
+  testbenches, built with coverage and competing with the unit builds,
+  were ready after 277 s (small), 336 s (small with the resolution model)
+  and 391 s (large), and the runs of all 62 targets add up to 1,779 s on 8
+  job slots. Because `make test` starts runs in the order of its target
+  list, the four `test-top-meta-*` runs (89 to 169 s each) started only
+  after 553 s, and the last of them ended the step. Starting the longest
+  runs first is the next step, and it was not tried on this tree.
 - The eqy proof of mutant M038 (`make formal-calib-eqv`) is not in CI. Its
   `abc pdr` run ended in 224 to 627 s in eight runs on the same miter and was
   stopped unfinished after 942 s and 1,715 s in two others. CI proves the same
@@ -327,6 +324,12 @@ it. None of the lines below is data corruption or a hang.
   calibration to the next. Such a link is not admitted until `BCID_OFS` and
   `TRIG_AGE` agree again, so minimum-latency mode does not keep a link's data
   timing across recalibrations. Target mode is not affected.
+- `make synth` must run without `-j`. The ORFS make that it calls takes
+  the job slots of the outer make and then starts its Yosys step twice at
+  once into the same work folder, because that step writes the netlist and
+  the SDC file as two targets of one rule. This was seen once and stopped
+  by hand, and `make synth` then completed from the netlist of the
+  remaining run.
 - `make gls` is not in CI (about 16 minutes with `-j3` once the netlist
   exists, and a changed RTL file first reruns the synthesis of the small
   build).
@@ -344,6 +347,11 @@ it. None of the lines below is data corruption or a hang.
   phase is a multiple of 20 UI. `test-top-meta-pulse-path` widens the window
   to the 0.30 ns pulse path budget on one seed. Resolution time and a late
   second register are not modelled.
+- On the synchronizer resolution model (`sweep-cal-meta-sweep`, run by
+  `make sweep-cal`, and `test-top-meta-sweep`) the testbench's own summary
+  line gives a worst synchronization latency of 33.523 ns, one UI above the
+  33.366 ns that the model computes from the logged frames and checks
+  against the 35 ns limit. The one UI between the two figures was not traced.
 - `test-top-cfg-meet` places `ORBIT_LEN` writes only in the crossing that
   starts an orbit under both lengths, because anywhere else the frames in
   flight carry BCIDs of the old length and fail the new check. It cannot
