@@ -249,9 +249,12 @@ it. None of the lines below is data corruption or a hang.
   the limit, so any further per-link flop must be paid for inside the link
   path.
 - `make pnr`: a sorter layout needs about half the memory of a machine of
-  this kind (12.1 GB peak in detailed routing at 40% utilization and a
-  density of 0.55). Its first layout, at 50% and 0.60, was killed for memory
-  and left 8,876 violations after the router's first pass.
+  this kind (11.4 GB peak in detailed routing on this tree, 12.1 GB in an
+  earlier layout, at 40% utilization and a density of 0.55). Run beside
+  other large jobs, it can push smaller layouts out of memory, as it did
+  with `l1` and `link_barrel` in the run recorded above. The first sorter
+  layout, at 50% and 0.60, was killed for memory and left 8,876 violations
+  after the router's first pass.
 - `make pnr` times each unit alone. Paths between units are checked only by
   the port budgets of `doc/design.rst` after layout and by `make synth`
   before placement.
