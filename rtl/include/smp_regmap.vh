@@ -16,6 +16,8 @@ localparam [15:0] SMP_REG_IRQ_MASK = 16'h0034;
 localparam [15:0] SMP_REG_IRQ_STATUS = 16'h0038;
 localparam [15:0] SMP_REG_LINK_UP = 16'h0040;  // four words
 localparam [15:0] SMP_REG_LINK_FLAGGED = 16'h0050;  // four words
+localparam [15:0] SMP_REG_PRBS_TIME_LO = 16'h0060;
+localparam [15:0] SMP_REG_PRBS_TIME_HI = 16'h0064;
 
 // ID: signature "SM", then the release number, major and minor. Release 1.0
 // reads 32'h534D_0100.
@@ -55,6 +57,11 @@ localparam [15:0] SMP_L1_STATUS = 16'h3004;
 localparam [15:0] SMP_L1_EVCNT = 16'h3008;
 localparam [15:0] SMP_L1_OVF = 16'h300C;
 localparam [15:0] SMP_L1_STICKY = 16'h3010;
+localparam [15:0] SMP_L1_ECC_CNT = 16'h3014;
+localparam [15:0] SMP_L1_PAR_CNT = 16'h3018;
+localparam [15:0] SMP_L1_ECC_ADDR = 16'h301C;
+localparam [15:0] SMP_L1_INJ = 16'h3020;
+localparam [15:0] SMP_L1_CMD = 16'h3024;
 
 // OVERLAP TABLE, at SMP_OVL_BASE + 4 * (boundary * OVL_PAIRS + entry)
 localparam [15:0] SMP_OVL_BASE = 16'h4000;
@@ -70,6 +77,8 @@ localparam integer SMP_TIM_STATUS_BC_LSB = 16;
 // CMD
 localparam integer SMP_CMD_ALIGN_ALL = 0;
 localparam integer SMP_CMD_SNAP_ALL = 1;
+localparam integer SMP_CMD_PRBS_CLEAR = 2;
+localparam integer SMP_CMD_PRBS_SNAP = 3;
 // STICKY, IRQ_MASK and IRQ_STATUS
 localparam integer SMP_IRQ_BCR_PHASE = 0;
 localparam integer SMP_IRQ_BCR_ORBIT = 1;
@@ -79,11 +88,16 @@ localparam integer SMP_IRQ_RX_ERR = 4;
 localparam integer SMP_IRQ_LINK_DOWN = 5;
 localparam integer SMP_IRQ_CAL_DONE = 6;
 localparam integer SMP_IRQ_L1_OVERFLOW = 7;
-localparam integer SMP_IRQ_W = 8;
+localparam integer SMP_IRQ_L1_CORRECTED = 8;
+localparam integer SMP_IRQ_L1_UNCORRECTABLE = 9;
+localparam integer SMP_IRQ_L1_PARITY = 10;
+localparam integer SMP_IRQ_W = 11;
 
 // LNK_CFG
 localparam integer SMP_LNK_CFG_MASK = 0;
 localparam integer SMP_LNK_CFG_AUTO = 1;
+localparam integer SMP_LNK_CFG_PRBS = 2;
+localparam integer SMP_LNK_CFG_PRBS15 = 3;  // pattern, 0 PRBS-7, 1 PRBS-15
 localparam integer SMP_LNK_CFG_DELAY_LSB = 4;
 localparam integer SMP_LNK_CFG_OFFSET_LSB = 8;
 localparam integer SMP_LNK_CFG_BCID_OFS_LSB = 16;
@@ -101,6 +115,8 @@ localparam integer SMP_LNK_ST_ALIVE = 5;
 localparam integer SMP_LNK_ST_ADMITTED = 6;
 localparam integer SMP_LNK_ST_UP = 7;
 localparam integer SMP_LNK_ST_SNAP_PEND = 8;
+localparam integer SMP_LNK_ST_PRBS_LOCK = 9;
+localparam integer SMP_LNK_ST_PRBS_UNLOCKED = 10;
 // LNK_STICKY
 localparam integer SMP_LNK_STK_CRC = 0;
 localparam integer SMP_LNK_STK_BCID = 1;
@@ -110,6 +126,7 @@ localparam integer SMP_LNK_STK_W = 4;
 // LNK_COUNT
 localparam integer SMP_LNK_COUNT_CODE_LSB = 0;
 localparam integer SMP_LNK_COUNT_FRAME_LSB = 8;
+localparam integer SMP_LNK_COUNT_PRBS_LSB = 0;  // 16 bits, PRBS mode
 // LNK_BCID
 localparam integer SMP_LNK_BCID_OK = 12;
 localparam integer SMP_LNK_BCID_VALID = 16;
@@ -136,6 +153,7 @@ localparam integer SMP_CAL_LAST_LINK_LSB = 0;
 localparam integer SMP_CAL_LAST_RESULT_LSB = 8;
 localparam integer SMP_CAL_LAST_BORDER_LSB = 12;
 localparam integer SMP_CAL_LAST_WINDOW_LSB = 16;
+localparam integer SMP_CAL_LAST_RESTORED = 24;
 // CAL_AGES
 localparam integer SMP_CAL_AGES_MIN_LSB = 0;
 localparam integer SMP_CAL_AGES_OLD_LSB = 16;
@@ -157,5 +175,27 @@ localparam [31:0] SMP_L1_CFG_RESET = 32'h0000_6164;
 localparam integer SMP_L1_STATUS_EVENTS_LSB = 0;
 localparam integer SMP_L1_STATUS_BUSY = 4;
 localparam integer SMP_L1_STATUS_FILLED = 5;
+localparam integer SMP_L1_STATUS_INJ_PEND = 6;
+localparam integer SMP_L1_STATUS_PAR_PEND = 7;
 // L1_STICKY
 localparam integer SMP_L1_STICKY_OVERFLOW = 0;
+localparam integer SMP_L1_STICKY_CORRECTED = 1;
+localparam integer SMP_L1_STICKY_UNCORRECTABLE = 2;
+localparam integer SMP_L1_STICKY_PARITY = 3;
+// L1_ECC_CNT
+localparam integer SMP_L1_ECC_CNT_CORRECTED_LSB = 0;
+localparam integer SMP_L1_ECC_CNT_UNCORRECTABLE_LSB = 16;
+// L1_ECC_ADDR
+localparam integer SMP_L1_ECC_ADDR_XING_LSB = 0;
+localparam integer SMP_L1_ECC_ADDR_WORD = 8;
+localparam integer SMP_L1_ECC_ADDR_COL = 9;
+localparam integer SMP_L1_ECC_ADDR_UNCORRECTABLE = 12;
+// L1_INJ
+localparam integer SMP_L1_INJ_BIT_LSB = 0;
+localparam integer SMP_L1_INJ_BIT2_LSB = 8;
+localparam integer SMP_L1_INJ_COL = 16;
+localparam integer SMP_L1_INJ_WORD = 17;
+localparam integer SMP_L1_INJ_DOUBLE = 18;
+// L1_CMD
+localparam integer SMP_L1_CMD_INJ = 0;
+localparam integer SMP_L1_CMD_PAR = 1;
