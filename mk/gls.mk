@@ -47,7 +47,7 @@ gls: gls-x-rtl gls-x-netlist gls-top
 gls-netlist:
 	@test -d "$(FLOW_HOME)" || { echo "FAIL: gls-netlist FLOW_HOME does not name an OpenROAD-flow-scripts flow directory"; exit 1; }
 	@mkdir -p $(GLS_OUT)
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/small/config.mk \
+	$(MAKE) -j$(ORFS_JOBS) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/small/config.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/synth-small/orfs SMP_ROOT=$(CURDIR) synth > $(GLS_OUT)/synth.log 2>&1 || \
 	  { tail -n 20 $(GLS_OUT)/synth.log; echo "FAIL: gls-netlist synthesis"; exit 1; }
 	@test -s $(GLS_ORFS_NETLIST) || { echo "FAIL: gls-netlist $(GLS_ORFS_NETLIST) missing"; exit 1; }

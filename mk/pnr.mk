@@ -4,7 +4,11 @@
 # every unit at the parameters of the large build.
 FLOP_LIMIT := 80000
 FLOP_MODULES := smp_link_rx smp_sync_buf smp_frame_mon
-ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/$(1)/config.mk \
+# The flow's make gets its own job count, so that an outer -j never starts a
+# rule of the flow twice into one work folder (its synthesis rule writes the
+# netlist and the SDC file as two targets).
+ORFS_JOBS ?= 1
+ORFS_MAKE = $(MAKE) -j$(ORFS_JOBS) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/$(1)/config.mk \
             WORK_HOME=$(CURDIR)/$(BUILD)/$(2) SMP_ROOT=$(CURDIR)
 FLOW_CHECK = test -d "$(FLOW_HOME)" || \
   { echo "$(1): FAIL FLOW_HOME does not name an OpenROAD-flow-scripts flow directory"; exit 1; }
@@ -45,7 +49,7 @@ PNR_UNITS := sort overlap link_endcap link_barrel regs calib l1 mult cand_dec ou
 SYNTH_JOBS ?= 2
 UNIT_COUNTS_small := link_barrel=8 link_endcap=16
 UNIT_COUNTS_large := link_barrel=32 link_endcap=72
-UNIT_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk SMP_ROOT=$(CURDIR) \
+UNIT_MAKE = $(MAKE) -j$(ORFS_JOBS) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk SMP_ROOT=$(CURDIR) \
             SMP_UNIT=$(1) SMP_UNIT_BUILD=$(2) WORK_HOME=$(CURDIR)/$(BUILD)/$(3)
 
 define UNIT_SYNTH
