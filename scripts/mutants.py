@@ -222,6 +222,22 @@ def eligible_lines(path):
     return lines
 
 
+def added_lines(path, since):
+    """Line numbers of a file that are new or changed after revision since."""
+    run = subprocess.run(["git", "diff", "-U0", since, "--", path],
+                         capture_output=True, text=True, check=True)
+    if not run.stdout and subprocess.run(["git", "cat-file", "-e", "%s:%s" % (since, path)],
+                                         capture_output=True).returncode != 0:
+        with open(path) as handle:
+            return set(range(1, len(handle.read().splitlines()) + 1))
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", run.stdout, re.MULTILINE):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(first, first + count))
+    return numbers
+
+
 def seeded_stream(seed, path):
     """A fixed byte stream for shuf --random-source, derived from the seed."""
     with open(path, "wb") as handle:
@@ -264,7 +280,10 @@ def draw(args):
 
     pools = {"control": [], "datapath": []}
     for path in sorted(args.files):
+        new = added_lines(path, args.since) if args.since else None
         for number, text in eligible_lines(path):
+            if new is not None and number not in new:
+                continue
             if (path, str(number)) not in taken:
                 pools[classify(text)].append("%s:%d" % (path, number))
 
@@ -643,6 +662,7 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", required=True)
     draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--since", help="draw only lines added or changed after this git revision")
     draw_parser.add_argument("files", nargs="+")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--ids", nargs="*")
