@@ -943,14 +943,16 @@ Global registers
      - ``IRQ_MASK``
      - RW
      - 0
-     - 7:0, as ``IRQ_STATUS``
+     - 10:0, as ``IRQ_STATUS``
    * - ``0x0038``
      - ``IRQ_STATUS``
      - RO
      - 0
      - ``BCR_PHASE`` 0, ``BCR_ORBIT`` 1, and the OR over links of
        ``CRC_ERR`` 2, ``BCID_ERR`` 3, ``RX_ERR`` 4, ``LINK_DOWN`` 5,
-       ``CAL_STICKY`` not zero 6, ``L1_STICKY.OVERFLOW`` 7
+       ``CAL_STICKY`` not zero 6, ``L1_STICKY.OVERFLOW`` 7,
+       ``L1_STICKY.CORRECTED`` 8, ``L1_STICKY.UNCORRECTABLE`` 9,
+       ``L1_STICKY.PARITY`` 10
    * - ``0x0040`` to ``0x004C``
      - ``LINK_UP[0..3]``
      - RO
@@ -1118,7 +1120,8 @@ Level-1 registers
      - ``L1_STATUS``
      - RO
      - 0
-     - ``EVENTS`` 3:0 (stored events), ``BUSY`` 4, ``FILLED`` 5
+     - ``EVENTS`` 3:0 (stored events), ``BUSY`` 4, ``FILLED`` 5,
+       ``INJ_PEND`` 6 and ``PAR_PEND`` 7 (an armed flip not yet applied)
    * - ``0x3008``
      - ``L1_EVCNT``
      - RO
@@ -1134,7 +1137,42 @@ Level-1 registers
      - ``L1_STICKY``
      - W1C
      - 0
-     - ``OVERFLOW`` 0
+     - ``OVERFLOW`` 0, ``CORRECTED`` 1, ``UNCORRECTABLE`` 2, ``PARITY`` 3
+   * - ``0x3014``
+     - ``L1_ECC_CNT``
+     - RO, write clears
+     - 0
+     - codewords read with a corrected error ``CORRECTED`` 15:0 and with an
+       uncorrectable error ``UNCORRECTABLE`` 31:16, each saturating at 65535.
+       Any write with a strobe set clears both.
+   * - ``0x3018``
+     - ``L1_PAR_CNT``
+     - RO, write clears
+     - 0
+     - derandomizer columns read with a parity error 15:0, saturating at
+       65535. Any write with a strobe set clears it.
+   * - ``0x301C``
+     - ``L1_ECC_ADDR``
+     - RO
+     - 0
+     - codeword of the last corrected or uncorrectable error: ``XING`` 6:0
+       (crossing number of the record modulo 128), ``WORD`` 8, ``COL`` 9, and
+       ``UNCORRECTABLE`` 12 (that error was uncorrectable)
+   * - ``0x3020``
+     - ``L1_INJ``
+     - RW
+     - 0
+     - ``BIT`` 7:0 (column bit), ``BIT2`` 15:8 (second bit of a double flip),
+       ``COL`` 16, ``WORD`` 17, ``DOUBLE`` 18. Refused while ``INJ_PEND`` or
+       ``PAR_PEND`` is set, when the value written has ``DOUBLE`` set and
+       ``BIT2`` equal to ``BIT``, in the small build when it has ``COL`` set,
+       and in the large build when it has ``WORD`` and ``COL`` both set.
+   * - ``0x3024``
+     - ``L1_CMD``
+     - WO
+     - 0
+     - ``INJ`` 0 (arm a flip of a pipeline read), ``PAR`` 1 (arm a flip of a
+       derandomizer parity bit), reads zero
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1222,6 +1260,38 @@ Requests that meet
    * - ``L1_OVF`` write and an overflow in the same cycle
      - The counter is cleared and the overflow is lost from the count.
        ``L1_STICKY.OVERFLOW`` is set.
+   * - ``L1_ECC_CNT`` or ``L1_PAR_CNT`` write and an error whose counting
+       cycle is the completing cycle of the write
+     - The counter is cleared and the error is lost from the count. Its
+       ``L1_STICKY`` flag is set. An error whose counting cycle is the first
+       access cycle is counted after the clear.
+   * - W1C write of ``L1_STICKY.CORRECTED``, ``UNCORRECTABLE`` or ``PARITY``
+       and an error of that kind whose counting cycle is the first access or
+       the completing cycle of the write
+     - The flag stays set.
+   * - Errors in both codewords of one read (large build, word 0)
+     - Both are counted in the same cycle. ``L1_ECC_ADDR`` records column 1.
+   * - Parity error in a beat that ``ro_tready`` holds
+     - Counted once, at the memory read. The held beat is not read again.
+   * - ``L1_CMD.INJ`` or ``L1_CMD.PAR`` completing while a copy runs
+     - The flip is taken by the first pipeline read (derandomizer write) of
+       its word issued in a cycle after the completing cycle, which is a
+       later record of the same window or the next copy. A read in the
+       completing cycle does not take it.
+   * - Two ``L1_CMD`` writes arming the same flip before a copy takes it
+     - One flip is applied, after the completing cycle of the second command,
+       with the ``L1_INJ`` of the second command.
+   * - ``L1_CMD`` with ``INJ`` and ``PAR`` both set
+     - Both flips are armed. They can be taken by the same word, which is
+       then written corrected with its parity bit flipped.
+   * - Flip pending while a copy reads only unwritten records
+     - The flip stays pending.
+   * - ``L1_INJ`` write while ``INJ_PEND`` or ``PAR_PEND`` is set in the first
+       access cycle
+     - Refused with ``PSLVERR``. The pending flip keeps its value.
+   * - ``rst_sys_n`` with a flip pending
+     - The flip is dropped and never applied. ``L1_INJ`` reads 0 after the
+       release.
    * - ``L1_CFG`` write and ``busy``
      - ``busy`` uses the new ``BUSY_THR`` from the cycle after the completing
        cycle of the write.
@@ -1451,6 +1521,8 @@ Level-1 pipeline and readout
 The block keeps a record of every crossing for 128 crossings. A level-1
 accept (``ttc_l1a``) copies a window of records into the derandomizer, and
 the derandomizer sends them out as one event on the AXI4-Stream readout.
+The pipeline memory is protected by an error-correcting code and the
+derandomizer data memory by parity (see Error protection).
 
 Crossings are numbered from the first strobe after reset, crossing 0. An
 L1A *in crossing t* is one sampled in any of the 11 cycles of crossing
@@ -1467,38 +1539,106 @@ for crossing ``n``. It is written to the pipeline memory in cycles 9 and 10
 of crossing ``n + 2``. Records of crossings before crossing 0 do not exist
 and are *unwritten*.
 
+Record layout
+~~~~~~~~~~~~~
+
+A record is two memory words at pipeline address ``{n mod 128, word}``.
+Word 0 is written in cycle 9 and word 1 in cycle 10. A memory word has
+``MEM_W`` bits and is made of 256-bit *columns*, column 0 in bits 255:0 and
+column 1 in bits 511:256.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+     - Meaning
+   * - ``MEM_W``
+     - 512
+     - 256
+     - bits of a memory word
+   * - ``IDX_W``
+     - 9
+     - 7
+     - bits of a candidate index
+   * - ``REC_W``
+     - 25
+     - 23
+     - bits of a candidate record, ``16 + IDX_W``
+   * - ``PAIRS0``
+     - 8
+     - 4
+     - candidate pairs in word 0
+
+The data bits of a record word are packed from bit 0 up as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Data, from bit 0 up
+     - Data bits (large)
+     - Data bits (small)
+   * - 0
+     - candidate pairs 0 to ``PAIRS0 - 1``, the multiplicities (45 bits, laid
+       out as TX1 word 0 bits 44:0), the frame BCID (12 bits)
+     - 457
+     - 241
+   * - 1
+     - candidate pairs ``PAIRS0`` to 7, the used-link map (``NL`` bits, link
+       ``l`` at bit ``l`` of the map)
+     - 104
+     - 208
+
+Pair ``p`` holds sorted candidate ``2p`` in its low ``REC_W`` bits and
+sorted candidate ``2p + 1`` above it. A candidate record is ``roi`` in bits
+7:0, ``flags`` in 11:8, the inverted candidate index in
+``12 + IDX_W - 1 : 12`` and ``pt`` in the top four bits. An empty position is
+all zero.
+
+Data bits 0 to 246 of a word are placed in column 0 bits 0 to 246, and data
+bits 247 and up in column 1 from bit 0 up. Only word 0 of the large build
+has such bits (210 of them). Column bits 0 to 246 beyond the data of the word
+are written zero. Column bits 247 to 255 hold the check bits of the code.
+
 Window
 ~~~~~~
 
 ``L1_CFG.LATENCY`` (``L``) and ``L1_CFG.WINDOW`` (``W``) select the window of
 an L1A in crossing ``t``: the records of crossings ``t - L`` to
-``t - L + W - 1``, oldest first. The window is copied in cycles 0 to 8 of
-crossing ``t + 1``, before the writes of that crossing, so the oldest record
-is never overwritten before it is read. The copy needs the youngest record
-to be written by the end of crossing ``t`` and the oldest one not to be
-overwritten, which gives the legal range ``W + 1 <= L <= 127`` with
-``1 <= W <= 3``. ``L1_CFG`` writes outside it are refused. An L1A in crossing
-``t`` takes ``L`` and ``W`` as held in cycle 0 of crossing ``t``, so a new
-``L1_CFG`` applies from the first crossing whose cycle 0 is the completing
-cycle of the write or later. Windows of L1As in successive
-crossings may overlap, and an L1A in every crossing with ``W`` = 3 is copied
-in time.
+``t - L + W - 1``, oldest first. The window is read from the pipeline memory
+in cycles 2 to ``2W + 1`` of crossing ``t + 1``, before the writes of that
+crossing, so the oldest record is never overwritten before it is read.
+Record ``r`` of the window (``r`` = 0 for the oldest) has word 0 read in
+cycle ``2 + 2r`` and word 1 in cycle ``3 + 2r``. An unwritten record is not
+read. The copy needs the youngest record to be written by the end of
+crossing ``t`` and the oldest one not to be overwritten, which gives the
+legal range ``W + 1 <= L <= 127`` with ``1 <= W <= 3``. ``L1_CFG`` writes
+outside it are refused. An L1A in crossing ``t`` takes ``L`` and ``W`` as
+held in cycle 0 of crossing ``t``, so a new ``L1_CFG`` applies from the first
+crossing whose cycle 0 is the completing cycle of the write or later. Windows
+of L1As in successive crossings may overlap, and an L1A in every crossing
+with ``W`` = 3 is copied in time.
 
 Derandomizer and busy
 ~~~~~~~~~~~~~~~~~~~~~
 
 The derandomizer holds 8 events. An event is stored from the cycle after
 its L1A is sampled up to and including the cycle in which its last beat
-(``ro_tlast``) is transferred. An L1A sampled while 8 events are stored is refused: the event
-is not stored, its event number is used up, ``L1_OVF`` counts it,
-``L1_STICKY.OVERFLOW`` is set, and the next stored event carries the
-``LOST`` flag.
+(``ro_tlast``) is transferred. An L1A sampled while 8 events are stored is
+refused: the event is not stored, its event number is used up, ``L1_OVF``
+counts it, ``L1_STICKY.OVERFLOW`` is set, and the next stored event carries
+the ``LOST`` flag.
 
-The window of an L1A in crossing ``t`` is written into the derandomizer
-data memory in cycles 3 to ``2W + 2`` of crossing ``t + 1``, two cycles per
-record, where ``W`` is the window of that L1A. These are the *copy cycles*
-of the event, 2, 4 or 6 of them. The event is *copied* from cycle ``2W + 3``
-of crossing ``t + 1`` on. A refused L1A has no copy cycles.
+Each word read from the pipeline memory is registered once, decoded, and
+written into the derandomizer data memory two cycles after its read. The
+window of an L1A in crossing ``t`` therefore has its *copy cycles* in cycles
+4 to ``2W + 3`` of crossing ``t + 1``, two per record, where ``W`` is the
+window of that L1A. Word ``w`` of record ``r`` is written in cycle
+``4 + 2r + w``. The copy cycles of an unwritten record write nothing. The
+event is *copied* from cycle ``2W + 4`` of crossing ``t + 1`` on. A refused
+L1A has no copy cycles.
 
 ``busy`` is a register. In each cycle it is high when, at the end of the
 previous cycle, the stored events numbered at least ``L1_CFG.BUSY_THR`` (1 to
@@ -1530,28 +1670,32 @@ and ``ro_tdata``/``ro_tlast`` never change while a beat waits, and
 Beats are offered at one per cycle. Let ``n`` be the number of beats
 transferred since reset before cycle ``c``. Then ``ro_tvalid`` is high in
 cycle ``c`` whenever, in cycle ``c - 2``, the events copied by then have
-more than ``n`` beats in all, unless cycle ``c - 2`` is a copy cycle and the
-next beat (beat ``n + 1``) is a record beat of a written record. It is low
-when they have ``n`` beats or fewer. This holds for any ``ro_tready``. With
-``ro_tready`` held high a beat therefore transfers in every cycle while
-copied beats remain, and each copy cycle can cost at most one beat, so a copy
-costs at most ``2W`` beats. Header beats and the zero beats of unwritten
-records are never held back by a copy cycle.
+more than ``n`` beats in all, unless cycle ``c - 2`` is a copy cycle of a
+written record and the next beat (beat ``n + 1``) is a record beat of a
+written record. It is low when they have ``n`` beats or fewer. This holds for
+any ``ro_tready``. With ``ro_tready`` held high a beat therefore transfers in
+every cycle while copied beats remain, and each copy cycle can cost at most
+one beat, so a copy costs at most ``2W`` beats. Header beats and the zero
+beats of unwritten records are never held back by a copy cycle.
+
+A record beat of a written record is read from the derandomizer data memory
+two cycles before the first cycle in which it can be offered. It is read
+once, whatever ``ro_tready`` does afterwards.
 
 The header of an event is offered two cycles after the event is copied at
-the earliest, in cycle ``2W + 5`` of crossing ``t + 1`` (cycle 0 of crossing
+the earliest, in cycle ``2W + 6`` of crossing ``t + 1`` (cycle 1 of crossing
 ``t + 2`` for ``W`` = 3). It is offered in that cycle when every beat of the
 earlier events was transferred before it.
 
 A stored event leaves within a bound while the readout is not held back. If
 ``ro_tready`` is high in every cycle from the one after its L1A is sampled,
-the last beat of the event is transferred at most 567 cycles (small build) or
-620 cycles (large build) after the cycle in which the L1A is sampled. This
+the last beat of the event is transferred at most 568 cycles (small build) or
+621 cycles (large build) after the cycle in which the L1A is sampled. This
 holds for every ``L1_CFG`` setting and every L1A pattern, refused L1As
 included. The bound is made up as follows, with ``W`` = 3:
 
-- The event is copied at most ``2W + 14`` cycles after its L1A (an L1A
-  sampled in cycle 0 of crossing ``t`` and copied by cycle ``2W + 3`` of
+- The event is copied at most ``2W + 15`` cycles after its L1A (an L1A
+  sampled in cycle 0 of crossing ``t`` and copied from cycle ``2W + 4`` of
   crossing ``t + 1``).
 - At most eight events are left to send, its own and seven ahead of it, with
   ``1 + W * RB`` beats each.
@@ -1559,6 +1703,9 @@ included. The bound is made up as follows, with ``W`` = 3:
   in every crossing, and ``88 * (1 + W * RB) / (11 - 2W)`` cycles, rounded
   up, issue them all (546 small, 599 large).
 - The last beat is transferred one cycle after that.
+
+This gives ``21 + 546 + 1`` = 568 cycles small and ``21 + 599 + 1`` = 621
+cycles large.
 
 .. list-table:: Header beat
    :header-rows: 1
@@ -1577,6 +1724,12 @@ included. The bound is made up as follows, with ``W`` = 3:
      - ``LOST``, one or more L1As before this one were refused
    * - 49
      - ``UNWRITTEN``, the window reaches an unwritten record
+   * - 50
+     - ``CORRECTED``, a codeword read by the copy of this event had a
+       corrected error
+   * - 51
+     - ``UNCORRECTABLE``, a codeword read by the copy of this event had an
+       uncorrectable error
    * - other
      - zero
 
@@ -1594,12 +1747,140 @@ included. The bound is made up as follows, with ``W`` = 3:
    * - 10 (large only)
      - TX1 word 2 (used-link map, links 64 to 127)
 
-An unwritten record is sent as ``RB`` zero beats.
+An unwritten record is sent as ``RB`` zero beats. A beat of a written record
+is taken from the record word that holds its data: in the small build beats
+0 to 3 and 8 from word 0 and beats 4 to 7 and 9 from word 1, in the large
+build beats 0 to 8 from word 0 and beats 9 and 10 from word 1.
+
+Error protection
+~~~~~~~~~~~~~~~~
+
+Every column of the pipeline memory that holds data is one codeword of an
+extended Hamming code (single error corrected, double error detected) with
+247 data bits. These are word 0 column 0 and word 1 column 0 in the small
+build, and word 0 columns 0 and 1 and word 1 column 0 in the large build.
+Column 1 of word 1 in the large build holds no data. It is written zero and
+never checked.
+
+In a codeword, data bit ``d[j]`` is column bit ``j`` (0 to 246), Hamming bit
+``h[i]`` is column bit ``247 + i`` (0 to 7), and the overall parity bit ``P``
+is column bit 255. The code numbers the bits with positions 1 to 255.
+``h[i]`` has position ``2**i``, and the data bits take the remaining
+positions in increasing order (``d[0]`` at 3, ``d[1]`` at 5, ``d[2]`` at 6,
+``d[3]`` at 7, ``d[4]`` at 9 and ``d[246]`` at 255). The encoder computes:
+
+- ``h[i]``, the XOR of every ``d[j]`` whose position has bit ``i`` set.
+- ``P``, the XOR of every ``d[j]`` and every ``h[i]``, so that the 256 bits
+  of the column have even parity.
+
+The decoder works on the bits as read. Syndrome bit ``s[i]`` is ``h[i]``
+XOR every ``d[j]`` whose position has bit ``i`` set, and ``q`` is the XOR of
+all 256 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``q``
+     - ``s``
+     - Result
+   * - 0
+     - 0
+     - no error
+   * - 1
+     - 0
+     - corrected, ``P`` was flipped
+   * - 1
+     - ``2**i``
+     - corrected, ``h[i]`` was flipped
+   * - 1
+     - any other value
+     - corrected, the data bit at position ``s`` is flipped back
+   * - 0
+     - not 0
+     - uncorrectable, the data is passed on as read
+
+Three or more flipped bits in one codeword can be miscorrected or missed.
+
+Records are encoded when they are written, in cycles 9 and 10. Each word
+read by a copy is decoded before it is written into the derandomizer. The
+derandomizer data memory holds the decoded data in the same column layout,
+with column bits 247 to 254 zero and one parity bit in column bit 255 that
+gives the 256 bits of the column even parity. Column 1 of word 1 in the large
+build is written zero and has no parity.
+
+The readout checks the parity of each record word of a written record once
+per event, at the first beat of that word (beat 0 for word 0, and beat 4
+small or beat 9 large for word 1). Every column that holds data is checked,
+and a column with odd parity is one parity error. The check is made on the
+memory read, so a beat held by ``ro_tready`` is not checked again. The beat
+is sent as read. A parity error cannot reach the header, which has left, so
+it is only counted in ``L1_PAR_CNT`` and sets ``L1_STICKY.PARITY``.
+
+Nothing is checked that is not read. There is no scrubber, and an error in a
+record that no window reaches is never seen. Unwritten records are never
+read, so power-up contents of the memories raise no error.
+
+Error reports
+~~~~~~~~~~~~~
+
+Every codeword read by a copy with a corrected error counts 1 in
+``L1_ECC_CNT.CORRECTED``, sets ``L1_STICKY.CORRECTED`` and sets header bit 50
+of its event. An uncorrectable error does the same with
+``L1_ECC_CNT.UNCORRECTABLE``, ``L1_STICKY.UNCORRECTABLE`` and header bit 51.
+Both columns of word 0 in the large build can count in one cycle.
+``L1_ECC_ADDR`` takes the pipeline address of the codeword (``XING`` the
+record's crossing modulo 128, ``WORD``, ``COL``) and ``UNCORRECTABLE`` set
+for an uncorrectable error. When both codewords of one read have errors,
+column 1 is recorded.
+
+An error is counted in its *counting cycle*. For a codeword this is the cycle
+after its derandomizer write, cycle ``5 + 2r + w`` of crossing ``t + 1`` for
+word ``w`` of record ``r``. For a parity error it is the cycle after the
+data memory read lands, two cycles after the read, which is the first cycle
+in which the beat can be offered. Counters, sticky flags and ``L1_ECC_ADDR``
+change at the end of the counting cycle, so a register read whose first
+access cycle is the counting cycle returns the values before.
+
+The counters saturate at 65535. The sticky flags drive ``IRQ_STATUS`` bits
+8 to 10.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+Software tests the path by arming a flip. ``L1_INJ`` holds the flip and
+``L1_CMD`` arms it.
+
+- ``L1_CMD.INJ`` arms a flip of column bit ``L1_INJ.BIT``, and also of
+  ``L1_INJ.BIT2`` when ``DOUBLE`` is set, in column ``COL`` of the next
+  pipeline read of record word ``WORD`` by a copy. The flip is applied to the
+  bits as read, ahead of the decoder. ``L1_STATUS.INJ_PEND`` reads 1 from the
+  completing cycle of the command up to and including the cycle of the read
+  that takes the flip.
+- ``L1_CMD.PAR`` arms a flip of column bit 255 of column ``COL`` of the next
+  derandomizer write of record word ``WORD`` by a copy.
+  ``L1_STATUS.PAR_PEND`` reads 1 from the completing cycle of the command up
+  to and including the cycle of that write.
+
+A flip is taken by the first read or write of its word in a cycle after the
+completing cycle of the ``L1_CMD`` write, so the next stored event whose
+window reaches a written record shows it. Unwritten records are not read or
+written and take no flip. The pipeline memory itself is not changed. A
+single flip is corrected, so the event carries the record unchanged. With
+``DOUBLE`` the codeword is uncorrectable and the flipped data bits are sent
+in the record beats. A parity flip is reported as one parity error when the
+word is read out, and the beat is sent unchanged.
+
+Each command uses ``L1_INJ`` as held in its completing cycle. ``L1_INJ``
+cannot change while a flip is pending, because writes to it are refused
+then. A command whose flip is pending arms it again, so one flip is
+applied.
 
 Resets
 ~~~~~~
 
 ``rst_sys_n`` clears the derandomizer, the event number, a pending
-``LOST`` flag, the records written and ``FILLED``. An event that was leaving is cut off without
-``ro_tlast``. After the release ``ro_tvalid`` stays low until the next
-stored event.
+``LOST`` flag, the records written and ``FILLED``. An event that was leaving
+is cut off without ``ro_tlast``. After the release ``ro_tvalid`` stays low
+until the next stored event. ``rst_sys_n`` also clears ``L1_INJ``, both
+pending flips (they are never applied), the error counters, the sticky flags
+and ``L1_ECC_ADDR``.
