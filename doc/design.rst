@@ -78,10 +78,12 @@ Units
      - write-side delay sweep, read-side offset scan and result of one link
        at a time, over the links selected in ``CAL_SEL``
    * - Level-1 pipeline
-     - ``smp_l1``, ``smp_l1_rec``, ``smp_l1_ro``
+     - ``smp_l1``, ``smp_l1_rec``, ``smp_l1_copy``, ``smp_l1_ro``,
+       ``smp_secded_enc``, ``smp_secded_dec``
      - sys
-     - record of every crossing in the pipeline macro, window copy per L1A,
-       derandomizer macro and descriptors, busy, AXI4-Stream readout
+     - record of every crossing in the pipeline macro with SEC-DED, window
+       copy per L1A with decode and flip injection, derandomizer macro with
+       parity, descriptors, busy, AXI4-Stream readout
    * - Wrappers
      - ``smp_sync``, ``smp_rst_sync``, ``smp_ram_2c``, ``smp_ram_sp``
      - any
@@ -360,6 +362,13 @@ per record: one ``fakeram7_256x256`` in the small build and two side by side
 their zero bits, the frame BCID, the multiplicities and the used-link map. The
 readout rebuilds each TX word from them with a multiplexer.
 
+Each 256-bit column that holds data carries at most 247 data bits and the
+nine check bits of an extended Hamming code in bits 247 to 255, so no macro
+grows. In the large build word 0 has 457 data bits, and the bits from 247 up
+continue in column 1. The unit chooses the word width and the pairs in word 0
+against 247 bits per column rather than 256, which gives the same layout as
+before in both builds.
+
 .. list-table::
    :header-rows: 1
 
@@ -367,20 +376,13 @@ readout rebuilds each TX word from them with a multiplexer.
      - Small build (256 bits)
      - Large build (512 bits)
    * - 0
-     - candidates 0 to 7, frame BCID and multiplicities
-     - candidates 0 to 15, frame BCID and multiplicities
+     - candidates 0 to 7, multiplicities and frame BCID (241 data bits, one
+       codeword)
+     - candidates 0 to 15, multiplicities and frame BCID (457 data bits, two
+       codewords)
    * - 1
-     - candidates 8 to 15, used-link map
-     - used-link map
-
-Word 0 is written in cycle 9 and word 1 in cycle 10 of crossing ``n + 2``.
-Inputs that are gone by then are copied in the last cycle of their hold
-window and passed on once per crossing: the multiplicities, the used-link map
-and the frame BCID take two stages in both builds, and the sorter records one
-stage in the small build. In the large build the sorter result still holds in
-cycle 9 of crossing ``n + 2``, so only the candidates of word 1 would need a
-stage, and word 1 has none. Every one of these cycles is derived from
-``SMP_TX_START``, so a later trigger path moves them with it.
+     - candidates 8 to 15, used-link map (208 data bits, one codeword)
+     - used-link map (104 data bits, one codeword, column 1 written zero)
 
 The TTC pulses reach the unit one cycle after the port sample, and the unit
 works in that delayed time. An L1A seen in cycle 0 belongs to the previous
@@ -390,15 +392,16 @@ window start for an L1A is taken at the strobe from ``L1_CFG``, so a write
 applies from the next crossing.
 
 We copy a window in cycles 2 to ``2W + 1`` of the next crossing from the
-pipeline memory and write each word one cycle later into the derandomizer
+pipeline memory and write each word two cycles later into the derandomizer
 data memory (``fakeram7_64x256``, two columns in the large build), at
 ``{slot, record, word}``. The descriptor of each event sits in an 8-entry
 flop FIFO with three pointers: push on accept, copy and pop when the last beat
 is issued. The readout waits until an event is copied, then issues one beat
 per cycle in which the copy does not write. A memory beat is read, formed by
 the multiplexer in the next cycle and placed in a three-entry output queue
-whose entry 0 drives the port. Unwritten records and the header need no read,
-so they are issued in copy cycles too.
+whose entry 0 drives the port. Unwritten records are neither read nor
+written, and they and the header need no read, so they are issued in copy
+cycles too.
 
 We issue a beat only while at most two entries of the queue are taken or in
 flight. The decision uses registered state alone, so ``ro_tready`` never
@@ -410,10 +413,71 @@ copy writes the data memory, each of which shows two cycles later at the
 port. Two entries would be enough for correctness but give two beats in three
 cycles, because the room test cannot see the transfer of the same cycle.
 
+Error protection
+~~~~~~~~~~~~~~~~
+
+The encoder and decoder (``smp_secded_enc``, ``smp_secded_dec``) are
+combinational and parameterized by the data width. Every column uses them at
+247 data bits, so both builds share one code.
+
+- Write. ``smp_l1_rec`` selects word 0 or word 1 of the staged record and
+  encodes each column in the write cycle itself, between the staging
+  registers and the macro. A column without data encodes to all zero, which
+  is what large word 1 column 1 needs, so it has no special case.
+- Copy. ``smp_l1_copy`` registers the macro output once, with the armed flip
+  applied on the way in, and decodes the registered word in the next cycle
+  straight into the derandomizer write. The stage register has no load
+  enable (a valid bit beside it qualifies the content), so the added stage
+  costs 256 or 512 plain flops and the control bits.
+- Parity. The parity bit of a column is the parity of the data as read,
+  turned over when the decoder flipped a data bit back (an OR over the
+  corrected-bit differences). The parity tree then runs beside the syndrome
+  trees and not after the correction.
+- Readout. ``smp_l1_ro`` checks the parity of every data-carrying column of
+  the landing memory read at the first beat of each word and registers the
+  result, so the count is made one cycle after the read lands.
+
+The copy path is the longest path the feature adds: the stage register, the
+syndrome trees of 8 bits over about 128 inputs each and the overall parity
+over 256, the position compare that fans out to 247 bits, one XOR and the
+macro setup. We register the macro output once and decode in the following
+cycle, so the specification moves the copy schedule and the readout bound by
+one cycle. The timing of this path is reported with the unit in
+``make synth`` and ``make pnr``.
+
+Every read of a written record yields error reports three cycles after the
+read, one bit per column for corrected and uncorrectable. ``smp_l1`` turns
+them into the saturating counts, the sticky flags, ``L1_ECC_ADDR`` and two
+header flags per derandomizer slot. A slot's flags are cleared when an event
+is accepted into it and set by the reports of its copy. The last report of a
+copy arrives in the cycle after the event is copied, and the header lands in
+the output queue one cycle after that at the earliest, so the flags are
+complete in time without a wait.
+
+An ``L1_CMD`` write arms a pending flag at the end of its first access cycle.
+A second flag, set for the completing cycle only, keeps a read or write in
+that cycle from taking the flip, as the specification requires. The pending
+flag clears when the flip is taken unless a new command arrives in the same
+cycle. The flip uses ``L1_INJ`` as held when it is applied, which is the
+value of the command because ``L1_INJ`` cannot be written while a flip is
+pending. The flip mask is decoded from ``L1_INJ`` in the landing cycle, so
+the macro output sees one XOR before the stage register.
+
+The clear of a counter follows ``L1_OVF``: a write clears at the end of its
+first access cycle, and a registered copy of the write drops the reports of
+the completing cycle. Reports of the first access cycle are counted after
+the clear. The sticky flags are set-wins in both cycles.
+
 The checker ``smp_l1_chk`` holds the stream, FIFO, copy-schedule, rate and
 busy assertions, and the readout properties below as concurrent assertions
 with full 24-bit event numbers, run by ``make test-l1`` and every top-level
-test. Its ``a_progress`` checks the progress bound of the specification for
+test. For the error protection it checks that every derandomizer write comes
+two cycles after a pipeline read and inside the copy cycles of the event,
+that a header is offered no earlier than two cycles after its event is
+copied, that the header flags equal those collected from the reports of the
+writes to that event's slot, that the counters only rise and saturate, and
+that a pending flip is taken only by a copy read or write outside the
+completing cycle of its command and is cleared when taken. Its ``a_progress`` checks the progress bound of the specification for
 every event whose L1A came with ``ro_tready`` high from then on.
 
 Readout proof
@@ -438,8 +502,11 @@ rules alone. In every cycle after reset it checks that:
 - ``ro_tvalid`` is high two cycles after a cycle in which a copied beat was
   left to issue and the copy did not write the data memory (``a_rate``),
 - an event whose L1A came with ``ro_tready`` high in every cycle since is
-  still outstanding at most 567 cycles (small build) or 620 cycles (large
+  still outstanding at most 568 cycles (small build) or 621 cycles (large
   build) after its L1A, the bound of the specification (``a_progress``).
+  The bound is ``2W + 16`` cycles for the copy and the output stage plus
+  ``88 * (1 + W * RB) / (11 - 2W)`` cycles, rounded up, at ``W`` = 3
+  (``dv/checkers/smp_l1_bound.svh``).
 
 At most 8 events wait, so four bits of event number tell them apart. An event
 that was skipped or sent twice would give a header with the wrong number, so
@@ -452,10 +519,11 @@ only for a bounded run. It has three stages, and each stage takes what the
 stages before it proved as assumptions:
 
 - Order (``smtbmc`` with yices, depth 4) proves the first ten properties with
-  27 invariants, each one boolean expression over registered state, that tie
-  the reference to the descriptor FIFO pointers, the copy state, the issue
-  counters and the four places a beat can wait (in flight and the three
-  queue entries). Two of them are written once per held beat.
+  28 invariants, each one boolean expression over registered state, that tie
+  the reference to the descriptor FIFO pointers, the copy state and its two
+  stage valid bits, the issue counters and the four places a beat can wait
+  (in flight and the three queue entries). Two of them are written once per
+  held beat.
 - Tracking (bitwuzla, depth 4) adds a count of beats sent and, per slot, the
   count at which its event ends. Five invariants, four of them once per slot,
   show that each outstanding event ends its window's length after the one
@@ -470,8 +538,9 @@ stages before it proved as assumptions:
   write cycles of a crossing over its five free cycles, so the rank never
   rises from one cycle to the next.
 
-Tracking and progress use bitwuzla, with which each finishes in one to two
-minutes. yices did not finish either of them within five minutes.
+Tracking and progress use bitwuzla, with which each finishes in one to three
+and a half minutes (``make formal-l1``). yices did not finish either of them
+within five minutes.
 
 Two cover tasks show that the cases the properties speak of are reached.
 
@@ -486,7 +555,7 @@ Two cover tasks show that the cases the properties speak of are reached.
    * - ``prove``
      - k-induction
      - 4
-     - order, the ten properties and 27 invariants, small build
+     - order, the ten properties and 28 invariants, small build
      - proven
    * - ``large``
      - k-induction
@@ -532,13 +601,17 @@ The harness leaves out:
   data is free, and the data memory read data is free too, so no record beat,
   bunch counter, ``LOST`` or ``UNWRITTEN`` bit is checked. ``test-l1``
   checks them against its model.
+- the decoder. ``smp_secded_dec`` is replaced by a stub with free data and
+  flags (``formal/l1/smp_secded_dec_fv.v``), so header bits 50 and 51 and
+  the error reports are not checked by this proof.
 - the full pipeline depth of 128 crossings.
 - the upper 20 bits of the event number and their wrap.
 - resets after the first one, and a timing unit that stops. The first strobe
   comes at a free phase and the timing unit then runs.
 - register accesses other than ``L1_CFG`` writes, which take free data and
-  strobes. ``L1_OVF``, ``L1_STICKY`` and every read are not driven, because
-  none of them reaches the readout.
+  strobes. ``L1_OVF``, ``L1_STICKY``, the error registers, ``L1_INJ``,
+  ``L1_CMD`` and every read are not driven, because none of them reaches the
+  readout control.
 - the bound for events that met ``ro_tready`` low after their L1A, which
   the specification does not give.
 

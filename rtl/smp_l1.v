@@ -1,4 +1,4 @@
-// Level-1 pipeline, derandomizer, busy and AXI4-Stream readout.
+// Level-1 pipeline, derandomizer, busy, error reports and AXI4-Stream readout.
 module smp_l1 #(
     parameter integer NUM_BARREL = 8,
     parameter integer NUM_ENDCAP = 16,
@@ -42,12 +42,20 @@ module smp_l1 #(
   localparam integer PAIRS = SMP_NUM_OUT / 2;
 
   // MEMORY WORD
-  // A record is two words. One macro column is enough when half the pairs
-  // fit a word together with the BCID and multiplicities.
-  localparam integer MEM_W = ((PAIR_W * PAIRS / 2 + INFO_W <= 256) &&
-                              (PAIR_W * PAIRS / 2 + SMP_NL <= 256)) ? 256 : 512;
-  localparam integer PAIRS0_FIT = (MEM_W - INFO_W) / PAIR_W;
+  // A record is two words. A 256-bit macro column holds 247 data bits and
+  // their check bits, and one column is enough when half the pairs fit a
+  // word together with the BCID and multiplicities.
+  localparam integer COL_W = 256;
+  localparam integer DATA_W = 247;
+  localparam integer MEM_W = ((PAIR_W * PAIRS / 2 + INFO_W <= DATA_W) &&
+                              (PAIR_W * PAIRS / 2 + SMP_NL <= DATA_W)) ? COL_W : 2 * COL_W;
+  localparam integer COLS = MEM_W / COL_W;
+  localparam integer PAIRS0_FIT = (COLS * DATA_W - INFO_W) / PAIR_W;
   localparam integer PAIRS0 = (PAIRS0_FIT > PAIRS) ? PAIRS : PAIRS0_FIT;
+  localparam integer WORD0_W = PAIR_W * PAIRS0 + INFO_W;
+  localparam integer WORD1_W = PAIR_W * (PAIRS - PAIRS0) + SMP_NL;
+  localparam integer COLS0 = (WORD0_W + DATA_W - 1) / DATA_W;  // codewords of word 0
+  localparam integer COLS1 = (WORD1_W + DATA_W - 1) / DATA_W;
 
   // EVENTS
   localparam integer EVN_W = 24;
@@ -61,6 +69,12 @@ module smp_l1 #(
   localparam [15:0] REG_EVCNT = SMP_L1_EVCNT - SMP_L1_BASE;
   localparam [15:0] REG_OVF = SMP_L1_OVF - SMP_L1_BASE;
   localparam [15:0] REG_STICKY = SMP_L1_STICKY - SMP_L1_BASE;
+  localparam [15:0] REG_ECC_CNT = SMP_L1_ECC_CNT - SMP_L1_BASE;
+  localparam [15:0] REG_PAR_CNT = SMP_L1_PAR_CNT - SMP_L1_BASE;
+  localparam [15:0] REG_ECC_ADDR = SMP_L1_ECC_ADDR - SMP_L1_BASE;
+  localparam [15:0] REG_INJ = SMP_L1_INJ - SMP_L1_BASE;
+  localparam [15:0] REG_CMD = SMP_L1_CMD - SMP_L1_BASE;
+  localparam integer INJ_W = SMP_L1_INJ_DOUBLE + 1;
   localparam [6:0] RESET_LATENCY = SMP_L1_CFG_RESET[SMP_L1_CFG_LATENCY_LSB+:7];
   localparam [1:0] RESET_WINDOW = SMP_L1_CFG_RESET[SMP_L1_CFG_WINDOW_LSB+:2];
   localparam [2:0] RESET_BUSY_THR = SMP_L1_CFG_RESET[SMP_L1_CFG_BUSY_THR_LSB+:3];
@@ -85,12 +99,32 @@ module smp_l1 #(
   input rbus_l1_wr;
   output [31:0] rbus_l1_rdata;
   output rbus_l1_refuse;
-  output l1_irq;
+  output [3:0] l1_irq;
   output [SMP_TX_W-1:0] ro_tdata;
   output ro_tvalid;
   input ro_tready;
   output ro_tlast;
   output busy;
+
+  // Errors reported in one cycle, one per column
+  function [1:0] count_ones;
+    input [COLS-1:0] bits;
+    integer i;
+    begin
+      count_ones = 2'd0;
+      for (i = 0; i < COLS; i = i + 1) count_ones = count_ones + {1'b0, bits[i]};
+    end
+  endfunction
+
+  function [15:0] count_add;
+    input [15:0] count;
+    input [1:0] step;
+    reg [16:0] sum;
+    begin
+      sum = {1'b0, count} + {15'd0, step};
+      count_add = sum[16] ? 16'hffff : sum[15:0];
+    end
+  endfunction
 
   // CROSSING COUNT
   // Crossing 0 starts at the first strobe. FILLED is set at the strobe edge
@@ -186,7 +220,23 @@ module smp_l1 #(
   wire l1_accept = l1_arrive && !l1_full;
   wire [3:0] l1_stored_next = l1_stored_q + {3'd0, l1_accept} - {3'd0, l1_last_xfer_q};
   wire [EVN_W-1:0] l1_evn_base = tim_ecr ? {EVN_W{1'b0}} : l1_evn_q;
-  wire [EVN_W-1:0] l1_evn_next = l1_evn_base + {{(EVN_W - 1) {1'b0}}, l1_arrive};
+
+  // The carries of the increment come from the register alone, and the L1A
+  // only gates them, so tim_l1a stays off the carry chain on its way to the
+  // L1_EVCNT read. The keep stops Yosys from merging the L1A into the head of
+  // the AND chain, which it also does to an adder or a mux of an increment.
+  (* keep *) wire [EVN_W-1:0] l1_evn_carry;
+  genvar bit_index;
+
+  assign l1_evn_carry[0] = 1'b1;
+  generate
+    for (bit_index = 1; bit_index < EVN_W; bit_index = bit_index + 1) begin : g_evn_carry
+      assign l1_evn_carry[bit_index] = l1_evn_carry[bit_index-1] & l1_evn_q[bit_index-1];
+    end
+  endgenerate
+
+  wire [EVN_W-1:0] l1_evn_next = tim_ecr ? {{(EVN_W - 1) {1'b0}}, l1_arrive} :
+      l1_evn_q ^ ({EVN_W{l1_arrive}} & l1_evn_carry);
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
@@ -249,14 +299,21 @@ module smp_l1 #(
   wire [DESC_W-1:0] l1_head_desc = l1_desc_q[l1_rd_ptr_q[2:0]];
   wire [1:0] l1_copy_win = l1_copy_desc[1:0];
   wire [6:0] l1_copy_lat = l1_copy_desc[8:2];
+  wire [1:0] l1_copy_unwritten = l1_desc_q[l1_copy_ptr_q[2:0]][EVN_W+SMP_BCID_W+10+:2];
   wire [1:0] l1_head_win = l1_head_desc[EVN_W+SMP_BCID_W+:2];
   wire [6:0] l1_head_lat = l1_head_desc[EVN_W+SMP_BCID_W+2+:7];
   wire l1_head_lost = l1_head_desc[EVN_W+SMP_BCID_W+9];
   wire [1:0] l1_head_unwritten = l1_head_desc[EVN_W+SMP_BCID_W+10+:2];
   wire l1_head_ready = (l1_rd_ptr_q != l1_copy_ptr_q);
+  reg [2*SLOTS-1:0] l1_hflags_q;  // {UNCORRECTABLE, CORRECTED} header flags per slot
+
+  // The flags of the head slot are complete two cycles after the copy, when
+  // the header lands in the output queue at the earliest.
+  wire [1:0] l1_head_flags = l1_hflags_q[2*l1_rd_ptr_q[2:0]+:2];
 
   wire [SMP_TX_W-1:0] l1_head_beat = {
-    14'd0,
+    12'd0,
+    l1_head_flags,
     (l1_head_unwritten != 2'd0),
     l1_head_lost,
     1'b0,
@@ -269,16 +326,17 @@ module smp_l1 #(
 
   // COPY
   // The window of an L1A in crossing t is read in cycles 2 to 2W + 1 of
-  // crossing t + 1 and written to its slot one cycle later.
+  // crossing t + 1 and written to its slot two cycles later. Unwritten
+  // records are neither read nor written.
   reg l1_copy_next_q;  // accepted L1A of this crossing
   reg l1_copy_q;  // copy runs in this crossing
   reg [XING_AW-1:0] l1_copy_rec_q;
 
   wire [3:0] l1_copy_end = {1'b0, l1_copy_win, 1'b0} + 4'd2;
-  wire l1_pm_rd = l1_copy_q && (tim_phase >= 4'd2) && (tim_phase < l1_copy_end);
-  wire l1_dm_wr = l1_copy_q && (tim_phase >= 4'd3) && (tim_phase <= l1_copy_end);
-  wire [2:0] l1_dm_step = tim_phase[2:0] - 3'd3;
-  wire [5:0] l1_dm_wr_addr = {l1_copy_ptr_q[2:0], l1_dm_step[2:1], l1_dm_step[0]};
+  wire [2:0] l1_copy_step = tim_phase[2:0] - 3'd2;  // {record, word}
+  wire l1_copy_rd = l1_copy_q && (tim_phase >= 4'd2) && (tim_phase < l1_copy_end);
+  wire l1_pm_rd = l1_copy_rd && (l1_copy_step[2:1] >= l1_copy_unwritten);
+  wire l1_copy_done = l1_copy_q && (tim_phase == l1_copy_end + 4'd1);
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
@@ -294,16 +352,56 @@ module smp_l1 #(
         l1_copy_next_q <= 1'b0;
       end else begin
         if (l1_accept) l1_copy_next_q <= 1'b1;
-        if (l1_dm_wr && (tim_phase == l1_copy_end)) begin
+        if (l1_copy_done) begin
           l1_copy_q <= 1'b0;
           l1_copy_ptr_q <= l1_copy_ptr_q + 4'd1;
         end
       end
       if (tim_phase == 4'd1) l1_copy_rec_q <= l1_xing_q + ~l1_copy_lat[XING_AW-1:0];
-      else if (l1_pm_rd && tim_phase[0])
+      else if (l1_copy_rd && tim_phase[0])
         l1_copy_rec_q <= l1_copy_rec_q + {{(XING_AW - 1) {1'b0}}, 1'b1};
       if (l1_accept) l1_wr_ptr_q <= l1_wr_ptr_q + 4'd1;
       if (l1_ro_pop) l1_rd_ptr_q <= l1_rd_ptr_q + 4'd1;
+    end
+  end
+
+  // INJECTION
+  // A command arms its flip from the completing cycle on, and the flip is
+  // taken only by a read or write issued after that cycle. A command in the
+  // cycle that takes a pending flip arms the next one.
+  reg [INJ_W-1:0] l1_inj_q;
+  reg l1_inj_pend_q;
+  reg l1_par_pend_q;
+  reg l1_inj_new_q;  // completing cycle of an INJ command
+  reg l1_par_new_q;
+  wire l1_inj_taken;
+  wire l1_par_taken;
+
+  wire l1_wr_inj = rbus_l1_wr && (rbus_addr == REG_INJ[SMP_RBUS_AW+1:2]);
+  wire l1_wr_cmd = rbus_l1_wr && (rbus_addr == REG_CMD[SMP_RBUS_AW+1:2]);
+  wire [INJ_W-1:0] l1_new_inj = (l1_inj_q & ~rbus_wmask[INJ_W-1:0]) |
+      (rbus_wdata[INJ_W-1:0] & rbus_wmask[INJ_W-1:0]);
+  wire l1_new_inj_col = l1_new_inj[SMP_L1_INJ_COL];
+  wire l1_inj_bad = l1_inj_pend_q || l1_par_pend_q ||
+      (l1_new_inj[SMP_L1_INJ_DOUBLE] &&
+       (l1_new_inj[SMP_L1_INJ_BIT2_LSB+:8] == l1_new_inj[SMP_L1_INJ_BIT_LSB+:8])) ||
+      (l1_new_inj_col && ((COLS == 1) || l1_new_inj[SMP_L1_INJ_WORD]));
+  wire l1_cmd_inj = l1_wr_cmd && rbus_wdata[SMP_L1_CMD_INJ] && rbus_wmask[SMP_L1_CMD_INJ];
+  wire l1_cmd_par = l1_wr_cmd && rbus_wdata[SMP_L1_CMD_PAR] && rbus_wmask[SMP_L1_CMD_PAR];
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      l1_inj_q <= {INJ_W{1'b0}};
+      l1_inj_pend_q <= 1'b0;
+      l1_par_pend_q <= 1'b0;
+      l1_inj_new_q <= 1'b0;
+      l1_par_new_q <= 1'b0;
+    end else begin
+      if (l1_wr_inj && !l1_inj_bad) l1_inj_q <= l1_new_inj;
+      l1_inj_pend_q <= l1_cmd_inj || (l1_inj_pend_q && !l1_inj_taken);
+      l1_par_pend_q <= l1_cmd_par || (l1_par_pend_q && !l1_par_taken);
+      l1_inj_new_q  <= l1_cmd_inj;
+      l1_par_new_q  <= l1_cmd_par;
     end
   end
 
@@ -333,20 +431,65 @@ module smp_l1 #(
       .l1_pm_rdata  (l1_pm_rdata)
   );
 
+  // DECODE
+  wire l1_dm_wr;
+  wire [5:0] l1_dm_wr_addr;
+  wire [MEM_W-1:0] l1_dm_wdata;
+  wire [COLS-1:0] l1_ecc_corr_q;
+  wire [COLS-1:0] l1_ecc_unc_q;
+  wire [XING_AW-1:0] l1_ecc_xing_q;
+  wire l1_ecc_word_q;
+  wire [2:0] l1_ecc_slot_q;
+
+  smp_l1_copy #(
+      .XING_AW(XING_AW),
+      .MEM_W  (MEM_W),
+      .COLS0  (COLS0),
+      .COLS1  (COLS1)
+  ) u_copy (
+      .clk_sys      (clk_sys),
+      .rst_sys_n    (rst_sys_n),
+      .l1_pm_rd     (l1_pm_rd),
+      .l1_pm_rd_xing(l1_copy_rec_q),
+      .l1_pm_rd_step(l1_copy_step),
+      .l1_pm_rdata  (l1_pm_rdata),
+      .l1_copy_slot (l1_copy_ptr_q[2:0]),
+      .l1_inj_armed (l1_inj_pend_q && !l1_inj_new_q),
+      .l1_par_armed (l1_par_pend_q && !l1_par_new_q),
+      .l1_inj_bit   (l1_inj_q[SMP_L1_INJ_BIT_LSB+:8]),
+      .l1_inj_bit2  (l1_inj_q[SMP_L1_INJ_BIT2_LSB+:8]),
+      .l1_inj_col   (l1_inj_q[SMP_L1_INJ_COL]),
+      .l1_inj_word  (l1_inj_q[SMP_L1_INJ_WORD]),
+      .l1_inj_double(l1_inj_q[SMP_L1_INJ_DOUBLE]),
+      .l1_inj_taken (l1_inj_taken),
+      .l1_par_taken (l1_par_taken),
+      .l1_dm_wr     (l1_dm_wr),
+      .l1_dm_wr_addr(l1_dm_wr_addr),
+      .l1_dm_wdata  (l1_dm_wdata),
+      .l1_ecc_corr_q(l1_ecc_corr_q),
+      .l1_ecc_unc_q (l1_ecc_unc_q),
+      .l1_ecc_xing_q(l1_ecc_xing_q),
+      .l1_ecc_word_q(l1_ecc_word_q),
+      .l1_ecc_slot_q(l1_ecc_slot_q)
+  );
+
   // READOUT
   wire l1_ro_last_xfer;
+  wire [COLS-1:0] l1_par_err_q;
 
   smp_l1_ro #(
       .NUM_BARREL(NUM_BARREL),
       .NUM_ENDCAP(NUM_ENDCAP),
       .MEM_W     (MEM_W),
-      .PAIRS0    (PAIRS0)
+      .PAIRS0    (PAIRS0),
+      .COLS0     (COLS0),
+      .COLS1     (COLS1)
   ) u_ro (
       .clk_sys          (clk_sys),
       .rst_sys_n        (rst_sys_n),
       .l1_dm_wr         (l1_dm_wr),
       .l1_dm_wr_addr    (l1_dm_wr_addr),
-      .l1_dm_wdata      (l1_pm_rdata),
+      .l1_dm_wdata      (l1_dm_wdata),
       .l1_head_ready    (l1_head_ready),
       .l1_head_slot     (l1_rd_ptr_q[2:0]),
       .l1_head_win      (l1_head_win),
@@ -354,6 +497,7 @@ module smp_l1 #(
       .l1_head_beat     (l1_head_beat),
       .l1_ro_pop        (l1_ro_pop),
       .l1_ro_last_xfer  (l1_ro_last_xfer),
+      .l1_par_err_q     (l1_par_err_q),
       .ro_tdata         (ro_tdata),
       .ro_tvalid        (ro_tvalid),
       .ro_tready        (ro_tready),
@@ -365,23 +509,112 @@ module smp_l1 #(
     else l1_last_xfer_q <= l1_ro_last_xfer;
   end
 
+  // ERROR COUNTS
+  // Reports arrive in the cycle after the derandomizer write or after the
+  // readout read lands. A counter write drops the reports of its completing
+  // cycle and counts those of its first access cycle after the clear. A
+  // report always sets its sticky flag, whatever W1C write meets it.
+  reg [15:0] l1_corr_cnt_q;
+  reg [15:0] l1_unc_cnt_q;
+  reg [15:0] l1_par_cnt_q;
+  reg l1_ecc_wr_q;
+  reg l1_par_wr_q;
+  reg [2:0] l1_err_sticky_q;  // {PARITY, UNCORRECTABLE, CORRECTED}
+  reg [XING_AW-1:0] l1_addr_xing_q;
+  reg l1_addr_word_q;
+  reg l1_addr_col_q;
+  reg l1_addr_unc_q;
+  integer slot;
+
+  wire l1_wr_ecc_cnt = rbus_l1_wr && (rbus_addr == REG_ECC_CNT[SMP_RBUS_AW+1:2]) && (|rbus_wmask);
+  wire l1_wr_par_cnt = rbus_l1_wr && (rbus_addr == REG_PAR_CNT[SMP_RBUS_AW+1:2]) && (|rbus_wmask);
+  wire [2:0] l1_clr_err = {3{l1_wr_sticky}} & rbus_wdata[SMP_L1_STICKY_CORRECTED+:3] &
+      rbus_wmask[SMP_L1_STICKY_CORRECTED+:3];
+  wire [1:0] l1_corr_count = count_ones(l1_ecc_corr_q);
+  wire [1:0] l1_unc_count = count_ones(l1_ecc_unc_q);
+  wire [1:0] l1_par_count = count_ones(l1_par_err_q);
+  wire [COLS-1:0] l1_ecc_err = l1_ecc_corr_q | l1_ecc_unc_q;
+  wire l1_ecc_hit_col1 = (COLS > 1) && l1_ecc_err[COLS-1];
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      l1_corr_cnt_q <= 16'd0;
+      l1_unc_cnt_q <= 16'd0;
+      l1_par_cnt_q <= 16'd0;
+      l1_ecc_wr_q <= 1'b0;
+      l1_par_wr_q <= 1'b0;
+      l1_err_sticky_q <= 3'd0;
+      l1_addr_xing_q <= {XING_AW{1'b0}};
+      l1_addr_word_q <= 1'b0;
+      l1_addr_col_q <= 1'b0;
+      l1_addr_unc_q <= 1'b0;
+      l1_hflags_q <= {2 * SLOTS{1'b0}};
+    end else begin
+      l1_ecc_wr_q <= l1_wr_ecc_cnt;
+      l1_par_wr_q <= l1_wr_par_cnt;
+      if (l1_wr_ecc_cnt) begin
+        l1_corr_cnt_q <= {14'd0, l1_corr_count};
+        l1_unc_cnt_q  <= {14'd0, l1_unc_count};
+      end else if (!l1_ecc_wr_q) begin
+        l1_corr_cnt_q <= count_add(l1_corr_cnt_q, l1_corr_count);
+        l1_unc_cnt_q  <= count_add(l1_unc_cnt_q, l1_unc_count);
+      end
+      if (l1_wr_par_cnt) l1_par_cnt_q <= {14'd0, l1_par_count};
+      else if (!l1_par_wr_q) l1_par_cnt_q <= count_add(l1_par_cnt_q, l1_par_count);
+
+      l1_err_sticky_q <= (l1_err_sticky_q & ~l1_clr_err) |
+          {(|l1_par_err_q), (|l1_ecc_unc_q), (|l1_ecc_corr_q)};
+
+      if (|l1_ecc_err) begin
+        l1_addr_xing_q <= l1_ecc_xing_q;
+        l1_addr_word_q <= l1_ecc_word_q;
+        l1_addr_col_q  <= l1_ecc_hit_col1;
+        l1_addr_unc_q  <= l1_ecc_hit_col1 ? l1_ecc_unc_q[COLS-1] : l1_ecc_unc_q[0];
+      end
+
+      // A slot is cleared when its event is accepted, long after the copy of
+      // the event that held it before.
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        if (l1_accept && (l1_wr_ptr_q[2:0] == slot[2:0])) begin
+          l1_hflags_q[2*slot+:2] <= 2'd0;
+        end else if (l1_ecc_slot_q == slot[2:0]) begin
+          l1_hflags_q[2*slot+:2] <= l1_hflags_q[2*slot+:2] | {(|l1_ecc_unc_q), (|l1_ecc_corr_q)};
+        end
+      end
+    end
+  end
+
   // REGISTER READ
   reg [31:0] l1_rdata;
 
   always @* begin
     case (rbus_addr)
       REG_CFG[SMP_RBUS_AW+1:2]: l1_rdata = l1_cfg_word;
-      REG_STATUS[SMP_RBUS_AW+1:2]: l1_rdata = {26'd0, l1_filled_q, l1_busy_q, l1_stored_next};
+      REG_STATUS[SMP_RBUS_AW+1:2]:
+      l1_rdata = {24'd0, l1_par_pend_q, l1_inj_pend_q, l1_filled_q, l1_busy_q, l1_stored_next};
       REG_EVCNT[SMP_RBUS_AW+1:2]: l1_rdata = {{(32 - EVN_W) {1'b0}}, l1_evn_next};
       REG_OVF[SMP_RBUS_AW+1:2]: l1_rdata = {16'd0, l1_ovf_q};
-      REG_STICKY[SMP_RBUS_AW+1:2]: l1_rdata = {31'd0, l1_sticky_q};
+      REG_STICKY[SMP_RBUS_AW+1:2]: l1_rdata = {28'd0, l1_err_sticky_q, l1_sticky_q};
+      REG_ECC_CNT[SMP_RBUS_AW+1:2]: l1_rdata = {l1_unc_cnt_q, l1_corr_cnt_q};
+      REG_PAR_CNT[SMP_RBUS_AW+1:2]: l1_rdata = {16'd0, l1_par_cnt_q};
+      REG_ECC_ADDR[SMP_RBUS_AW+1:2]:
+      l1_rdata = {
+        19'd0,
+        l1_addr_unc_q,
+        2'd0,
+        l1_addr_col_q,
+        l1_addr_word_q,
+        {(8 - XING_AW) {1'b0}},
+        l1_addr_xing_q
+      };
+      REG_INJ[SMP_RBUS_AW+1:2]: l1_rdata = {{(32 - INJ_W) {1'b0}}, l1_inj_q};
       default: l1_rdata = 32'd0;
     endcase
   end
 
   assign rbus_l1_rdata = l1_rdata;
-  assign rbus_l1_refuse = l1_wr_cfg && l1_cfg_bad;
-  assign l1_irq = l1_sticky_q;
+  assign rbus_l1_refuse = (l1_wr_cfg && l1_cfg_bad) || (l1_wr_inj && l1_inj_bad);
+  assign l1_irq = {l1_err_sticky_q, l1_sticky_q};
   assign busy = l1_busy_q;
 
 endmodule

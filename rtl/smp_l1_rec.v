@@ -30,6 +30,11 @@ module smp_l1_rec #(
   localparam integer PAIR_W = 2 * REC_W;
   localparam integer INFO_W = SMP_BCID_W + SMP_MULT_VEC_W;
   localparam integer PM_AW = XING_AW + 1;
+  localparam integer COL_W = 256;
+  localparam integer DATA_W = 247;
+  localparam integer CHECK_W = COL_W - DATA_W;
+  localparam integer COLS = MEM_W / COL_W;
+  localparam integer DATA_ALL_W = COLS * DATA_W;  // data bits of a word over its columns
 
   // WRITE CYCLES, counted from the strobe of the record's crossing
   localparam integer WR0_CYCLE = 2 * XING + 9;
@@ -75,7 +80,8 @@ module smp_l1_rec #(
   output [MEM_W-1:0] l1_pm_rdata;
 
   generate
-    if ((PAIR_W * PAIRS0 + INFO_W > MEM_W) || (PAIR_W * (8 - PAIRS0) + SMP_NL > MEM_W)) begin : g_width_error
+    if ((PAIR_W * PAIRS0 + INFO_W > DATA_ALL_W) || (PAIR_W * (8 - PAIRS0) + SMP_NL > DATA_ALL_W) ||
+        (MEM_W % COL_W != 0)) begin : g_width_error
       $error("smp_l1_rec: record does not fit two memory words");
     end
     if ((!SRT0_LIVE && (WR0_CYCLE <= SRT_LAST || WR0_CYCLE > SRT_LAST + XING)) ||
@@ -146,22 +152,50 @@ module smp_l1_rec #(
   endgenerate
 
   // RECORD WORDS
-  // Word 0 holds the first PAIRS0 candidate pairs, the frame BCID and the
-  // multiplicities. Word 1 holds the other pairs and the used-link map.
-  wire [MEM_W-1:0] rec_word0 = {
-    {(MEM_W - PAIR_W * PAIRS0 - INFO_W) {1'b0}}, rec_bcid_wr, rec_mult, rec_srt[PAIR_W*PAIRS0-1:0]
+  // Word 0 holds the first PAIRS0 candidate pairs, the multiplicities and the
+  // frame BCID. Word 1 holds the other pairs and the used-link map.
+  wire [DATA_ALL_W-1:0] rec_data0 = {
+    {(DATA_ALL_W - PAIR_W * PAIRS0 - INFO_W) {1'b0}},
+    rec_bcid_wr,
+    rec_mult,
+    rec_srt[PAIR_W*PAIRS0-1:0]
   };
-  wire [MEM_W-1:0] rec_word1;
+  wire [DATA_ALL_W-1:0] rec_data1;
 
   generate
     if (PAIRS0 < SMP_NUM_OUT / 2) begin : g_word1_pairs
-      assign rec_word1 = {
-        {(MEM_W - PAIR_W * (8 - PAIRS0) - SMP_NL) {1'b0}},
+      assign rec_data1 = {
+        {(DATA_ALL_W - PAIR_W * (8 - PAIRS0) - SMP_NL) {1'b0}},
         rec_used,
         rec_srt[SMP_NUM_OUT*REC_W-1:PAIR_W*PAIRS0]
       };
     end else begin : g_word1_used
-      assign rec_word1 = {{(MEM_W - SMP_NL) {1'b0}}, rec_used};
+      assign rec_data1 = {{(DATA_ALL_W - SMP_NL) {1'b0}}, rec_used};
+    end
+  endgenerate
+
+  // ENCODE
+  // Each column carries DATA_W data bits and its check bits above them. A
+  // column without data encodes to all zero.
+  wire rec_wr_half = (tim_phase == WR1_PHASE);
+  wire [DATA_ALL_W-1:0] rec_data = rec_wr_half ? rec_data1 : rec_data0;
+  wire [MEM_W-1:0] rec_wdata;
+  genvar col;
+
+  generate
+    for (col = 0; col < COLS; col = col + 1) begin : g_enc
+      wire [ DATA_W-1:0] data = rec_data[col*DATA_W+:DATA_W];
+      wire [CHECK_W-1:0] check;
+
+      smp_secded_enc #(
+          .DATA_W (DATA_W),
+          .CHECK_W(CHECK_W)
+      ) u_enc (
+          .enc_data (data),
+          .enc_check(check)
+      );
+
+      assign rec_wdata[col*COL_W+:COL_W] = {check, data};
     end
   endgenerate
 
@@ -169,7 +203,6 @@ module smp_l1_rec #(
   // The record of crossing n is written at address n modulo the depth in
   // cycles 9 and 10 of crossing n + 2.
   wire rec_wr = l1_on_q && ((tim_phase == WR0_PHASE) || (tim_phase == WR1_PHASE));
-  wire rec_wr_half = (tim_phase == WR1_PHASE);
   wire [XING_AW-1:0] rec_wr_xing = l1_xing_q - {{(XING_AW - 2) {1'b0}}, 2'd2};
   wire [PM_AW-1:0] rec_addr = rec_wr ? {rec_wr_xing, rec_wr_half} : l1_pm_rd_addr;
 
@@ -182,7 +215,7 @@ module smp_l1_rec #(
       .ce   (rec_wr | l1_pm_rd),
       .we   (rec_wr),
       .addr (rec_addr),
-      .wdata(rec_wr_half ? rec_word1 : rec_word0),
+      .wdata(rec_wdata),
       .rdata(l1_pm_rdata)
   );
 

@@ -3,7 +3,9 @@ module smp_l1_ro #(
     parameter integer NUM_BARREL = 8,
     parameter integer NUM_ENDCAP = 16,
     parameter integer MEM_W = 256,
-    parameter integer PAIRS0 = 4
+    parameter integer PAIRS0 = 4,
+    parameter integer COLS0 = 1,  // codewords of record word 0
+    parameter integer COLS1 = 1  // codewords of record word 1
 ) (
     clk_sys,
     rst_sys_n,
@@ -17,6 +19,7 @@ module smp_l1_ro #(
     l1_head_beat,
     l1_ro_pop,
     l1_ro_last_xfer,
+    l1_par_err_q,
     ro_tdata,
     ro_tvalid,
     ro_tready,
@@ -35,6 +38,11 @@ module smp_l1_ro #(
   localparam [3:0] LAST_BEAT = RB[3:0] - 4'd1;
   localparam integer TX1_BCID_LSB = 52;
   localparam integer USED_W = 2 * SMP_TX_W;
+  localparam integer COL_W = 256;
+  localparam integer DATA_W = 247;
+  localparam integer COLS = MEM_W / COL_W;
+  localparam integer WORD1_FIRST = (PAIRS0 < PAIRS) ? PAIRS0 : USED_BEAT;  // first beat of word 1
+  localparam [3:0] WORD1_BEAT = WORD1_FIRST[3:0];
 
   // BEAT KINDS
   localparam [1:0] KIND_HEADER = 2'd0;
@@ -53,6 +61,7 @@ module smp_l1_ro #(
   input [SMP_TX_W-1:0] l1_head_beat;
   output l1_ro_pop;
   output l1_ro_last_xfer;
+  output [COLS-1:0] l1_par_err_q;
   output [SMP_TX_W-1:0] ro_tdata;
   output ro_tvalid;
   input ro_tready;
@@ -149,6 +158,38 @@ module smp_l1_ro #(
       .rdata(ro_rdata)
   );
 
+  // PARITY CHECK
+  // A word is checked at its first beat only, which is read once per event
+  // whatever ro_tready does.
+  wire ro_fly_data = ro_fly_q && (ro_fly_kind_q == KIND_DATA);
+  wire ro_fly_word = beat_word(ro_fly_beat_q);
+  wire ro_par_check = ro_fly_data && ((ro_fly_beat_q == 4'd0) || (ro_fly_beat_q == WORD1_BEAT));
+  wire [COLS-1:0] ro_par_err;
+  reg [COLS-1:0] ro_par_err_q;
+  genvar col;
+
+  generate
+    for (col = 0; col < COLS; col = col + 1) begin : g_par
+      wire live = ro_fly_word ? (col < COLS1) : (col < COLS0);
+      assign ro_par_err[col] = ro_par_check && live && (^ro_rdata[col*COL_W+:COL_W]);
+    end
+  endgenerate
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) ro_par_err_q <= {COLS{1'b0}};
+    else ro_par_err_q <= ro_par_err;
+  end
+
+  // COLUMN DATA
+  // Data bits continue from one column into the next below the check bits.
+  wire [COLS*DATA_W-1:0] ro_rbits;
+
+  generate
+    for (col = 0; col < COLS; col = col + 1) begin : g_data
+      assign ro_rbits[col*DATA_W+:DATA_W] = ro_rdata[col*COL_W+:DATA_W];
+    end
+  endgenerate
+
   // BEAT MULTIPLEXER
   wire [SMP_TX_W-1:0] ro_info_beat;
   wire [USED_W-1:0] ro_used_words;
@@ -156,11 +197,11 @@ module smp_l1_ro #(
   integer b;
 
   assign ro_info_beat = {
-    ro_rdata[PAIR_W*PAIRS0+SMP_MULT_VEC_W+:SMP_BCID_W],
+    ro_rbits[PAIR_W*PAIRS0+SMP_MULT_VEC_W+:SMP_BCID_W],
     {(TX1_BCID_LSB - SMP_MULT_VEC_W) {1'b0}},
-    ro_rdata[PAIR_W*PAIRS0+:SMP_MULT_VEC_W]
+    ro_rbits[PAIR_W*PAIRS0+:SMP_MULT_VEC_W]
   };
-  assign ro_used_words = {{(USED_W - SMP_NL) {1'b0}}, ro_rdata[PAIR_W*(PAIRS-PAIRS0)+:SMP_NL]};
+  assign ro_used_words = {{(USED_W - SMP_NL) {1'b0}}, ro_rbits[PAIR_W*(PAIRS-PAIRS0)+:SMP_NL]};
 
   always @* begin
     ro_data_beat = {SMP_TX_W{1'b0}};
@@ -168,13 +209,13 @@ module smp_l1_ro #(
       if (ro_fly_beat_q == b[3:0]) begin
         if (b < PAIRS0) begin
           ro_data_beat = {
-            smp_cand_field(ro_rdata[PAIR_W*b+REC_W+:REC_W]),
-            smp_cand_field(ro_rdata[PAIR_W*b+:REC_W])
+            smp_cand_field(ro_rbits[PAIR_W*b+REC_W+:REC_W]),
+            smp_cand_field(ro_rbits[PAIR_W*b+:REC_W])
           };
         end else begin
           ro_data_beat = {
-            smp_cand_field(ro_rdata[PAIR_W*(b-PAIRS0)+REC_W+:REC_W]),
-            smp_cand_field(ro_rdata[PAIR_W*(b-PAIRS0)+:REC_W])
+            smp_cand_field(ro_rbits[PAIR_W*(b-PAIRS0)+REC_W+:REC_W]),
+            smp_cand_field(ro_rbits[PAIR_W*(b-PAIRS0)+:REC_W])
           };
         end
       end
@@ -213,6 +254,7 @@ module smp_l1_ro #(
     ro_data2_q <= ro_kept_valid[2] ? ro_data2_q : ro_land_data;
   end
 
+  assign l1_par_err_q = ro_par_err_q;
   assign l1_ro_pop = ro_issue && ro_event_end;
   assign l1_ro_last_xfer = ro_pop_out && ro_last_q[0];
   assign ro_tdata = ro_data0_q;

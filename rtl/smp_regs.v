@@ -71,7 +71,7 @@ module smp_regs #(
     output rbus_l1_wr,
     input [31:0] rbus_l1_rdata,
     input rbus_l1_refuse,
-    input l1_irq,
+    input [3:0] l1_irq,  // L1_STICKY bits 3:0
 
     // Calibration results into the per-link configuration
     input cal_cfg_wr,

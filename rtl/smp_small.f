@@ -5,6 +5,7 @@ rtl/smp_cand_dec.v
 rtl/smp_crc8.v
 rtl/smp_frame_mon.v
 rtl/smp_l1.v
+rtl/smp_l1_copy.v
 rtl/smp_l1_rec.v
 rtl/smp_l1_ro.v
 rtl/smp_link.v
@@ -16,6 +17,8 @@ rtl/smp_ram_2c.v
 rtl/smp_ram_sp.v
 rtl/smp_regs.v
 rtl/smp_rst_sync.v
+rtl/smp_secded_dec.v
+rtl/smp_secded_enc.v
 rtl/smp_sort.v
 rtl/smp_sort_net.v
 rtl/smp_sync.v

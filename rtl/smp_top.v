@@ -104,7 +104,7 @@ module smp_top #(
   wire [               SMP_NL-1:0] cal_active;
 
   // LEVEL-1 PIPELINE
-  wire                             l1_irq;
+  wire [                      3:0] l1_irq;
 
   // TIMING
   wire                             tim_run;

@@ -1,8 +1,9 @@
-// Checker of smp_l1: stream handshake, descriptor pointers, copy schedule, readout rate, event order, busy and progress.
+// Checker of smp_l1: stream handshake, descriptor pointers, copy schedule, readout rate, event order, busy, error reports and progress.
 /* verilator lint_off SYNCASYNCNET */
 /* verilator lint_off PROCASSINIT */
 module smp_l1_chk #(
-    parameter int NUM_LINKS = 24
+    parameter int NUM_LINKS = 24,
+    parameter int COLS = (NUM_LINKS > 64) ? 2 : 1  // macro columns of a memory word
 ) (
     input logic clk_sys,
     input logic rst_sys_n,
@@ -25,6 +26,24 @@ module smp_l1_chk #(
     input logic l1_copy_q,
     input logic l1_pm_rd,
     input logic l1_dm_wr,
+    input logic [1:0] l1_copy_win,
+    input logic l1_copy_done,
+    input logic [COLS-1:0] l1_ecc_corr_q,
+    input logic [COLS-1:0] l1_ecc_unc_q,
+    input logic [COLS-1:0] l1_par_err_q,
+    input logic [15:0] l1_corr_cnt_q,
+    input logic [15:0] l1_unc_cnt_q,
+    input logic [15:0] l1_par_cnt_q,
+    input logic l1_wr_ecc_cnt,
+    input logic l1_wr_par_cnt,
+    input logic l1_ecc_wr_q,
+    input logic l1_par_wr_q,
+    input logic l1_cmd_inj,
+    input logic l1_cmd_par,
+    input logic l1_inj_pend_q,
+    input logic l1_par_pend_q,
+    input logic l1_inj_taken,
+    input logic l1_par_taken,
     input logic l1_ro_pop,
     input logic l1_head_ready
 );
@@ -86,7 +105,17 @@ module smp_l1_chk #(
 
   a_copy_writes :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
-      l1_dm_wr |-> tim_phase >= 4'd3 && tim_phase <= 4'd8);
+      l1_dm_wr |-> l1_copy_q && tim_phase >= 4'd4 && tim_phase <= 4'd2 * 4'(l1_copy_win) + 4'd3);
+
+  a_copy_stage :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) l1_pm_rd |-> ##2 l1_dm_wr);
+
+  a_copy_no_stray :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) l1_dm_wr |-> $past(l1_pm_rd, 2));
+
+  a_copy_done :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      l1_copy_done |-> tim_phase == 4'd2 * 4'(l1_copy_win) + 4'd3);
 
   // READOUT RATE
   // A cycle without a beat offered comes two cycles after a cycle in which no
@@ -187,6 +216,101 @@ module smp_l1_chk #(
 
   a_stored_match :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n) l1_stored_q == ref_stored);
+
+  // HEADER TIMING
+  // A header is offered two cycles after its event is copied at the
+  // earliest, so the copy pointer of two cycles before is past it.
+  logic [3:0] ref_copy_ptr_d1;
+  logic [3:0] ref_copy_ptr_d2;
+
+  always @(posedge clk_sys) begin
+    ref_copy_ptr_d1 <= l1_copy_ptr_q;
+    ref_copy_ptr_d2 <= ref_copy_ptr_d1;
+  end
+
+  wire [3:0] ref_copied_d2 = ref_copy_ptr_d2 - ref_pop;
+
+  a_header_after_copy :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      ro_tvalid && !ref_in_event |-> ref_copied_d2 != 4'd0 && ref_copied_d2 <= 4'd8);
+
+  // HEADER FLAGS
+  // Errors reported in the cycle after a derandomizer write belong to the
+  // event in the slot that the write went to.
+  logic [2:0] ref_wr_slot;
+  logic [1:0] ref_flags[0:7];  // {UNCORRECTABLE, CORRECTED} per slot
+
+  wire ref_report = |{l1_ecc_corr_q, l1_ecc_unc_q};
+
+  always @(posedge clk_sys) begin
+    ref_wr_slot <= l1_copy_ptr_q[2:0];
+    for (int s = 0; s < 8; s++) begin
+      if (ref_accept && ref_push[2:0] == 3'(s)) ref_flags[s] <= 2'd0;
+      else if (ref_report && ref_wr_slot == 3'(s))
+        ref_flags[s] <= ref_flags[s] | {(|l1_ecc_unc_q), (|l1_ecc_corr_q)};
+    end
+  end
+
+  a_report_after_write :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) ref_report |-> $past(l1_dm_wr));
+
+  a_header_flags :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      ro_tvalid && !ref_in_event |-> ro_tdata[51:50] == ref_flags[ref_pop[2:0]]);
+
+  // ERROR COUNTERS
+  // Counters only move up and stop at 65535 until a write clears them.
+  a_corr_count :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      !l1_wr_ecc_cnt |=> l1_corr_cnt_q >= $past(l1_corr_cnt_q));
+
+  a_unc_count :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      !l1_wr_ecc_cnt |=> l1_unc_cnt_q >= $past(l1_unc_cnt_q));
+
+  a_par_count :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      !l1_wr_par_cnt |=> l1_par_cnt_q >= $past(l1_par_cnt_q));
+
+  a_corr_step :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      !l1_wr_ecc_cnt && !l1_ecc_wr_q |=> 17'(l1_corr_cnt_q) == ((17'($past(l1_corr_cnt_q)) +
+      17'($countones($past(l1_ecc_corr_q))) > 17'hffff) ? 17'hffff :
+      17'($past(l1_corr_cnt_q)) + 17'($countones($past(l1_ecc_corr_q)))));
+
+  a_par_step :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      !l1_wr_par_cnt && !l1_par_wr_q |=> 17'(l1_par_cnt_q) == ((17'($past(l1_par_cnt_q)) +
+      17'($countones($past(l1_par_err_q))) > 17'hffff) ? 17'hffff :
+      17'($past(l1_par_cnt_q)) + 17'($countones($past(l1_par_err_q)))));
+
+  // INJECTION
+  // A pending flip clears in the cycle after it is taken unless a new
+  // command arms it again, and it is taken only by a read or write of the
+  // copy, never in the completing cycle of its command.
+  a_inj_clear :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      l1_inj_taken && !l1_cmd_inj |=> !l1_inj_pend_q);
+
+  a_inj_hold :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      l1_inj_pend_q && !l1_inj_taken |=> l1_inj_pend_q);
+
+  a_inj_take :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      l1_inj_taken |-> l1_pm_rd && l1_inj_pend_q && !$past(l1_cmd_inj));
+
+  a_par_clear :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      l1_par_taken && !l1_cmd_par |=> !l1_par_pend_q);
+
+  a_par_hold :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      l1_par_pend_q && !l1_par_taken |=> l1_par_pend_q);
+
+  a_par_take :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      l1_par_taken |-> l1_dm_wr && l1_par_pend_q && !$past(l1_cmd_par));
 
   // PROGRESS
   // An event leaves within the bound of the specification when ro_tready is

@@ -30,9 +30,9 @@ full: smtbmc boolector
 
 [script]
 read_verilog -formal fakeram7_64x256_fv.v smp_l1_watch_fv.v
-full: read_slang -DCOVER_FULL -I . smp_l1.v smp_l1_rec_fv.v smp_l1_ro.v smp_ram_sp.v smp_l1_fv.sv --top smp_l1_fv
-large_build: read_slang -G NUM_BARREL=32 -G NUM_ENDCAP=72 -I . smp_l1.v smp_l1_rec_fv.v smp_l1_ro.v smp_ram_sp.v smp_l1_fv.sv --top smp_l1_fv
-small_build: read_slang -I . smp_l1.v smp_l1_rec_fv.v smp_l1_ro.v smp_ram_sp.v smp_l1_fv.sv --top smp_l1_fv
+full: read_slang -DCOVER_FULL -I . smp_l1.v smp_l1_copy.v smp_secded_dec_fv.v smp_l1_rec_fv.v smp_l1_ro.v smp_ram_sp.v smp_l1_fv.sv --top smp_l1_fv
+large_build: read_slang -G NUM_BARREL=32 -G NUM_ENDCAP=72 -I . smp_l1.v smp_l1_copy.v smp_secded_dec_fv.v smp_l1_rec_fv.v smp_l1_ro.v smp_ram_sp.v smp_l1_fv.sv --top smp_l1_fv
+small_build: read_slang -I . smp_l1.v smp_l1_copy.v smp_secded_dec_fv.v smp_l1_rec_fv.v smp_l1_ro.v smp_ram_sp.v smp_l1_fv.sv --top smp_l1_fv
 prep -top smp_l1_fv
 # Three stages, each taking the properties proven by the ones before it as
 # assumptions: event order, then the tracking invariants, then progress.
@@ -48,10 +48,12 @@ rtl/include/smp_build.vh
 rtl/include/smp_regmap.vh
 rtl/include/smp_cand_field.vh
 rtl/smp_l1.v
+rtl/smp_l1_copy.v
 rtl/smp_l1_ro.v
 rtl/smp_ram_sp.v
 formal/l1/smp_l1_fv.sv
 formal/l1/smp_l1_rec_fv.v
 formal/l1/fakeram7_64x256_fv.v
 formal/l1/smp_l1_watch_fv.v
+formal/l1/smp_secded_dec_fv.v
 dv/checkers/smp_l1_bound.svh dv/checkers/smp_l1_bound.svh

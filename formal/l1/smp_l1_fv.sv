@@ -43,7 +43,7 @@ module smp_l1_fv #(
   wire busy;
   wire [31:0] rbus_l1_rdata;
   wire rbus_l1_refuse;
-  wire l1_irq;
+  wire [3:0] l1_irq;
 
   // Record inputs are constant because the record stub ignores them. Only
   // L1_CFG is written, the other registers do not reach the readout.
@@ -285,7 +285,11 @@ module smp_l1_fv #(
       i_copy_count : assert (4'(wr_ptr - copy_ptr) == 4'(u_dut.l1_copy_q) +
                              4'(u_dut.l1_copy_next_q) && 4'(wr_ptr - copy_ptr) <= in_fifo);
       i_copy_phase : assert (!u_dut.l1_copy_q ||
-                             (tim_phase >= 4'd1 && tim_phase <= 4'd2 * copy_win + 4'd2));
+                             (tim_phase >= 4'd1 && tim_phase <= 4'd2 * copy_win + 4'd3));
+      i_copy_stage : assert ((!u_dut.u_copy.l1_rd1_q || (u_dut.l1_copy_q && tim_phase >= 4'd3 &&
+                                                         tim_phase <= 4'd2 * copy_win + 4'd2)) &&
+                             (!u_dut.u_copy.l1_rd2_q || (u_dut.l1_copy_q && tim_phase >= 4'd4 &&
+                                                         tim_phase <= 4'd2 * copy_win + 4'd3)));
       i_head_copied : assert (issue_header || rd_ptr != copy_ptr);
 
       // output queue
@@ -359,7 +363,7 @@ module smp_l1_fv #(
   localparam int WINDOW = 3;  // largest window, which gives the bound
   localparam int BOUND = l1_bound(WINDOW, RB);
   localparam int FREE = 11 - 2 * WINDOW;  // cycles of a crossing without a copy write
-  localparam int COPY_END = 2 * WINDOW + 2;  // last copy write cycle
+  localparam int COPY_END = 2 * WINDOW + 3;  // last copy write cycle
   localparam int RANK_W = 16;
 
   function automatic logic [8:0] event_len(input logic [1:0] window);
@@ -468,7 +472,7 @@ module smp_l1_fv #(
   wire [8:0] unissued = (left[watch] > 9'(held)) ? left[watch] - 9'(held) : 9'd0;
   wire is_copied = {1'b0, pos[watch]} < copied;
   wire copying = !is_copied && u_dut.l1_copy_q && copy_ptr[2:0] == watch;
-  wire [4:0] copy_done = 5'd2 * 5'(watch_win) + 5'd3;
+  wire [4:0] copy_done = 5'd2 * 5'(watch_win) + 5'd4;
   wire [4:0] copy_wait = copying ? copy_done - 5'(tim_phase) :
       (tim_phase == 4'd0) ? copy_done : copy_done + 5'd11 - 5'(tim_phase);
   wire [RANK_W-1:0] rank = RANK_W'(FREE) * (RANK_W'(age) + RANK_W'(1) +
