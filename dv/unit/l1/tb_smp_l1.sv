@@ -9,6 +9,7 @@ module tb_smp_l1 #(
 
   `include "smp_defs.vh"
   `include "smp_build.vh"
+  `include "smp_regmap.vh"
 
   localparam int NL = SMP_NL;
   localparam int REC_W = SMP_REC_W;
@@ -19,8 +20,20 @@ module tb_smp_l1 #(
   localparam int XING = 11;
   localparam int RB = (NL > 64) ? 11 : 10;
   localparam int FILL_XINGS = 130;
-  localparam int MAX_CYCLES = 400000;
+  localparam int MAX_CYCLES = 1500000;
   localparam string NAME = (NUM_BARREL == 32) ? "l1 large" : "l1 small";
+
+  // RECORD LAYOUT
+  localparam int PAIR_W = 2 * REC_W;
+  localparam int INFO_W = SMP_BCID_W + SMP_MULT_VEC_W;
+  localparam int PM_W = ((PAIR_W * 4 + INFO_W <= 256) && (PAIR_W * 4 + NL <= 256)) ? 256 : 512;
+  localparam int PAIRS0 = ((PM_W - INFO_W) / PAIR_W > 8) ? 8 : (PM_W - INFO_W) / PAIR_W;
+  localparam int USED0_W = PAIR_W * PAIRS0 + INFO_W;
+  localparam int USED1_W = PAIR_W * (8 - PAIRS0) + NL;
+  localparam int COLS = PM_W / 256;
+  localparam int DATA_W = 247;  // data bits of every codeword
+  localparam int CODEWORDS = COLS + 1;
+  localparam int WORD1_BEAT = (PAIRS0 == 8) ? 9 : 4;  // first beat taken from word 1
 
   // REGISTER WORDS
   localparam logic [9:0] REG_CFG = 10'd0;
@@ -28,6 +41,11 @@ module tb_smp_l1 #(
   localparam logic [9:0] REG_EVCNT = 10'd2;
   localparam logic [9:0] REG_OVF = 10'd3;
   localparam logic [9:0] REG_STICKY = 10'd4;
+  localparam logic [9:0] REG_ECC_CNT = 10'd5;
+  localparam logic [9:0] REG_PAR_CNT = 10'd6;
+  localparam logic [9:0] REG_ECC_ADDR = 10'd7;
+  localparam logic [9:0] REG_INJ = 10'd8;
+  localparam logic [9:0] REG_CMD = 10'd9;
 
   logic clk;
   /* verilator lint_off SYNCASYNCNET */
@@ -51,7 +69,7 @@ module tb_smp_l1 #(
   logic rbus_l1_wr = 1'b0;
   wire [31:0] rbus_l1_rdata;
   wire rbus_l1_refuse;
-  wire l1_irq;
+  wire [3:0] l1_irq;
   wire [63:0] ro_tdata;
   wire ro_tvalid;
   logic ro_tready = 1'b0;
@@ -105,6 +123,19 @@ module tb_smp_l1 #(
     if (errors <= 20) $display("%s: cycle %0d: %s", NAME, cycle, what);
   endfunction
 
+  // Injection tallies
+  int inj_single = 0;
+  int inj_double = 0;
+  int inj_parity = 0;
+  int par_held = 0;  // parity beats that ro_tready held
+  int upsets_read = 0;
+  int upsets_unread = 0;
+  int ecc_events = 0;
+  int par_events = 0;
+  int inj_refusals = 0;
+  int timed_cases = 0;
+  int inj_waited = 0;  // copies of unwritten records only that left a flip pending
+
   task automatic finish();
     for (int w = 1; w <= 3; w++) begin
       $display("%s: rate W=%0d, %0d events, %0d beats in %0d cycles with ro_tready high and a copied beat waiting (%0.4f per cycle), %0d cycles in copy shadows, %0.4f per cycle outside them",
@@ -114,6 +145,13 @@ module tb_smp_l1 #(
       if (rate_events[w] < 100) error($sformatf("only %0d events measured at W=%0d",
                                                 rate_events[w], w));
     end
+    $display("%s: injected %0d single flips, %0d double flips, %0d parity flips (%0d read while held), %0d upsets read, %0d upsets never read, %0d refused L1_INJ writes, %0d placed cases, %0d copies of unwritten records passing a pending flip on",
+             NAME, inj_single, inj_double, inj_parity, par_held, upsets_read, upsets_unread,
+             inj_refusals, timed_cases, inj_waited);
+    $display("%s: %0d codeword errors and %0d parity errors counted, saturation reached after %0d corrected and %0d uncorrectable",
+             NAME, ecc_events, par_events, raw_corr, raw_unc);
+    if (inj_single != 256 * CODEWORDS) error($sformatf("%0d single flips injected", inj_single));
+    if (par_held == 0) error("no parity error was read while ro_tready held its beat");
     if (errors == 0) begin
       $display("%s: %0d events, %0d refused, %0d beats checked, %0d register reads in traffic",
                NAME, events_out, refused_total, beats_out, live_reads);
@@ -213,22 +251,223 @@ module tb_smp_l1 #(
     dec_used_q = (n < 0) ? NL'({$urandom, $urandom, $urandom, $urandom}) : used_of(n);
   endtask
 
-  // PIPELINE MEMORY PADDING
-  // Every bit of a record word above its packed fields is written as zero,
-  // so the memory content depends on the crossing alone.
-  localparam int PAIR_W = 2 * REC_W;
-  localparam int INFO_W = SMP_BCID_W + SMP_MULT_VEC_W;
-  localparam int PM_W = ((PAIR_W * 4 + INFO_W <= 256) && (PAIR_W * 4 + NL <= 256)) ? 256 : 512;
-  localparam int PAIRS0 = ((PM_W - INFO_W) / PAIR_W > 8) ? 8 : (PM_W - INFO_W) / PAIR_W;
-  localparam int USED0_W = PAIR_W * PAIRS0 + INFO_W;
-  localparam int USED1_W = PAIR_W * (8 - PAIRS0) + NL;
+  // RECORD WORDS
+  function automatic logic [PM_W-1:0] record_word(input int n, input int w);
+    logic [PM_W-1:0] d = '0;
+    if (w == 0) begin
+      for (int p = 0; p < PAIRS0; p++) begin
+        d[p*PAIR_W+:PAIR_W] = {cand_rec(n, 2 * p + 1), cand_rec(n, 2 * p)};
+      end
+      d[PAIRS0*PAIR_W+:SMP_MULT_VEC_W] = mult_of(n);
+      d[PAIRS0*PAIR_W+SMP_MULT_VEC_W+:SMP_BCID_W] = frame_bcid(n);
+    end else begin
+      for (int p = PAIRS0; p < 8; p++) begin
+        d[(p-PAIRS0)*PAIR_W+:PAIR_W] = {cand_rec(n, 2 * p + 1), cand_rec(n, 2 * p)};
+      end
+      d[(8-PAIRS0)*PAIR_W+:NL] = used_of(n);
+    end
+    return d;
+  endfunction
 
+  function automatic logic [REC_W-1:0] word_cand(input logic [PM_W-1:0] w0,
+                                                  input logic [PM_W-1:0] w1, input int pos);
+    int p = pos / 2;
+    if (p < PAIRS0) return w0[p*PAIR_W+(pos%2)*REC_W+:REC_W];
+    return w1[(p-PAIRS0)*PAIR_W+(pos%2)*REC_W+:REC_W];
+  endfunction
+
+  // Readout beat of a record from the data of its two words
+  function automatic logic [63:0] word_beat(input logic [PM_W-1:0] w0, input logic [PM_W-1:0] w1,
+                                            input int beat);
+    logic [127:0] used;
+    if (beat < 8) begin
+      return {cand_field(word_cand(w0, w1, 2 * beat + 1)), cand_field(word_cand(w0, w1, 2 * beat))};
+    end
+    if (beat == 8) begin
+      return {w0[PAIRS0*PAIR_W+SMP_MULT_VEC_W+:SMP_BCID_W], 7'd0,
+              w0[PAIRS0*PAIR_W+:SMP_MULT_VEC_W]};
+    end
+    used = 128'(w1[(8-PAIRS0)*PAIR_W+:NL]);
+    if (beat == 9) return used[63:0];
+    return used[127:64];
+  endfunction
+
+  // EXTENDED HAMMING CODE
+  int data_pos[DATA_W];  // code position of each data bit
+  int data_at[256];  // data bit at each code position, -1 for h and unused
+
+  initial begin
+    int j;
+    j = 0;
+    for (int p = 0; p < 256; p++) data_at[p] = -1;
+    for (int p = 1; j < DATA_W; p++) begin
+      if ((p & (p - 1)) != 0) begin
+        data_pos[j] = p;
+        data_at[p] = j;
+        j++;
+      end
+    end
+  end
+
+  function automatic bit is_codeword(input int w, input int c);
+    return c == 0 || (w == 0 && COLS == 2);
+  endfunction
+
+  function automatic logic [255:0] encode(input logic [DATA_W-1:0] d);
+    logic [7:0] h = '0;
+    logic [255:0] col = '0;
+    for (int j = 0; j < DATA_W; j++) if (d[j]) h ^= 8'(data_pos[j]);
+    col[DATA_W-1:0] = d;
+    col[DATA_W+:8] = h;
+    col[255] = ^{d, h};
+    return col;
+  endfunction
+
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    int status;  // 0 clean, 1 corrected, 2 uncorrectable
+  } decoded_t;
+
+  function automatic decoded_t decode(input logic [255:0] col);
+    decoded_t r;
+    logic [7:0] s = col[DATA_W+:8];
+    bit q = ^col;
+    for (int j = 0; j < DATA_W; j++) if (col[j]) s ^= 8'(data_pos[j]);
+    r.data = col[DATA_W-1:0];
+    if (!q) begin
+      r.status = (s == 0) ? 0 : 2;
+    end else begin
+      r.status = 1;
+      if (data_at[s] >= 0) r.data[data_at[s]] = ~r.data[data_at[s]];
+    end
+    return r;
+  endfunction
+
+  // Memory word as the encoder must write it
+  function automatic logic [PM_W-1:0] mem_image(input int n, input int w);
+    logic [PM_W-1:0] d = record_word(n, w);
+    logic [PM_W-1:0] img = '0;
+    for (int c = 0; c < COLS; c++) begin
+      if (is_codeword(w, c)) img[256*c+:256] = encode(d[DATA_W*c+:DATA_W]);
+    end
+    return img;
+  endfunction
+
+  // MACRO UPSETS
+  // Bits are flipped in the macro model itself. A directed upset is kept by
+  // record and word until the record is rewritten. In a soak, every word
+  // written for records soak_from to soak_to gets an upset one cycle after
+  // its write, one bit per codeword in word 0 and two bits in word 1.
+  logic [PM_W-1:0] upset_rec[int];
+  int soak_from = 32'h4000_0000;
+  int soak_to = -1;
+  logic upset_go = 1'b0;
+  logic [7:0] upset_addr = '0;
+  logic [PM_W-1:0] upset_bits = '0;
+  logic soak_go = 1'b0;
+  logic [7:0] soak_addr = '0;
+  logic [PM_W-1:0] soak_bits = '0;
+
+  function automatic logic [PM_W-1:0] soak_mask(input int n, input int w);
+    logic [PM_W-1:0] m = '0;
+    int b;
+    for (int c = 0; c < COLS; c++) begin
+      if (is_codeword(w, c)) begin
+        b = int'(mix(n, 300 + 2 * c + w) % 256);
+        m[256*c+b] = 1'b1;
+        if (w == 1) m[256*c+(b+1+int'(mix(n, 310 + c)%255))%256] = 1'b1;
+      end
+    end
+    return m;
+  endfunction
+
+  function automatic logic [PM_W-1:0] upset_mask(input int n, input int w);
+    logic [PM_W-1:0] m = '0;
+    if (n >= soak_from && n <= soak_to) m = soak_mask(n, w);
+    if (upset_rec.exists(2 * n + w)) m ^= upset_rec[2*n+w];
+    return m;
+  endfunction
+
+`define TB_L1_MACRO0 u_dut.u_rec.u_pipe_ram.g_macro.g_col[0].g_256.u_macro
+`define TB_L1_MACRO1 u_dut.u_rec.u_pipe_ram.g_macro.g_col[1].g_256.u_macro
+
+  if (1) begin : g_upset_col0
+    always @(posedge clk) begin
+      if (soak_go) begin
+        `TB_L1_MACRO0.mem[soak_addr] <= `TB_L1_MACRO0.mem[soak_addr] ^ soak_bits[255:0];
+      end
+      if (upset_go) begin
+        `TB_L1_MACRO0.mem[upset_addr] <= `TB_L1_MACRO0.mem[upset_addr] ^ upset_bits[255:0];
+      end
+    end
+  end
+
+  if (COLS == 2) begin : g_upset_col1
+    always @(posedge clk) begin
+      if (soak_go) begin
+        `TB_L1_MACRO1.mem[soak_addr] <= `TB_L1_MACRO1.mem[soak_addr] ^ soak_bits[PM_W-1:256];
+      end
+      if (upset_go) begin
+        `TB_L1_MACRO1.mem[upset_addr] <= `TB_L1_MACRO1.mem[upset_addr] ^ upset_bits[PM_W-1:256];
+      end
+    end
+  end
+
+`undef TB_L1_MACRO0
+`undef TB_L1_MACRO1
+
+  // Directed upset, applied at the edge after the next falling edge
+  task automatic upset(input int n, input int w, input logic [PM_W-1:0] bits);
+    @(negedge clk);
+    upset_addr = {7'(n % 128), 1'(w)};
+    upset_bits = bits;
+    upset_go = 1'b1;
+    @(negedge clk);
+    upset_go = 1'b0;
+    if (upset_rec.exists(2 * n + w)) upset_rec[2*n+w] ^= bits;
+    else upset_rec[2*n+w] = bits;
+  endtask
+
+  // PIPELINE MEMORY WRITES
+  // Every word written is a codeword per data column with zero padding, and
+  // a record of crossing 0 or later must equal its encoded record.
   always @(posedge clk) begin
+    logic [PM_W-1:0] wdata;
+    decoded_t d;
+    int w;
+    int n;
+    soak_go <= 1'b0;
     if (rst_n && u_dut.u_rec.u_pipe_ram.ce && u_dut.u_rec.u_pipe_ram.we) begin
-      if ((u_dut.u_rec.u_pipe_ram.wdata >> (u_dut.u_rec.u_pipe_ram.addr[0] ? USED1_W : USED0_W))
-          != '0)
-        error($sformatf("pipeline memory word %0d written with pad bits set",
-                        u_dut.u_rec.u_pipe_ram.addr));
+      wdata = u_dut.u_rec.u_pipe_ram.wdata;
+      w = int'(u_dut.u_rec.u_pipe_ram.addr[0]);
+      n = cur_xing() - 2;
+      for (int c = 0; c < COLS; c++) begin
+        if (!is_codeword(w, c)) begin
+          if (wdata[256*c+:256] != '0) begin
+            error($sformatf("word %0d column %0d written non-zero", w, c));
+          end
+        end else begin
+          d = decode(wdata[256*c+:256]);
+          if (d.status != 0) begin
+            error($sformatf("word %0d column %0d written with a code error", w, c));
+          end
+        end
+      end
+      if (n >= 0 && tim_run) begin
+        if (u_dut.u_rec.u_pipe_ram.addr != {7'(n % 128), 1'(w)}) begin
+          error($sformatf("pipeline address %0d written in crossing %0d",
+                          u_dut.u_rec.u_pipe_ram.addr, n + 2));
+        end else if (wdata !== mem_image(n, w)) begin
+          error($sformatf("record %0d word %0d written as %h, expected %h", n, w, wdata,
+                          mem_image(n, w)));
+        end
+        upset_rec.delete(2 * (n - 128) + w);
+        if (n >= soak_from && n <= soak_to) begin
+          soak_go <= 1'b1;
+          soak_addr <= u_dut.u_rec.u_pipe_ram.addr;
+          soak_bits <= soak_mask(n, w);
+        end
+      end
     end
   end
 
@@ -239,8 +478,15 @@ module tb_smp_l1 #(
     logic [63:0] data;
     logic last;
     logic mem;  // record beat of a written record
+    logic par;  // its first read finds a parity error
     int window;
   } beat_t;
+
+  typedef struct {
+    int cycle;  // counting cycle
+    bit unc;
+    logic [31:0] addr;
+  } ecc_event_t;
 
   beat_t expected[$];
   int stored = 0;  // events stored in this cycle
@@ -266,8 +512,31 @@ module tb_smp_l1 #(
   bit port_l1a = 1'b0;
   bit port_ecr = 1'b0;
 
+  // Error protection state
+  ecc_event_t ecc_due[$];
+  int ecc_corr = 0;
+  int ecc_unc = 0;
+  int par_cnt = 0;
+  logic [31:0] ecc_addr = '0;
+  logic [3:1] sticky_err = '0;
+  logic [31:0] inj_reg = '0;
+  bit inj_pend = 1'b0;  // armed and not yet given to a copy
+  bit par_pend = 1'b0;
+  logic [31:0] inj_arm = '0;
+  logic [31:0] par_arm = '0;
+  int inj_skip = 0;  // reads of its word the armed flip lets pass
+  int inj_until = -1;  // cycle of the read that takes the flip
+  int par_until = -1;  // cycle of the derandomizer write that takes it
+  bit ecc_write_d1 = 1'b0;
+  bit par_write_d1 = 1'b0;
+  int raw_corr = 0;  // corrected codewords since the soak began, unsaturated
+  int raw_unc = 0;
+  int last_ecc_cycle = -1;
+  int last_par_cycle = -1;
+  int par_waiting = 0;  // parity errors of beats not yet offered
+
   // Copy schedule of stored events: the cycle each one is copied in, its
-  // beats, and its copy cycles
+  // beats, and the copy cycles of its written records
   int copy_done_at[$];
   int copy_beats[$];
   bit copy_cycle_at[int];
@@ -276,9 +545,63 @@ module tb_smp_l1 #(
     return (run_cycle < 0) ? -1 : run_cycle / XING;
   endfunction
 
+  // Reads of one written record word by a copy, with any armed flip, giving
+  // the data written to the derandomizer and the errors it counts
+  task automatic model_read(input int t, input int r, input int n, input int w,
+                            output logic [PM_W-1:0] data, inout logic [1:0] flags,
+                            inout int par_beat);
+    logic [PM_W-1:0] img;
+    decoded_t d;
+    ecc_event_t e;
+    int col;
+    img = mem_image(n, w) ^ upset_mask(n, w);
+    if (inj_pend && int'(inj_arm[SMP_L1_INJ_WORD]) == w) begin
+      if (inj_skip > 0) begin
+        inj_skip--;
+      end else begin
+        col = int'(inj_arm[SMP_L1_INJ_COL]);
+        img[256*col+int'(inj_arm[SMP_L1_INJ_BIT_LSB+:8])] ^= 1'b1;
+        if (inj_arm[SMP_L1_INJ_DOUBLE]) img[256*col+int'(inj_arm[SMP_L1_INJ_BIT2_LSB+:8])] ^= 1'b1;
+        inj_pend = 1'b0;
+        inj_until = xing_cycle(t + 1, 2 + 2 * r + w);
+      end
+    end
+    data = '0;
+    for (int c = 0; c < COLS; c++) begin
+      if (is_codeword(w, c)) begin
+        d = decode(img[256*c+:256]);
+        data[DATA_W*c+:DATA_W] = d.data;
+        if (d.status != 0) begin
+          e.cycle = xing_cycle(t + 1, 5 + 2 * r + w);
+          e.unc = d.status == 2;
+          e.addr = '0;
+          e.addr[SMP_L1_ECC_ADDR_XING_LSB+:7] = 7'(n % 128);
+          e.addr[SMP_L1_ECC_ADDR_WORD] = 1'(w);
+          e.addr[SMP_L1_ECC_ADDR_COL] = 1'(c);
+          e.addr[SMP_L1_ECC_ADDR_UNCORRECTABLE] = e.unc;
+          ecc_due.push_back(e);
+          flags[d.status-1] = 1'b1;
+        end
+      end
+    end
+    if (par_pend && int'(par_arm[SMP_L1_INJ_WORD]) == w) begin
+      par_pend = 1'b0;
+      par_until = xing_cycle(t + 1, 4 + 2 * r + w);
+      par_beat = (w == 0) ? 0 : WORD1_BEAT;
+      par_waiting++;
+    end
+  endtask
+
   task automatic model_ttc(input bit ovf_write, input bit sticky_clear);
     int t;
+    int n;
+    int par_beat;
     bit refused;
+    logic [1:0] flags;
+    logic [PM_W-1:0] rd[2];
+    beat_t head;
+    beat_t recs[$];
+    beat_t b;
     refused = 1'b0;
     if (port_ecr) evcnt = 0;
     t = cur_xing();
@@ -290,28 +613,43 @@ module tb_smp_l1 #(
         lost = 1'b1;
         if (ovf < 65535) ovf++;
       end else begin
-        beat_t b;
-        b.data = '0;
-        b.data[23:0] = 24'(evcnt);
-        b.data[35:24] = 12'(bc_of(t));
-        b.data[37:36] = 2'(act_window);
-        b.data[46:40] = 7'(act_latency);
-        b.data[48] = lost;
-        b.data[49] = (t - act_latency) < 0;
-        b.last = 1'b0;
-        b.mem = 1'b0;
-        b.window = act_window;
-        expected.push_back(b);
+        flags = '0;
+        recs.delete();
+        if (inj_pend && t - act_latency + act_window - 1 < 0) inj_waited++;
         for (int r = 0; r < act_window; r++) begin
+          n = t - act_latency + r;
+          par_beat = -1;
+          if (n >= 0) begin
+            model_read(t, r, n, 0, rd[0], flags, par_beat);
+            model_read(t, r, n, 1, rd[1], flags, par_beat);
+            copy_cycle_at[xing_cycle(t+1, 4+2*r)] = 1'b1;
+            copy_cycle_at[xing_cycle(t+1, 5+2*r)] = 1'b1;
+          end
           for (int k = 0; k < RB; k++) begin
-            b.data = record_beat(t - act_latency + r, k);
+            b.data = (n >= 0) ? word_beat(rd[0], rd[1], k) : '0;
             b.last = (r == act_window - 1) && (k == RB - 1);
-            b.mem = (t - act_latency + r) >= 0;
-            expected.push_back(b);
+            b.mem = n >= 0;
+            b.par = k == par_beat;
+            b.window = act_window;
+            recs.push_back(b);
           end
         end
-        for (int k = 3; k <= 2 * act_window + 2; k++) copy_cycle_at[xing_cycle(t + 1, k)] = 1'b1;
-        copy_done_at.push_back(xing_cycle(t + 1, 2 * act_window + 3));
+        head.data = '0;
+        head.data[23:0] = 24'(evcnt);
+        head.data[35:24] = 12'(bc_of(t));
+        head.data[37:36] = 2'(act_window);
+        head.data[46:40] = 7'(act_latency);
+        head.data[48] = lost;
+        head.data[49] = (t - act_latency) < 0;
+        head.data[50] = flags[0];
+        head.data[51] = flags[1];
+        head.last = 1'b0;
+        head.mem = 1'b0;
+        head.par = 1'b0;
+        head.window = act_window;
+        expected.push_back(head);
+        foreach (recs[i]) expected.push_back(recs[i]);
+        copy_done_at.push_back(xing_cycle(t + 1, 2 * act_window + 4));
         copy_beats.push_back(1 + act_window * RB);
         lost = 1'b0;
         accepted_prev = 1;
@@ -322,6 +660,60 @@ module tb_smp_l1 #(
     if (ovf_write) ovf = 0;
     sticky = (sticky && !sticky_clear) || refused;
   endtask
+
+  // Counts of this cycle. A counter write clears at the end of its first
+  // access cycle, and an error counted in that cycle is counted after the
+  // clear. An error counted in the completing cycle of the write is lost.
+  task automatic model_errors(input bit ecc_write, input bit par_write, input logic [3:1] w1c,
+                              input bit par_now);
+    logic [3:1] set = '0;
+    ecc_event_t e;
+    if (ecc_write) begin
+      ecc_corr = 0;
+      ecc_unc = 0;
+    end
+    while (ecc_due.size() != 0 && ecc_due[0].cycle <= cycle) begin
+      e = ecc_due.pop_front();
+      if (e.cycle != cycle) begin
+        error($sformatf("codeword error due in cycle %0d not counted", e.cycle));
+      end
+      ecc_events++;
+      last_ecc_cycle = cycle;
+      ecc_addr = e.addr;
+      if (e.unc) begin
+        set[2] = 1'b1;
+        raw_unc++;
+        if (!ecc_write_d1 && ecc_unc < 65535) ecc_unc++;
+      end else begin
+        set[1] = 1'b1;
+        raw_corr++;
+        if (!ecc_write_d1 && ecc_corr < 65535) ecc_corr++;
+      end
+    end
+    if (par_write) par_cnt = 0;
+    if (par_now) begin
+      set[3] = 1'b1;
+      par_events++;
+      par_waiting--;
+      last_par_cycle = cycle;
+      if (!par_write_d1 && par_cnt < 65535) par_cnt++;
+    end
+    ecc_write_d1 = ecc_write;
+    par_write_d1 = par_write;
+    sticky_err = (sticky_err & ~w1c) | set;
+  endtask
+
+  function automatic bit inj_pend_now();
+    return inj_pend || cycle <= inj_until;
+  endfunction
+
+  function automatic bit par_pend_now();
+    return par_pend || cycle <= par_until;
+  endfunction
+
+  function automatic logic [31:0] ecc_cnt_word();
+    return {16'(ecc_unc), 16'(ecc_corr)};
+  endfunction
 
   // STIMULUS CONTROL
   int l1a_permille = 50;  // per crossing
@@ -336,6 +728,7 @@ module tb_smp_l1 #(
   bit quiet = 1'b0;
   int l1a_burst_end = -1;  // L1A in every cycle up to this one
   bit l1a_at[int];  // directed L1As by cycle, also while quiet
+  bit cmd_unmodelled = 1'b0;  // the next L1_CMD was put into the model by hand
 
   // REGISTER ACCESS, one per cycle, applied by the main loop
   bit reg_pending = 1'b0;
@@ -383,6 +776,19 @@ module tb_smp_l1 #(
     if (rdata !== want) error($sformatf("%s read %h, expected %h", what, rdata, want));
   endtask
 
+  task automatic write_reg(input logic [9:0] addr, input logic [31:0] data,
+                           input logic [31:0] mask);
+    logic [31:0] rdata;
+    bit refused;
+    reg_access(1'b1, addr, data, mask, rdata, refused);
+  endtask
+
+  task automatic read_reg(input logic [9:0] addr);
+    logic [31:0] rdata;
+    bit refused;
+    reg_access(1'b0, addr, '0, '0, rdata, refused);
+  endtask
+
   // MAIN LOOP
   // Inputs change and outputs are checked at the falling edge, so both
   // belong to the cycle that ends at the next rising edge.
@@ -392,6 +798,8 @@ module tb_smp_l1 #(
   bit first_after_reset = 1'b0;
   bit sticky_d1 = 1'b0;
   bit sticky_d2 = 1'b0;
+  logic [3:1] sticky_err_d1 = '0;
+  logic [3:1] sticky_err_d2 = '0;
   int run_start = -1;  // cycle of the first strobe after a BCR
   bit timing_on = 1'b0;
   int ovf_d1 = 0;  // refusal count before the last model step
@@ -401,8 +809,9 @@ module tb_smp_l1 #(
   // READOUT RATE
   // ro_tvalid must be high in cycle c when the events copied by cycle c - 2
   // have more beats than were transferred before c, unless c - 2 is a copy
-  // cycle and the next beat is a record beat of a written record. Cycle c is
-  // then in the shadow of that copy cycle. Otherwise ro_tvalid must be low.
+  // cycle of a written record and the next beat is a record beat of a
+  // written record. Cycle c is then in the shadow of that copy cycle.
+  // Otherwise ro_tvalid must be low.
   int copied = 0;  // beats of the events copied by this cycle, since reset
   int copied_d1 = 0;
   int copied_d2 = 0;
@@ -460,26 +869,61 @@ module tb_smp_l1 #(
   endtask
 
   // A refusal reaches L1_OVF two cycles after its port sample, and a write
-  // clears it one cycle after the access.
+  // clears it one cycle after the access. The error registers show the
+  // model after the previous cycle. L1_STICKY.OVERFLOW follows L1_OVF and is
+  // left to the quiet checks. A beat read ahead while ro_tready holds the
+  // one before it counts its parity error before it is offered, so the
+  // parity count is not compared while such a beat waits.
   task automatic check_live_read(input logic [9:0] addr, input logic [31:0] rdata,
                                  input bit busy_now);
     logic [31:0] want;
+    logic [31:0] mask = '1;
     case (addr)
-      REG_STATUS: want = {26'd0, cur_xing() >= FILL_XINGS, busy_now, 4'(stored)};
+      REG_STATUS:
+      want = {24'd0, par_pend_now(), inj_pend_now(), cur_xing() >= FILL_XINGS, busy_now,
+              4'(stored)};
       REG_EVCNT: want = 32'(evcnt);
       REG_OVF: want = ovf_write_d1 ? 32'd0 : 32'(ovf_d1);
+      REG_STICKY: begin
+        want = {28'd0, sticky_err, 1'b0};
+        mask = (par_waiting > 0) ? 32'hFFFF_FFF6 : 32'hFFFF_FFFE;
+      end
+      REG_ECC_CNT: want = ecc_cnt_word();
+      REG_PAR_CNT: begin
+        want = 32'(par_cnt);
+        if (par_waiting > 0) mask = '0;
+      end
+      REG_ECC_ADDR: want = ecc_addr;
+      REG_INJ: want = inj_reg;
+      REG_CMD: want = '0;
       default: return;
     endcase
     live_reads++;
-    if (rdata !== want) begin
+    if ((rdata & mask) !== (want & mask)) begin
       error($sformatf("register %0d read %h in traffic, expected %h", addr, rdata, want));
     end
   endtask
+
+  // Refusal of an L1_INJ write, judged on the value it would leave
+  function automatic bit inj_refused(input logic [31:0] value);
+    if (inj_pend_now() || par_pend_now()) return 1'b1;
+    if (value[SMP_L1_INJ_DOUBLE] &&
+        value[SMP_L1_INJ_BIT2_LSB+:8] == value[SMP_L1_INJ_BIT_LSB+:8]) return 1'b1;
+    if (COLS == 1 && value[SMP_L1_INJ_COL]) return 1'b1;
+    if (COLS == 2 && value[SMP_L1_INJ_COL] && value[SMP_L1_INJ_WORD]) return 1'b1;
+    return 1'b0;
+  endfunction
 
   initial forever begin
     bit ovf_write;
     bit sticky_clear;
     bit busy_expect;
+    bit ecc_write;
+    bit par_write;
+    bit par_now;
+    bit refuse_want;
+    logic [3:1] err_clear;
+    logic [31:0] value;
     beat_t b;
     @(negedge clk);
     cycle++;
@@ -513,6 +957,7 @@ module tb_smp_l1 #(
     tim_ecr = rst_n && port_ecr;
 
     // readout output of this cycle
+    par_now = 1'b0;
     if (!rst_n) begin
       if (ro_tvalid !== 1'b0) error("ro_tvalid in reset");
       if (busy !== 1'b1) error("busy low in reset");
@@ -527,6 +972,7 @@ module tb_smp_l1 #(
       if (busy !== busy_expect) begin
         error($sformatf("busy %0b, expected %0b (stored %0d)", busy, busy_expect, stored_prev));
       end
+      par_now = ro_tvalid && !held && expected.size() != 0 && expected[0].par;
     end
 
     // stored events of this cycle
@@ -575,6 +1021,9 @@ module tb_smp_l1 #(
     rbus_l1_wr = 1'b0;
     ovf_write = 1'b0;
     sticky_clear = 1'b0;
+    ecc_write = 1'b0;
+    par_write = 1'b0;
+    err_clear = '0;
     if (reg_pending && rst_n) begin
       rbus_addr = reg_addr;
       rbus_wdata = reg_wdata;
@@ -582,8 +1031,11 @@ module tb_smp_l1 #(
       rbus_l1_wr = reg_write;
       ovf_write = reg_write && reg_addr == REG_OVF && reg_wmask != 0;
       sticky_clear = reg_write && reg_addr == REG_STICKY && reg_wdata[0] && reg_wmask[0];
+      ecc_write = reg_write && reg_addr == REG_ECC_CNT && reg_wmask != 0;
+      par_write = reg_write && reg_addr == REG_PAR_CNT && reg_wmask != 0;
+      if (reg_write && reg_addr == REG_STICKY) err_clear = reg_wdata[3:1] & reg_wmask[3:1];
     end else begin
-      rbus_addr = 10'($urandom_range(7));
+      rbus_addr = 10'($urandom_range(9));
       rbus_wdata = $urandom;
       rbus_wmask = $urandom;
     end
@@ -599,17 +1051,53 @@ module tb_smp_l1 #(
         cfg_window = merge_field(cfg_window, 8, 2);
         cfg_thr = merge_field(cfg_thr, 12, 3);
       end
+      if (reg_write && reg_addr == REG_INJ) begin
+        value = ((inj_reg & ~reg_wmask) | (reg_wdata & reg_wmask)) & 32'h0007_FFFF;
+        refuse_want = inj_refused(value);
+        if (rbus_l1_refuse !== refuse_want) begin
+          error($sformatf("L1_INJ write %h refused %b, expected %b", value, rbus_l1_refuse,
+                          refuse_want));
+        end
+        if (refuse_want) inj_refusals++;
+        else inj_reg = value;
+      end
+      if (reg_write && reg_addr inside {REG_STICKY, REG_ECC_CNT, REG_PAR_CNT, REG_CMD} &&
+          rbus_l1_refuse !== 1'b0) begin
+        error($sformatf("write to register %0d refused", reg_addr));
+      end
+      if (reg_write && reg_addr == REG_CMD && !cmd_unmodelled) begin
+        if (reg_wdata[SMP_L1_CMD_INJ] && reg_wmask[SMP_L1_CMD_INJ]) begin
+          inj_pend = 1'b1;
+          inj_arm = inj_reg;
+          inj_skip = 0;
+        end
+        if (reg_wdata[SMP_L1_CMD_PAR] && reg_wmask[SMP_L1_CMD_PAR]) begin
+          par_pend = 1'b1;
+          par_arm = inj_reg;
+        end
+      end
+      if (reg_write && reg_addr == REG_CMD) cmd_unmodelled = 1'b0;
     end else if (rbus_l1_refuse !== 1'b0) begin
       error("refuse without a write");
     end
     ovf_d1 = ovf;
     ovf_write_d1 = ovf_write;
-    if (rst_n) model_ttc(ovf_write, sticky_clear);
-    if (rst_n && sticky == sticky_d1 && sticky == sticky_d2 && l1_irq !== sticky) begin
-      error("l1_irq differs from L1_STICKY.OVERFLOW");
+    if (rst_n) begin
+      model_ttc(ovf_write, sticky_clear);
+      model_errors(ecc_write, par_write, err_clear, par_now);
+    end
+    if (rst_n && sticky == sticky_d1 && sticky == sticky_d2 && l1_irq[0] !== sticky) begin
+      error("l1_irq[0] differs from L1_STICKY.OVERFLOW");
+    end
+    for (int k = 1; k <= 2; k++) begin
+      if (rst_n && sticky_err_d1[k] == sticky_err_d2[k] && l1_irq[k] !== sticky_err_d1[k]) begin
+        error($sformatf("l1_irq[%0d] differs from L1_STICKY bit %0d", k, k));
+      end
     end
     sticky_d2 = sticky_d1;
     sticky_d1 = sticky;
+    sticky_err_d2 = sticky_err_d1;
+    sticky_err_d1 = sticky_err;
     first_after_reset = 1'b0;
 
     // transfer at the next edge
@@ -622,6 +1110,7 @@ module tb_smp_l1 #(
           error($sformatf("beat %h last %0b, expected %h last %0b", ro_tdata, ro_tlast, b.data,
                           b.last));
         end
+        if (b.par && held) par_held++;
         beats_out++;
         sent++;
         if (b.last) begin
@@ -638,6 +1127,11 @@ module tb_smp_l1 #(
   // SEQUENCE
   task automatic wait_cycles(input int n);
     repeat (n) @(posedge clk);
+  endtask
+
+  // Returns after the rising edge that ends cycle c
+  task automatic wait_until(input int c);
+    while (cycle < c) @(posedge clk);
   endtask
 
   task automatic start_timing();
@@ -669,15 +1163,42 @@ module tb_smp_l1 #(
     act_window = 1;
     thr_prev = 6;
     filled_prev = 1'b0;
+    ecc_due.delete();
+    ecc_corr = 0;
+    ecc_unc = 0;
+    par_cnt = 0;
+    ecc_addr = '0;
+    sticky_err = '0;
+    sticky_err_d1 = '0;
+    sticky_err_d2 = '0;
+    inj_reg = '0;
+    inj_pend = 1'b0;
+    par_pend = 1'b0;
+    inj_skip = 0;
+    inj_until = -1;
+    par_until = -1;
+    ecc_write_d1 = 1'b0;
+    par_write_d1 = 1'b0;
+    par_waiting = 0;
+    upset_rec.delete();
     reset_rate();
   endtask
 
-  // STATUS, EVCNT or OVF, checked against the model in the cycle of the read
+  // A register read checked against the model in the cycle of the read
   task automatic poll();
-    logic [9:0] addrs[3] = '{REG_STATUS, REG_EVCNT, REG_OVF};
+    logic [9:0] addrs[8] = '{
+        REG_STATUS,
+        REG_EVCNT,
+        REG_OVF,
+        REG_STICKY,
+        REG_ECC_CNT,
+        REG_PAR_CNT,
+        REG_ECC_ADDR,
+        REG_INJ
+    };
     logic [31:0] rdata;
     bit refused;
-    reg_access(1'b0, addrs[$urandom_range(2)], '0, '0, rdata, refused);
+    reg_access(1'b0, addrs[$urandom_range(7)], '0, '0, rdata, refused);
   endtask
 
   task automatic traffic(input int cycles);
@@ -698,14 +1219,29 @@ module tb_smp_l1 #(
     if (expected.size() != 0) error($sformatf("%0d beats never left", expected.size()));
   endtask
 
+  // Error registers and l1_irq against the model, with nothing in flight
+  task automatic check_errors(input string what);
+    check_reg(REG_ECC_CNT, ecc_cnt_word(), {what, ": L1_ECC_CNT"});
+    check_reg(REG_PAR_CNT, 32'(par_cnt), {what, ": L1_PAR_CNT"});
+    check_reg(REG_ECC_ADDR, ecc_addr, {what, ": L1_ECC_ADDR"});
+    check_reg(REG_STICKY, {28'd0, sticky_err, sticky}, {what, ": L1_STICKY"});
+    if (l1_irq !== {sticky_err, sticky}) begin
+      error($sformatf("%s: l1_irq %b, expected %b", what, l1_irq, {sticky_err, sticky}));
+    end
+  endtask
+
   task automatic check_status();
     wait_cycles(3);
     check_reg(REG_OVF, 32'(ovf), "L1_OVF");
-    check_reg(REG_STICKY, {31'd0, sticky}, "L1_STICKY");
     check_reg(REG_EVCNT, 32'(evcnt), "L1_EVCNT");
-    check_reg(REG_CFG, 32'(cfg_latency) | (32'(cfg_window) << 8) | (32'(cfg_thr) << 12),
-              "L1_CFG");
+    check_reg(REG_CFG, 32'(latency_window_thr()), "L1_CFG");
+    check_reg(REG_INJ, inj_reg, "L1_INJ");
+    check_errors("status");
   endtask
+
+  function automatic int latency_window_thr();
+    return cfg_latency | (cfg_window << 8) | (cfg_thr << 12);
+  endfunction
 
   // One traffic segment: window, latency, threshold, rates and stalls
   task automatic segment(input int window, input int latency, input int thr, input int l1a_pm,
@@ -729,6 +1265,143 @@ module tb_smp_l1 #(
     check_status();
   endtask
 
+  // INJECTION
+  function automatic logic [31:0] inj_value(input int w, input int c, input int bit1,
+                                            input int bit2, input bit dbl);
+    logic [31:0] v = '0;
+    v[SMP_L1_INJ_BIT_LSB+:8] = 8'(bit1);
+    v[SMP_L1_INJ_BIT2_LSB+:8] = 8'(bit2);
+    v[SMP_L1_INJ_COL] = 1'(c);
+    v[SMP_L1_INJ_WORD] = 1'(w);
+    v[SMP_L1_INJ_DOUBLE] = dbl;
+    return v;
+  endfunction
+
+  task automatic arm(input logic [31:0] value, input logic [1:0] cmd);
+    write_reg(REG_INJ, value, '1);
+    if (inj_reg !== value) error($sformatf("L1_INJ %h not taken", value));
+    write_reg(REG_CMD, 32'(cmd), '1);
+  endtask
+
+  // L1A two crossings ahead in a random cycle
+  task automatic fire(output int t);
+    t = cur_xing() + 2;
+    l1a_at[xing_cycle(t, $urandom_range(10))] = 1'b1;
+  endtask
+
+  // Until every count of the copy of an L1A in crossing t is made
+  task automatic settle(input int t, input int window);
+    wait_until(xing_cycle(t + 1, 2 * window + 6));
+    l1a_at.delete();
+  endtask
+
+  task automatic random_cfg();
+    int window = 1 + $urandom_range(2);
+    write_cfg(window + 1 + $urandom_range(126 - window), window, 7, 1'b1);
+  endtask
+
+  // One pipeline flip, checked in the event, the counters, the address, the
+  // sticky flags and l1_irq, after which the flags are cleared again
+  task automatic inject(input int w, input int c, input int bit1, input int bit2, input bit dbl,
+                        input bit twice);
+    int t;
+    if ($urandom_range(7) == 0) random_cfg();
+    arm(inj_value(w, c, bit1, bit2, dbl), 2'b01);
+    read_reg(REG_STATUS);
+    if (twice) write_reg(REG_CMD, 32'd1, 32'h0000_00FF);
+    fire(t);
+    settle(t, cfg_window);
+    read_reg(REG_STATUS);
+    check_errors($sformatf("flip of word %0d column %0d bits %0d/%0d double %0b", w, c, bit1, bit2,
+                           dbl));
+    write_reg(REG_STICKY, 32'h0000_0006, 32'h0000_000F);
+    if (dbl) inj_double++;
+    else inj_single++;
+  endtask
+
+  // One parity flip, with the stream free, slow or stalled
+  task automatic inject_parity(input int w, input int c, input int mode);
+    int t;
+    arm(inj_value(w, c, $urandom_range(255), 0, 1'b0), 2'b10);
+    read_reg(REG_STATUS);
+    ready_permille = (mode == 0) ? 1000 : (mode == 1) ? 300 : 40;
+    fire(t);
+    settle(t, cfg_window);
+    drain(20000);
+    ready_permille = 1000;
+    check_errors($sformatf("parity flip of word %0d column %0d", w, c));
+    write_reg(REG_STICKY, 32'h0000_0008, 32'h0000_000F);
+    inj_parity++;
+  endtask
+
+  // An access whose first access cycle is cycle c
+  task automatic access_at(input int c, input bit write, input logic [9:0] addr,
+                           input logic [31:0] data, input logic [31:0] mask);
+    logic [31:0] rdata;
+    bit refused;
+    if (cycle >= c) error($sformatf("access for cycle %0d placed too late", c));
+    wait_until(c - 1);
+    reg_access(write, addr, data, mask, rdata, refused);
+  endtask
+
+  // Error counted in cycle 5 of crossing t + 1 (word 0 of the only record)
+  // with a counter write or W1C placed at an offset from it
+  task automatic placed_error(input logic [9:0] addr, input logic [31:0] data, input int offset,
+                              input int want_corr, input bit want_sticky, input string what);
+    int t;
+    int c;
+    write_cfg(10, 1, 7, 1'b1);
+    arm(inj_value(0, 0, $urandom_range(246), 0, 1'b0), 2'b01);
+    fire(t);
+    c = xing_cycle(t + 1, 5);
+    access_at(c + offset, 1'b1, addr, data, '1);
+    settle(t, 1);
+    if (last_ecc_cycle != c) error($sformatf("%s: error counted in cycle %0d, not %0d", what,
+                                             last_ecc_cycle, c));
+    if (ecc_corr != want_corr || sticky_err[1] != want_sticky) begin
+      error($sformatf("%s: model gives %0d and sticky %0b", what, ecc_corr, sticky_err[1]));
+    end
+    check_errors(what);
+    write_reg(REG_STICKY, 32'h0000_000E, '1);
+    write_reg(REG_ECC_CNT, '0, '1);
+    timed_cases++;
+  endtask
+
+  // Upsets in the macro of record n, read by an L1A two crossings ahead
+  task automatic upset_read(input logic [PM_W-1:0] bits0, input logic [PM_W-1:0] bits1,
+                            input string what);
+    int t;
+    int n;
+    int r;
+    int window;
+    window = 1 + $urandom_range(2);
+    r = $urandom_range(window - 1);
+    write_cfg(12 + $urandom_range(100), window, 7, 1'b1);
+    t = cur_xing() + 3;
+    n = t - cfg_latency + r;
+    if (bits0 != '0) upset(n, 0, bits0);
+    if (bits1 != '0) upset(n, 1, bits1);
+    if (cur_xing() >= t) error("upset placed too late");
+    l1a_at[xing_cycle(t, $urandom_range(10))] = 1'b1;
+    settle(t, window);
+    check_errors(what);
+    write_reg(REG_STICKY, 32'h0000_0006, 32'h0000_000F);
+    upsets_read++;
+  endtask
+
+  function automatic logic [PM_W-1:0] flip(input int col, input int b);
+    logic [PM_W-1:0] m = '0;
+    m[256*col+b] = 1'b1;
+    return m;
+  endfunction
+
+  // Positions of one column of word w that carry record data
+  function automatic int data_bits(input int w, input int c);
+    int used = (w == 0) ? USED0_W : USED1_W;
+    used -= DATA_W * c;
+    return (used > DATA_W) ? DATA_W : used;
+  endfunction
+
   initial begin
     logic [31:0] rdata;
     bit refused;
@@ -739,6 +1412,16 @@ module tb_smp_l1 #(
     cfg_orbit_len = 12'(orbit);
     cfg_trig_age = 12'(trig_age);
     quiet = 1'b1;
+
+    // The beats of a record must come out the same from its words
+    for (int n = 0; n < 20; n++) begin
+      for (int k = 0; k < RB; k++) begin
+        if (word_beat(record_word(n, 0), record_word(n, 1), k) !== record_beat(n, k)) begin
+          error($sformatf("record layout gives beat %0d of crossing %0d wrong", k, n));
+        end
+      end
+    end
+
     wait_cycles(5);
     rst_n = 1'b1;
     wait_cycles(3);
@@ -746,6 +1429,9 @@ module tb_smp_l1 #(
     // RESET VALUES AND REFUSED WRITES
     check_reg(REG_CFG, 32'h0000_6164, "L1_CFG reset");
     check_reg(REG_STATUS, 32'h0000_0010, "L1_STATUS reset");
+    check_reg(REG_INJ, 32'd0, "L1_INJ reset");
+    check_reg(REG_CMD, 32'd0, "L1_CMD");
+    check_errors("reset");
     write_cfg(0, 1, 6, 1'b0);
     write_cfg(1, 1, 6, 1'b0);
     write_cfg(3, 3, 6, 1'b0);
@@ -855,12 +1541,259 @@ module tb_smp_l1 #(
     l1a_double = 1'b0;
     segment(3, 4, 1, 1000, 1'b1, 0, 0, 0, 0, 12);
 
+    // L1_INJ RULES
+    // Every record read so far was clean, so nothing may have counted.
+    check_errors("clean traffic");
+    begin
+      int t;
+      write_cfg(20, 2, 7, 1'b1);
+      write_reg(REG_INJ, inj_value(0, 0, 40, 40, 1'b1), '1);
+      write_reg(REG_INJ, inj_value(1, 1, 3, 4, 1'b0), '1);
+      write_reg(REG_INJ, inj_value(0, 1, 3, 4, 1'b0), '1);
+      write_reg(REG_INJ, inj_value(1, 0, 200, 7, 1'b1), '1);
+      check_reg(REG_INJ, inj_reg, "L1_INJ after refused and accepted writes");
+      write_reg(REG_INJ, 32'h0000_3400, 32'h0000_FF00);
+      check_reg(REG_INJ, inj_reg, "L1_INJ after a masked write");
+      write_reg(REG_INJ, 32'h0000_0034, 32'h0000_00FF);
+      check_reg(REG_INJ, inj_reg, "L1_INJ after a masked write of BIT2 equal to BIT");
+
+      // pending flips block L1_INJ, and INJ with PAR flips one word twice
+      write_reg(REG_INJ, inj_value(1, 0, 11, 0, 1'b0), '1);
+      write_reg(REG_CMD, 32'd1, '1);
+      read_reg(REG_STATUS);
+      write_reg(REG_INJ, inj_value(0, 0, 12, 0, 1'b0), '1);
+      write_reg(REG_CMD, 32'd2, '1);
+      read_reg(REG_STATUS);
+      write_reg(REG_INJ, inj_value(0, 0, 13, 0, 1'b0), '1);
+      write_reg(REG_CMD, 32'd3, '1);
+      read_reg(REG_STATUS);
+      check_reg(REG_CMD, 32'd0, "L1_CMD with flips pending");
+      fire(t);
+      settle(t, 2);
+      read_reg(REG_STATUS);
+      drain(20000);
+      check_errors("INJ and PAR of one word");
+      write_reg(REG_STICKY, 32'h0000_000E, '1);
+      check_errors("W1C of the error flags");
+    end
+
+    // SINGLE FLIPS AT EVERY BIT OF EVERY CODEWORD
+    for (int k = 0; k < CODEWORDS; k++) begin
+      for (int b = 0; b < 256; b++) begin
+        inject((k == CODEWORDS - 1) ? 1 : 0, (k == 1 && COLS == 2) ? 1 : 0, b,
+               $urandom_range(255), 1'b0, b % 16 == 5);
+        if (b % 64 == 63) begin
+          write_reg(REG_ECC_CNT, '0, 32'(1) << (8 * $urandom_range(3)));
+          read_reg(REG_ECC_CNT);
+        end
+      end
+    end
+    quiet = 1'b1;
+    drain(20000);
+    check_status();
+
+    // DOUBLE FLIPS
+    // Pairs of data bits, data and Hamming bits, Hamming bits and P, data
+    // and P, and two Hamming bits.
+    for (int k = 0; k < CODEWORDS; k++) begin
+      int w;
+      int c;
+      int span;
+      int b1;
+      int b2;
+      w = (k == CODEWORDS - 1) ? 1 : 0;
+      c = (k == 1 && COLS == 2) ? 1 : 0;
+      span = data_bits(w, c);
+      for (int i = 0; i < 100; i++) begin
+        if (i < 52) begin
+          b1 = $urandom_range(span - 1);
+          b2 = (i < 4) ? (b1 + 1) % span : $urandom_range(span - 1);
+          if (b2 == b1) b2 = (b1 + 1) % span;
+        end else if (i < 76) begin
+          b1 = $urandom_range(span - 1);
+          b2 = DATA_W + $urandom_range(7);
+        end else if (i < 84) begin
+          b1 = DATA_W + i - 76;
+          b2 = 255;
+        end else if (i < 92) begin
+          b1 = $urandom_range(span - 1);
+          b2 = 255;
+        end else begin
+          b1 = DATA_W + $urandom_range(7);
+          b2 = DATA_W + (b1 - DATA_W + 1 + $urandom_range(6)) % 8;
+        end
+        if ($urandom_range(1) == 1) inject(w, c, b1, b2, 1'b1, 1'b0);
+        else inject(w, c, b2, b1, 1'b1, 1'b0);
+      end
+    end
+    quiet = 1'b1;
+    drain(20000);
+    check_status();
+
+    // PARITY FLIPS OF EVERY DATA COLUMN
+    write_cfg(30, 3, 7, 1'b1);
+    for (int k = 0; k < CODEWORDS; k++) begin
+      for (int mode = 0; mode < 3; mode++) begin
+        inject_parity((k == CODEWORDS - 1) ? 1 : 0, (k == 1 && COLS == 2) ? 1 : 0, mode);
+      end
+    end
+    write_reg(REG_PAR_CNT, '0, 32'h0000_0000);
+    check_errors("L1_PAR_CNT write without a strobe");
+    write_reg(REG_PAR_CNT, '0, 32'h0000_0100);
+    check_errors("L1_PAR_CNT write");
+    write_reg(REG_ECC_CNT, '0, 32'h0000_0000);
+    check_errors("L1_ECC_CNT write without a strobe");
+
+    // FLIP ARMED WHILE A COPY READS
+    // A command completing in cycle 2 misses the read of record 0 in that
+    // cycle and flips record 1. One completing in cycle 1 flips record 0.
+    for (int skip = 1; skip >= 0; skip--) begin
+      int t;
+      write_cfg(12, 3, 7, 1'b1);
+      write_reg(REG_INJ, inj_value(0, 0, 100, 0, 1'b0), '1);
+      fire(t);
+      inj_pend = 1'b1;
+      inj_arm = inj_reg;
+      inj_skip = skip;
+      cmd_unmodelled = 1'b1;
+      access_at(xing_cycle(t + 1, skip), 1'b1, REG_CMD, 32'd1, '1);
+      access_at(xing_cycle(t + 1, 2 + 2 * skip), 1'b0, REG_STATUS, '0, '0);
+      read_reg(REG_STATUS);
+      settle(t, 3);
+      check_errors($sformatf("flip armed in cycle %0d of the copy", skip));
+      if (ecc_addr[6:0] != 7'((t - 12 + skip) % 128)) begin
+        error("flip armed in a copy took the wrong record");
+      end
+      write_reg(REG_STICKY, 32'h0000_000E, '1);
+      timed_cases++;
+    end
+
+    // COUNTER WRITE AND W1C AGAINST THE COUNTING CYCLE
+    write_reg(REG_ECC_CNT, '0, '1);
+    placed_error(REG_ECC_CNT, '0, -1, 0, 1'b1, "L1_ECC_CNT write completing in the counting cycle");
+    placed_error(REG_ECC_CNT, '0, 0, 1, 1'b1,
+                 "L1_ECC_CNT write first accessed in the counting cycle");
+    placed_error(REG_ECC_CNT, '0, -2, 1, 1'b1, "L1_ECC_CNT write a cycle before");
+    placed_error(REG_STICKY, 32'h2, 0, 1, 1'b1, "W1C first accessed in the counting cycle");
+    placed_error(REG_STICKY, 32'h2, -1, 1, 1'b1, "W1C completing in the counting cycle");
+    placed_error(REG_STICKY, 32'h2, 1, 1, 1'b0, "W1C after the counting cycle");
+
+    // L1_PAR_CNT WRITE AGAINST THE COUNTING CYCLE
+    // With the stream idle and ro_tready high, beat 0 of a W = 1 event is
+    // first offered in cycle 9 of crossing t + 1, its counting cycle, and
+    // the first beat of word 1 follows it. PAR_PEND is read in the cycle of
+    // the derandomizer write that takes the flip and in the cycle after.
+    for (int w = 0; w < 2; w++) begin
+      for (int offset = -1; offset <= 0; offset++) begin
+        int t;
+        int c;
+        write_cfg(10, 1, 7, 1'b1);
+        write_reg(REG_PAR_CNT, '0, '1);
+        arm(inj_value(w, 0, 0, 0, 1'b0), 2'b10);
+        fire(t);
+        access_at(xing_cycle(t + 1, 4 + w), 1'b0, REG_STATUS, '0, '0);
+        read_reg(REG_STATUS);
+        c = xing_cycle(t + 1, 9 + ((w == 0) ? 0 : WORD1_BEAT));
+        access_at(c + offset, 1'b1, REG_PAR_CNT, '0, '1);
+        wait_cycles(20);
+        drain(2000);
+        if (last_par_cycle != c) error($sformatf("parity error counted in cycle %0d, not %0d",
+                                                 last_par_cycle, c));
+        if (par_cnt != offset + 1) error($sformatf("model gives L1_PAR_CNT %0d", par_cnt));
+        check_errors($sformatf("L1_PAR_CNT write at offset %0d from the counting cycle of word %0d",
+                               offset, w));
+        write_reg(REG_STICKY, 32'h0000_0008, '1);
+        timed_cases++;
+      end
+    end
+
+    // MACRO UPSETS READ BY A LATER L1A
+    for (int k = 0; k < CODEWORDS; k++) begin
+      int w;
+      int c;
+      w = (k == CODEWORDS - 1) ? 1 : 0;
+      c = (k == 1 && COLS == 2) ? 1 : 0;
+      upset_read((w == 0) ? flip(c, $urandom_range(255)) : '0,
+                 (w == 1) ? flip(c, $urandom_range(255)) : '0, "single upset");
+      upset_read((w == 0) ? flip(c, 3) | flip(c, 200) : '0,
+                 (w == 1) ? flip(c, 17) | flip(c, 250) : '0, "double upset");
+    end
+    upset_read(flip(0, $urandom_range(255)), flip(0, 5) | flip(0, 6), "upsets in both words");
+    if (COLS == 2) begin
+      upset_read(flip(0, 7) | flip(1, 9), '0, "single upsets in both columns of word 0");
+      upset_read(flip(0, 7) | flip(0, 90) | flip(1, 255), '0,
+                 "double upset in column 0 and single in column 1");
+      upset_read(flip(1, 100) | flip(1, 101) | flip(0, 12), '0,
+                 "single upset in column 0 and double in column 1");
+      upset_read('0, flip(1, 0) | flip(1, 77) | flip(1, 255), "upsets in word 1 column 1");
+    end
+
+    // MACRO UPSETS NEVER READ
+    // The record is rewritten before any window reaches it.
+    begin
+      int n;
+      n = cur_xing() - 6;
+      upset(n, 0, flip(0, 1));
+      upset(n, 1, flip(0, 2) | flip(0, 3));
+      upsets_unread++;
+      segment(1, 2, 7, 500, 1'b0, 1000, 0, 0, 0, 150);
+      if (upset_rec.exists(2 * n)) error("unread upset was not overwritten");
+    end
+
+    // COUNTER SATURATION
+    // Every record word written gets an upset, corrected in word 0 and
+    // uncorrectable in word 1, until both counters have passed 65535.
+    write_reg(REG_ECC_CNT, '0, '1);
+    raw_corr = 0;
+    raw_unc = 0;
+    write_cfg(8, 3, 7, 1'b1);
+    soak_from = cur_xing() + 1;
+    soak_to = 32'h4000_0000;
+    ready_permille = 1000;
+    l1a_every = 1'b1;
+    quiet = 1'b0;
+    while (raw_corr < 65600 || raw_unc < 65600) traffic(50 * XING);
+    quiet = 1'b1;
+    l1a_every = 1'b0;
+    soak_to = cur_xing();
+    drain(20000);
+    check_errors("saturated counters");
+    if (ecc_cnt_word() != 32'hFFFF_FFFF) error("model did not saturate");
+    write_reg(REG_ECC_CNT, '0, 32'h0100_0000);
+    write_reg(REG_STICKY, 32'h0000_000E, '1);
+    check_errors("cleared after saturation");
+    wait_cycles(140 * XING);
+    check_status();
+
     // RESET IN MID-READOUT
+    // The first reset comes with both flips pending and every error register
+    // set. After the second the first access arms a flip, and after the
+    // third it reads L1_ECC_CNT.
     for (int r = 0; r < 3; r++) begin
+      if (r == 0) begin
+        int t;
+        write_cfg(10, 1, 7, 1'b1);
+        arm(inj_value(0, 0, 9, 0, 1'b0), 2'b11);
+        fire(t);
+        settle(t, 1);
+        drain(2000);
+        if (ecc_cnt_word() == 0 || par_cnt == 0 || sticky_err == 0) begin
+          error("nothing set before reset");
+        end
+        check_errors("before reset");
+      end
       ready_permille = 200;
       l1a_every = 1'b1;
       quiet = 1'b0;
       wait_cycles(XING * 20 + $urandom_range(30));
+      if (r == 0) begin
+        quiet = 1'b1;
+        wait_cycles(2 * XING);
+        arm(inj_value(1, 0, 30, 31, 1'b1), 2'b11);
+        read_reg(REG_STATUS);
+        if (!inj_pend || !par_pend || stored == 0) error("reset case not set up");
+        wait_cycles($urandom_range(20));
+      end
       @(negedge clk);
       #10;
       rst_n = 1'b0;
@@ -871,6 +1804,11 @@ module tb_smp_l1 #(
       #10;
       rst_n = 1'b1;
       first_after_reset = 1'b1;  // L1A in the first cycle, ignored
+      if (r == 1) begin
+        reg_access(1'b1, REG_INJ, inj_value(0, 0, 21, 0, 1'b0), '1, rdata, refused);
+        if (refused) error("L1_INJ write after reset refused");
+      end
+      if (r == 2) check_reg(REG_ECC_CNT, 32'd0, "L1_ECC_CNT read after reset");
       reg_access(1'b1, REG_CFG, 32'h0000_3205, '1, rdata, refused);
       if (refused) error("L1_CFG write after reset refused");
       cfg_latency = 5;
@@ -878,9 +1816,14 @@ module tb_smp_l1 #(
       cfg_thr = 3;
       check_reg(REG_CFG, 32'h0000_3205, "L1_CFG after reset");
       check_reg(REG_EVCNT, 32'd0, "L1_EVCNT after reset");
+      check_reg(REG_STATUS, 32'h0000_0010, "L1_STATUS after reset");
+      check_reg(REG_INJ, inj_reg, "L1_INJ after reset");
+      check_errors("after reset");
+      if (r == 1) write_reg(REG_CMD, 32'd1, '1);
       if (ro_tvalid) error("ro_tvalid after reset without an event");
       start_timing();
       segment(2, 5, 3, 500, 1'b0, 700, 10, 200, 0, 160);
+      if (r == 1 && inj_pend) error("flip armed after reset was never taken");
     end
 
     finish();
