@@ -990,11 +990,11 @@ Stimulus and monitors
   out of reset. It follows the stored events from the sampled L1As, takes the
   window and latency of each event from its header, and requires
   ``ro_tvalid`` in cycle ``c`` when the event holding the next beat was copied
-  by cycle ``c - 2``, unless ``c - 2`` is a copy cycle and the next beat is a
-  record beat of a written record. A header offered earlier than two cycles
-  after its event is copied fails as well. The monitor prints the beats per
-  cycle of each window over events sent with ``ro_tready`` high from header
-  to last beat.
+  by cycle ``c - 2``, unless ``c - 2`` is a copy cycle of a written record and
+  the next beat is a record beat of a written record. A header offered
+  earlier than two cycles after its event is copied fails as well. The
+  monitor prints the beats per cycle of each window over events sent with
+  ``ro_tready`` high from header to last beat.
 - The driver sends no L1A between the BCR that starts the timing unit and the
   first strobe. The specification says such an L1A is ignored, and the model
   counts one as ignored.
@@ -1168,6 +1168,250 @@ edge that ends its first access cycle. Still open:
   every link clock over that stretch to keep its run short, so the records
   of those crossings are empty and not compared, and the links realign on
   their own before the release.
+
+Error protection
+~~~~~~~~~~~~~~~~
+
+The SEC-DED code of the pipeline memory and the parity of the derandomizer
+are checked at the top level against the same readout model, extended from
+the Record layout, Error protection, Error reports and Error injection
+sections. The RTL bodies of ``smp_l1`` and the code units were not read for
+it. The instance path of the pipeline macro was confirmed by elaborating the
+testbench.
+
+We flip bits in two ways:
+
+- Through the registers. A test writes ``L1_INJ`` and ``L1_CMD`` and polls
+  ``L1_STATUS`` until the flip is taken. The model arms the flip from the
+  logged writes and gives it to the first read (or derandomizer write) of its
+  word after the completing cycle, skipping unwritten records and refused
+  L1As.
+- In the macro model. ``tb_smp_top`` flips bit ``b`` of column ``c`` at
+  address ``{n mod 128, word}`` of the pipeline macro model at the falling
+  edge of a cycle that the test chooses, and writes the flip to
+  ``upset.log`` (``upset <cycle> <address> <column> <bit>``). The model
+  applies an upset to every copy read of that address after the record was
+  written and up to the next write of it.
+
+The model holds its own encoder and decoder, written from the code tables of
+the specification, and its own map from the TX words to the record words,
+columns and beats. For each codeword read it flips the column bits of the
+armed flip and of the upsets, decodes, and rebuilds the record beats through
+the candidate-field rule (a candidate with pt 0 is sent as zero). A single
+flip must therefore leave the beats equal to the clean record, and a double
+flip must send the flipped data bits. The outcome of a read sets header bits
+50 and 51 of its event and is counted in the counting cycle that the
+specification gives, with saturation at 65,535, the clear and W1C rules of
+Requests that meet and the higher column in ``L1_ECC_ADDR`` when both
+codewords of a large word 0 fail. A parity error is counted between the
+derandomizer write of its word and the transfer of the beat that reads it,
+so reads of ``L1_PAR_CNT`` and of the ``PARITY`` flag accept any value in that
+span. ``L1_INJ`` writes are checked against the refusal rules, with either
+answer accepted when a flip is taken within two cycles of the write. Reads
+of ``L1_ECC_CNT``, ``L1_PAR_CNT``, ``L1_ECC_ADDR``, ``L1_INJ``, ``L1_CMD``,
+``L1_STATUS`` bits 6 and 7, ``L1_STICKY`` and ``IRQ_STATUS`` bits 8 to 10
+follow the same four-cycle rule as the other level-1 reads. The testbench
+checks ``irq`` against each ``IRQ_STATUS`` read with bits 8 to 10 unmasked.
+
+The encoder and decoder are checked by ``test-top-model`` against a second
+form built from the parity-check matrix with NumPy: every single flip of a
+random codeword is corrected, and all 32,640 double flips are detected and
+passed as read. The record map is checked in both builds against
+``record_beats`` on random records, and three synthetic runs check an
+injected single flip, an injected double flip and an upset read by two
+overlapping windows, with faults that the model must catch.
+
+The error protection tests are selected with ``+l1_ecc=<name>`` on the
+``l1`` test of the shared testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+     - Review items
+   * - ``test-top-l1-ecc-inj``
+     - window 1, latency 24, an L1A in 46% of crossings and ``ro_tready`` held
+       high. Every column bit 0 to 255 of word 0 and word 1 as a single flip,
+       ten double flips per codeword (data and data, data and check bit,
+       check and check, check bit and ``P``, data bit and ``P``), three
+       parity flips per column, 24 commands completing 0 to 11 cycles into
+       the crossing of a window-3 copy, one command with ``INJ`` and ``PAR``.
+       Then a
+       command repeated before its copy, an ``L1_INJ`` write refused while
+       pending, the value rules of ``L1_INJ``, partial strobes, counter
+       clears with and without strobes, W1C of the three flags and ``irq``
+       low at the end
+     - DR-17
+   * - ``test-top-l1-ecc-inj-large``
+     - the same on the large build, with word 0 columns 0 and 1 and word 1
+       column 0
+     - DR-17
+   * - ``test-top-l1-ecc-upset``
+     - macro upsets: 34 records upset four crossings after their crossing and
+       read by an L1A 26 crossings later (every fifth with two flips in one
+       codeword), 24 records with three upset bits in one codeword, whose
+       decoding by the table of the code shows the bit positions of the code,
+       20 records upset and never read, one record read by three
+       overlapping windows (four times), 30 crossings of upsets and L1As
+       against a stream held low (refused L1As copy nothing), and 22 rounds
+       with an ``L1_ECC_CNT`` clear or a W1C of ``CORRECTED`` placed 0 to 10
+       cycles into the crossing of the count
+     - none
+   * - ``test-top-l1-ecc-reset``
+     - ``rst_sys_n`` with ``INJ`` and ``PAR`` armed, once with the trigger quiet
+       and once in traffic with an L1A in every crossing. An ``L1_INJ`` read
+       and an L1A in the first cycle after the release, then ``L1_STATUS``,
+       the counters, ``L1_ECC_ADDR``, ``L1_STICKY`` and ``IRQ_STATUS``, and
+       traffic after the links are restored, where no flip may appear
+     - none
+   * - ``test-top-l1-ecc-sat``
+     - window 3 and an L1A in every crossing, one upset in each word of every
+       record, link clocks stopped, until ``L1_ECC_CNT.CORRECTED`` has read
+       65,535 for 60 crossings. Then ``L1_STICKY`` and ``IRQ_STATUS``, a clear
+       at saturation and counting from zero again
+     - none
+   * - ``l1-ecc-sat-both`` (not in CI)
+     - the same with a double upset in word 1, until both counters saturate
+     - none
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counted when
+     - Required by
+   * - ``ecc_every_single_bit_word<w>_col<c>``
+     - all 256 column bits of that codeword were taken as a single injected
+       flip and corrected
+     - ``test-top-l1-ecc-inj``, ``test-top-l1-ecc-inj-large``
+   * - ``ecc_injected_corrected``, ``ecc_injected_uncorrectable``
+     - a codeword read with an injected single or double flip
+     - ``test-top-l1-ecc-inj``, ``test-top-l1-ecc-inj-large``,
+       ``test-top-l1-ecc-reset``
+   * - ``ecc_parity_flipped``, ``read_par_cnt_nonzero``
+     - a derandomizer word written with its parity flipped, a checked
+       ``L1_PAR_CNT`` read above zero
+     - ``test-top-l1-ecc-inj``, ``test-top-l1-ecc-inj-large``
+   * - ``header_corrected``, ``header_uncorrectable``
+     - an event with header bit 50 or 51
+     - ``test-top-l1-ecc-inj``, ``test-top-l1-ecc-inj-large``,
+       ``test-top-l1-ecc-upset``
+   * - ``ecc_record_compared``
+     - a record read with flips compared with the model
+     - ``test-top-l1-ecc-inj``, ``test-top-l1-ecc-inj-large``,
+       ``test-top-l1-ecc-upset``
+   * - ``ecc_flip_taken_mid_copy``
+     - an injected flip armed during a copy and taken by a later record of
+       the same window
+     - ``test-top-l1-ecc-inj``, ``test-top-l1-ecc-inj-large``
+   * - ``l1_inj_written``, ``l1_inj_refused``, ``l1_inj_refused_pending``
+     - an accepted ``L1_INJ`` write, one refused for its value, one refused
+       only because a flip was pending
+     - ``test-top-l1-ecc-inj``, ``test-top-l1-ecc-inj-large``
+   * - ``read_irq_l1_ecc``
+     - a checked ``IRQ_STATUS`` read with bit 8, 9 or 10 set
+     - ``test-top-l1-ecc-inj``, ``test-top-l1-ecc-inj-large``,
+       ``test-top-l1-ecc-upset``
+   * - ``ecc_upset_corrected``, ``ecc_upset_uncorrectable``
+     - a codeword read with one or two upset bits
+     - ``test-top-l1-ecc-upset``
+   * - ``ecc_three_flips``
+     - a codeword read with three flipped bits
+     - ``test-top-l1-ecc-upset``
+   * - ``ecc_upset_read_again``
+     - an upset record word read by a second copy
+     - ``test-top-l1-ecc-upset``, ``test-top-l1-ecc-sat``
+   * - ``ecc_upset_not_read``
+     - an upset overwritten before any copy read it
+     - ``test-top-l1-ecc-upset``
+   * - ``ecc_cnt_clear_meets_count``, ``ecc_w1c_meets_count``
+     - an ``L1_ECC_CNT`` clear completing in a counting cycle, a W1C of
+       ``CORRECTED`` completing in or one cycle after a counting cycle
+     - ``test-top-l1-ecc-upset``
+   * - ``ecc_pending_dropped_by_reset``
+     - an epoch that ends in reset with a flip pending
+     - ``test-top-l1-ecc-reset``
+   * - ``ecc_corrected_saturated``, ``read_ecc_corrected_max``,
+       ``ecc_cnt_cleared_at_max``
+     - a corrected error counted at 65,535, a checked read of 65,535, a clear
+       at saturation
+     - ``test-top-l1-ecc-sat``
+
+The figures below come from the targets run one at a time on this tree,
+each on its fixed seed, and not from a ``make ci`` run. Every level-1 target
+of the table in Results was run on the same tree with the new copy cycles
+and header flags, and passed. ``test-top-l1-rate`` printed 0.875, 0.857 and
+0.851 beats per cycle for windows 1, 2 and 3, lowest event 0.463, a beat in
+each of the 10,051 cycles in which one was due and 1,643 record beats held
+by copy cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Checked
+   * - ``test-top-model``
+     - pass
+     - synthetic runs, every single and double flip of one codeword
+   * - ``test-top-l1-ecc-inj``
+     - pass
+     - 2,279 crossings, 898 events, 538 corrected and 20 uncorrectable
+       codeword reads, all 256 bits of both codewords, 7 parity errors,
+       simulation 12.8 s
+   * - ``test-top-l1-ecc-inj-large``
+     - pass
+     - 3,160 crossings, 1,327 events, 794 corrected and 30 uncorrectable
+       codeword reads, all 256 bits of the three codewords, 10 parity
+       errors, simulation 147 s
+   * - ``test-top-l1-ecc-upset``
+     - pass
+     - 1,004 crossings, 145 events, 29 L1As refused, 219 upsets, 91 upset
+       codeword reads (85 corrected, 6 uncorrectable, 21 with three flips),
+       10 second reads of one upset word, 90 upsets never read,
+       simulation 6.9 s
+   * - ``test-top-l1-ecc-reset``
+     - pass
+     - 522 crossings, two resets with flips pending, 42 events, simulation
+       5.6 s
+   * - ``test-top-l1-ecc-sat``
+     - pass
+     - 38,200 crossings, 11,104 events, 26,227 L1As refused, 66,587
+       corrected codeword reads, 1,041 of them counted at 65,535, 60 reads of
+       65,535, simulation 49 s and model 55 s
+   * - ``l1-ecc-sat-both``
+     - pass
+     - 75,200 crossings, 22,105 events, 66,297 corrected and 66,294
+       uncorrectable codeword reads, both counters read 65,535 for 60
+       crossings, simulation 100 s and model about 3 minutes
+
+Open points of error protection:
+
+- A parity error is judged over a span of cycles, because its memory read
+  is not visible at the ports. A parity count one cycle early or late passes.
+- Parity is not saturated in any run. One parity error needs one
+  ``L1_CMD`` and the derandomizer memory model is not flipped from the
+  testbench, so 65,535 of them would take about 130,000 crossings.
+- The five new CI targets take about five minutes of simulation and model
+  time, most of it in ``test-top-l1-ecc-inj-large`` (147 s of simulation)
+  and ``test-top-l1-ecc-sat`` (49 s and 55 s). This adds to a test step that
+  already misses its ten-minute aim.
+- ``test-top-l1-ecc-sat`` saturates the corrected count only. Both counters
+  are saturated by ``l1-ecc-sat-both``, which runs about twice as long and is
+  kept out of CI.
+- The tests are selected by a plusarg on the ``l1`` test because the
+  dispatcher in ``dv/top/smp_tb_tests.svh`` has no entries for them.
+- Register reads are judged with the four-cycle ``READ_SPAN`` of the other
+  level-1 reads, so a counting cycle one to three cycles off the
+  specification passes as long as the header and the beats are right.
+- The sweep of clears around a counting cycle hits the completing cycle of
+  the count once each for ``L1_ECC_CNT`` and ``L1_STICKY``. A clear whose
+  first access cycle is the counting cycle is modelled but not required as a
+  cover point.
+- Macro upsets and three-flip reads run on the small build only. The large
+  build gets the register injections, which reach word 0 column 1 with
+  single and double flips.
 
 Results
 -------

@@ -1,12 +1,14 @@
 """Level-1 pipeline and readout of the reference model, from doc/interface.rst."""
 
 import bisect
+import heapq
 import os
 from collections import defaultdict
 
 import numpy as np
 
 from smp_model import CYC_PER_XING, TX_WORDS, sys_edge_fs, tx_frames
+from smp_regs import inj_refused
 
 # REGISTERS
 REG_IRQ_STATUS = 0x0038
@@ -15,7 +17,15 @@ REG_L1_STATUS = 0x3004
 REG_L1_EVCNT = 0x3008
 REG_L1_OVF = 0x300C
 REG_L1_STICKY = 0x3010
-L1_REGISTERS = {REG_L1_CFG, REG_L1_STATUS, REG_L1_EVCNT, REG_L1_OVF, REG_L1_STICKY}
+REG_L1_ECC_CNT = 0x3014
+REG_L1_PAR_CNT = 0x3018
+REG_L1_ECC_ADDR = 0x301C
+REG_L1_INJ = 0x3020
+REG_L1_CMD = 0x3024
+L1_REGISTERS = {REG_L1_CFG, REG_L1_STATUS, REG_L1_EVCNT, REG_L1_OVF, REG_L1_STICKY, REG_L1_ECC_CNT,
+                REG_L1_PAR_CNT, REG_L1_ECC_ADDR, REG_L1_INJ, REG_L1_CMD}
+L1_INJ_MASK = 0x0007FFFF  # BIT, BIT2, COL, WORD, DOUBLE
+IRQ_L1_BITS = 0x780
 L1_CFG_RESET = 0x00006164
 L1_CFG_MASK = 0x0000737F
 
@@ -25,7 +35,7 @@ FILLED_CROSSING = 130
 EVENT_MASK = 0xFFFFFF
 OVF_MAX = 0xFFFF
 HEADER_FIELDS = (("event", 0, 24), ("bc", 24, 12), ("window", 36, 2), ("latency", 40, 7),
-                 ("lost", 48, 1), ("unwritten", 49, 1))
+                 ("lost", 48, 1), ("unwritten", 49, 1), ("corrected", 50, 1), ("uncorrectable", 51, 1))
 HEADER_USED = sum(((1 << width) - 1) << low for _, low, width in HEADER_FIELDS)
 # A register read samples its state somewhere between its setup phase and its last access
 # cycle, which the specification does not pin down, so these cycles before the logged edge
@@ -59,9 +69,9 @@ def cfg_legal(value):
     return 1 <= window <= 3 and window + 1 <= latency and 1 <= threshold <= 7
 
 
-def header_word(event, bc, window, latency, lost, unwritten):
+def header_word(event, bc, window, latency, lost, unwritten, corrected=False, uncorrectable=False):
     return ((event & EVENT_MASK) | ((bc & 0xFFF) << 24) | (window << 36) | (latency << 40)
-            | (int(lost) << 48) | (int(unwritten) << 49))
+            | (int(lost) << 48) | (int(unwritten) << 49) | (int(corrected) << 50) | (int(uncorrectable) << 51))
 
 
 def record_beats(build, tx0, tx1):
@@ -73,6 +83,169 @@ def record_beats(build, tx0, tx1):
 
 def beats_per_record(build):
     return 11 if build.nl > 64 else 10
+
+
+# SEC-DED CODE
+DATA_W = 247
+CHECK_W = 8
+COL_W = 256
+CHECK_LSB = DATA_W
+PARITY_BIT = COL_W - 1
+DATA_MASK = (1 << DATA_W) - 1
+CNT_MAX = 0xFFFF
+CLEAN, CORRECTED, UNCORRECTABLE = 0, 1, 2
+
+# data bit j sits at the j-th codeword position that is not a power of two
+POSITIONS = [p for p in range(1, DATA_W + CHECK_W + 1) if p & (p - 1)]
+POSITION_BIT = {p: j for j, p in enumerate(POSITIONS)}
+assert len(POSITIONS) == DATA_W
+
+# XOR of the positions of the set data bits, by byte of the data
+_SYNDROME_TABLE = []
+for _byte in range((DATA_W + 7) // 8):
+    _row = []
+    for _value in range(256):
+        acc = 0
+        for _b in range(8):
+            j = 8 * _byte + _b
+            if j < DATA_W and (_value >> _b) & 1:
+                acc ^= POSITIONS[j]
+        _row.append(acc)
+    _SYNDROME_TABLE.append(_row)
+
+
+def data_syndrome(data):
+    acc = 0
+    for row in _SYNDROME_TABLE:
+        acc ^= row[data & 0xFF]
+        data >>= 8
+    return acc
+
+
+def secded_encode(data):
+    """Column of 256 bits: data 246:0, h 254:247, P 255."""
+    data &= DATA_MASK
+    column = data | (data_syndrome(data) << CHECK_LSB)
+    return column | ((column.bit_count() & 1) << PARITY_BIT)
+
+
+def secded_decode(column):
+    """Data as passed on and the outcome of one codeword read."""
+    data = column & DATA_MASK
+    syndrome = ((column >> CHECK_LSB) & 0xFF) ^ data_syndrome(data)
+    overall = column.bit_count() & 1
+    if not overall:
+        return data, (CLEAN if syndrome == 0 else UNCORRECTABLE)
+    if syndrome == 0 or not syndrome & (syndrome - 1):
+        return data, CORRECTED
+    if syndrome not in POSITION_BIT:
+        return data, UNCORRECTABLE
+    return data ^ (1 << POSITION_BIT[syndrome]), CORRECTED
+
+
+def flip_mask(bits):
+    mask = 0
+    for bit in bits:
+        mask ^= 1 << bit
+    return mask
+
+
+# RECORD LAYOUT IN THE PIPELINE MEMORY
+class RecordLayout:
+    """Record words, codeword columns and record beats of one build."""
+
+    def __init__(self, build):
+        self.build = build
+        self.large = build.nl > 64
+        ncand = build.ncand
+        self.idx_w = 9 if ncand > 256 else 8 if ncand > 128 else 7 if ncand > 64 else 6 if ncand > 32 else 5
+        self.rec_w = 16 + self.idx_w
+        self.pairs0 = 8 if self.large else 4
+        self.pair_w = 2 * self.rec_w
+        self.mult_lsb = self.pair_w * self.pairs0
+        self.map_lsb = self.pair_w * (8 - self.pairs0)
+        self.word_bits = (self.mult_lsb + 45 + 12, self.map_lsb + build.nl)
+        # codeword columns of each record word, large word 1 column 1 holds no data
+        self.columns = tuple(tuple(range((bits + DATA_W - 1) // DATA_W)) for bits in self.word_bits)
+        # first record beat of each word, where its parity is checked
+        self.first_beat = (0, 9 if self.large else self.pairs0)
+
+    def cand_record(self, field):
+        pt = (field >> 8) & 0xF
+        if pt == 0:
+            return 0
+        index = (field >> 16) & 0x1FF
+        return ((field & 0xFF) | (((field >> 12) & 0xF) << 8)
+                | ((~index & ((1 << self.idx_w) - 1)) << 12) | (pt << (12 + self.idx_w)))
+
+    def cand_field(self, record):
+        """TX0 field of a stored candidate record, zero unless its pt is nonzero."""
+        pt = (record >> (12 + self.idx_w)) & 0xF
+        if pt == 0:
+            return 0
+        index = ~(record >> 12) & ((1 << self.idx_w) - 1)
+        return (record & 0xFF) | (pt << 8) | (((record >> 8) & 0xF) << 12) | (index << 16)
+
+    def pair_bits(self, tx_word):
+        return self.cand_record(tx_word & 0xFFFFFFFF) | (self.cand_record(tx_word >> 32) << self.rec_w)
+
+    def pair_word(self, bits):
+        mask = (1 << self.rec_w) - 1
+        return self.cand_field(bits & mask) | (self.cand_field((bits >> self.rec_w) & mask) << 32)
+
+    def words_of(self, tx0, tx1):
+        """Record words 0 and 1 of a crossing from its TX frames."""
+        word0 = 0
+        word1 = 0
+        for pair in range(8):
+            bits = self.pair_bits(tx0[pair])
+            if pair < self.pairs0:
+                word0 |= bits << (self.pair_w * pair)
+            else:
+                word1 |= bits << (self.pair_w * (pair - self.pairs0))
+        word0 |= (tx1[0] & ((1 << 45) - 1)) << self.mult_lsb
+        word0 |= ((tx1[0] >> 52) & 0xFFF) << (self.mult_lsb + 45)
+        link_map = (tx1[1] | (tx1[2] << 64)) & ((1 << self.build.nl) - 1)
+        word1 |= link_map << self.map_lsb
+        return word0, word1
+
+    def beats_of(self, word0, word1):
+        pair_mask = (1 << self.pair_w) - 1
+        beats = []
+        for pair in range(8):
+            if pair < self.pairs0:
+                bits = (word0 >> (self.pair_w * pair)) & pair_mask
+            else:
+                bits = (word1 >> (self.pair_w * (pair - self.pairs0))) & pair_mask
+            beats.append(self.pair_word(bits))
+        mult = (word0 >> self.mult_lsb) & ((1 << 45) - 1)
+        bcid = (word0 >> (self.mult_lsb + 45)) & 0xFFF
+        beats.append(mult | (bcid << 52))
+        link_map = (word1 >> self.map_lsb) & ((1 << self.build.nl) - 1)
+        beats.append(link_map & (2**64 - 1))
+        if self.large:
+            beats.append(link_map >> 64)
+        return beats
+
+    @staticmethod
+    def column_data(col, value):
+        return (value >> (DATA_W * col)) & DATA_MASK
+
+    def read_word(self, word, value, flips):
+        """Word as passed on by the decoder and the outcome of each of its codewords.
+
+        flips: {col: column bits flipped ahead of the decoder}."""
+        out = value
+        outcomes = {}
+        for col in self.columns[word]:
+            bits = flips.get(col)
+            if not bits:
+                outcomes[col] = CLEAN
+                continue
+            data = self.column_data(col, value)
+            decoded, outcomes[col] = secded_decode(secded_encode(data) ^ flip_mask(bits))
+            out ^= (data ^ decoded) << (DATA_W * col)
+        return out, outcomes
 
 
 # READOUT LOG
@@ -131,7 +304,7 @@ class Epoch:
 
 class Event:
     __slots__ = ("cycle", "crossing", "number", "latency", "window", "lost", "unwritten", "beats",
-                 "known", "first", "last", "header")
+                 "known", "first", "last", "header", "corrected", "uncorrectable", "flips")
 
     def __init__(self, cycle, crossing, number, latency, window, lost):
         self.cycle = cycle
@@ -146,6 +319,294 @@ class Event:
         self.first = None
         self.last = None
         self.header = None
+        self.corrected = False
+        self.uncorrectable = False
+        self.flips = {}  # (record, word) -> {col: column bits flipped ahead of the decoder}
+
+
+# ERROR PROTECTION TIMELINE
+# Record k, word w of the window of an L1A in crossing t is read from the pipeline memory in
+# cycle READ_CYCLE + 2k + w of crossing t + 1, written to the derandomizer data memory
+# DR_DELAY cycles later and counted in the cycle after that write.
+READ_CYCLE = 2
+DR_DELAY = 2
+COUNT_DELAY = 1
+# record n, word w is written to the pipeline memory in cycle 9 + w of crossing n + 2
+WRITE_CYCLE = 9
+PIPE_WORDS = 128
+
+
+class EccState:
+    __slots__ = ("corrected", "uncorrectable", "addr", "sticky_corrected", "sticky_uncorrectable",
+                 "inj_pend", "par_pend", "inj")
+
+    def __init__(self):
+        self.corrected = 0
+        self.uncorrectable = 0
+        self.addr = 0
+        self.sticky_corrected = False
+        self.sticky_uncorrectable = False
+        self.inj_pend = None  # (bits, col, word) of an armed flip
+        self.par_pend = None  # (col, word) of an armed parity flip
+        self.inj = 0
+
+    def copy(self):
+        other = EccState()
+        for name in self.__slots__:
+            setattr(other, name, getattr(self, name))
+        return other
+
+
+def inj_flip(value):
+    bits = {value & 0xFF}
+    if (value >> 18) & 1:
+        bits.add((value >> 8) & 0xFF)
+    return frozenset(bits), (value >> 16) & 1, (value >> 17) & 1
+
+
+class EccEpoch:
+    """Armed flips, macro upsets, counters, flags and the last-error address of one epoch."""
+
+    def __init__(self, model, epoch, events, beats):
+        self.model = model
+        self.build = model.build
+        self.layout = model.layout
+        self.epoch = epoch
+        self.events = events
+        self.beats = beats
+        self.changes = []  # (first cycle, EccState)
+        self.parity = []  # (earliest, latest or None) cycles of the count of one parity error
+        self.par_clears = []
+        self.par_w1c = []
+        self.upset_reads = {}
+        self.starts = []
+        self.counted = (None, 0, 0)  # counting cycle and errors of the last count
+        self.armed_at = None  # completing cycle of the last INJ command
+        self.set_cycle = {CORRECTED: None, UNCORRECTABLE: None}
+
+    def crossing_cycle(self, crossing, cycle):
+        return self.epoch.first_strobe + CYC_PER_XING * crossing + cycle
+
+    def upset_bits(self, crossing, word, col, read):
+        """Column bits flipped in the macro after the record was written and by the read."""
+        written = self.crossing_cycle(crossing + 2, WRITE_CYCLE + word)
+        addr = 2 * (crossing % PIPE_WORDS) + word
+        bits = set()
+        cycles, entries = self.model.upset_index.get((addr, col), ((), ()))
+        for pos in range(bisect.bisect_right(cycles, written), bisect.bisect_right(cycles, read)):
+            bits ^= {entries[pos][3]}
+            self.model.upsets_read.add(entries[pos])
+        return bits
+
+    def run(self):
+        model = self.model
+        epoch = self.epoch
+        if epoch.first_strobe is None:
+            self.changes.append((epoch.release, EccState()))
+            self.starts.append(epoch.release)
+            return self
+        queue = []
+        seq = 0
+
+        def push(cycle, priority, kind, payload):
+            nonlocal seq
+            heapq.heappush(queue, (cycle, priority, seq, kind, payload))
+            seq += 1
+
+        for event in self.events:
+            for k in range(event.window):
+                crossing = event.crossing - event.latency + k
+                if crossing < 0:
+                    continue
+                for word in (0, 1):
+                    read = self.crossing_cycle(event.crossing + 1, READ_CYCLE + 2 * k + word)
+                    if read < epoch.stop:
+                        push(read, 0, "read", (event, k, word, crossing))
+        for edge, write, addr, data, strb, slverr in model.apb:
+            cycle = edge - 1
+            if not write or not epoch.release <= cycle < epoch.stop:
+                continue
+            word = addr & 0xFFFC
+            if word == REG_L1_INJ:
+                push(cycle, 1, "inj", (edge, data, strb, slverr))
+            elif word == REG_L1_CMD and strb & 1:
+                push(cycle, 1, "cmd", data)
+            elif word == REG_L1_STICKY and strb & 1:
+                push(cycle, 1, "w1c", data)
+            elif word == REG_L1_ECC_CNT and strb:
+                push(cycle, 3, "clear", None)
+            elif word == REG_L1_PAR_CNT and strb:
+                self.par_clears.append(cycle)
+
+        state = EccState()
+        self.changes.append((epoch.release, state.copy()))
+        self.starts.append(epoch.release)
+        while queue:
+            cycle, _, _, kind, payload = heapq.heappop(queue)
+            if cycle >= epoch.stop:
+                continue
+            if kind == "read":
+                self.read(state, cycle, push, *payload)
+            elif kind == "drwrite":
+                self.dr_write(state, cycle, *payload)
+            elif kind == "count":
+                self.count(state, cycle, *payload)
+            elif kind == "inj":
+                self.inj_write(state, cycle, *payload)
+            elif kind == "cmd":
+                if payload & 1:
+                    state.inj_pend = inj_flip(state.inj)
+                    self.armed_at = cycle
+                    model.cover["ecc_inj_armed"] += 1
+                if payload & 2:
+                    _, col, word = inj_flip(state.inj)
+                    state.par_pend = (col, word)
+                    model.cover["ecc_par_armed"] += 1
+            elif kind == "w1c":
+                # an error counted in the first access cycle keeps its flag set
+                if payload & 2 and self.set_cycle[CORRECTED] in (cycle, cycle - 1):
+                    model.cover["ecc_w1c_meets_count"] += 1
+                if payload & 2 and self.set_cycle[CORRECTED] != cycle - 1:
+                    state.sticky_corrected = False
+                if payload & 4 and self.set_cycle[UNCORRECTABLE] != cycle - 1:
+                    state.sticky_uncorrectable = False
+                if payload & 8:
+                    self.par_w1c.append(cycle)
+            elif kind == "clear":
+                if state.corrected == CNT_MAX or state.uncorrectable == CNT_MAX:
+                    model.cover["ecc_cnt_cleared_at_max"] += 1
+                if self.counted[0] == cycle:
+                    model.cover["ecc_cnt_clear_meets_count"] += 1
+                # errors counted in the first access cycle are counted after the clear
+                kept = self.counted if self.counted[0] == cycle - 1 else (None, 0, 0)
+                state.corrected = kept[1]
+                state.uncorrectable = kept[2]
+            self.changes.append((cycle + 1, state.copy()))
+            self.starts.append(cycle + 1)
+        if epoch.cut and (state.inj_pend is not None or state.par_pend is not None):
+            model.cover["ecc_pending_dropped_by_reset"] += 1
+        return self
+
+    def read(self, state, cycle, push, event, k, word, crossing):
+        model = self.model
+        flips = {}
+        injected = False
+        if state.inj_pend is not None and state.inj_pend[2] == word:
+            bits, col, _ = state.inj_pend
+            flips[col] = set(bits)
+            state.inj_pend = None
+            injected = True
+            first_read = self.crossing_cycle(event.crossing + 1, READ_CYCLE)
+            if k > 0 and self.armed_at >= first_read:
+                model.cover["ecc_flip_taken_mid_copy"] += 1
+        upset = False
+        for col in self.layout.columns[word]:
+            bits = self.upset_bits(crossing, word, col, cycle)
+            if bits:
+                flips[col] = flips.get(col, set()) ^ bits
+                upset = True
+        if flips:
+            event.flips[(k, word)] = flips
+            if any(len(bits) >= 3 for bits in flips.values()):
+                model.cover["ecc_three_flips"] += 1
+        _, outcomes = self.layout.read_word(word, 0, flips)
+        errors = []
+        for col, outcome in sorted(outcomes.items()):
+            if outcome == CLEAN:
+                continue
+            errors.append((col, outcome))
+            kind = "corrected" if outcome == CORRECTED else "uncorrectable"
+            if outcome == CORRECTED:
+                event.corrected = True
+            else:
+                event.uncorrectable = True
+            model.cover[f"ecc_{kind}"] += 1
+            model.cover[f"ecc_{kind}_word{word}_col{col}"] += 1
+            if injected:
+                model.cover[f"ecc_injected_{kind}"] += 1
+                if outcome == CORRECTED and not upset and len(flips[col]) == 1:
+                    model.single_bits[(word, col)] |= flips[col]
+            if upset:
+                model.cover[f"ecc_upset_{kind}"] += 1
+        if injected and not errors:
+            model.cover["ecc_injected_cancelled"] += 1
+        if upset:
+            model.cover["ecc_upset_read"] += 1
+            key = (crossing, word)
+            self.upset_reads[key] = self.upset_reads.get(key, 0) + 1
+            if self.upset_reads[key] > 1:
+                model.cover["ecc_upset_read_again"] += 1
+        push(cycle + DR_DELAY, 0, "drwrite", (event, k, word))
+        if errors:
+            push(cycle + DR_DELAY + COUNT_DELAY, 2, "count", (crossing, word, errors))
+
+    def dr_write(self, state, cycle, event, k, word):
+        if state.par_pend is None or state.par_pend[1] != word:
+            return
+        state.par_pend = None
+        self.model.cover["ecc_parity_flipped"] += 1
+        latest = None
+        if event.first is not None:
+            pos = event.first + 1 + k * self.model.rb + self.layout.first_beat[word]
+            if pos < len(self.beats):
+                latest = self.beats[pos][0]
+        self.parity.append((cycle + 1, latest))
+
+    def count(self, state, cycle, crossing, word, errors):
+        corrected = sum(1 for _, outcome in errors if outcome == CORRECTED)
+        self.counted = (cycle, corrected, len(errors) - corrected)
+        for col, outcome in errors:
+            self.set_cycle[outcome] = cycle
+            if outcome == CORRECTED:
+                if state.corrected == CNT_MAX:
+                    self.model.cover["ecc_corrected_saturated"] += 1
+                state.corrected = min(CNT_MAX, state.corrected + 1)
+                state.sticky_corrected = True
+            else:
+                if state.uncorrectable == CNT_MAX:
+                    self.model.cover["ecc_uncorrectable_saturated"] += 1
+                state.uncorrectable = min(CNT_MAX, state.uncorrectable + 1)
+                state.sticky_uncorrectable = True
+        col, outcome = errors[-1]
+        state.addr = (crossing % PIPE_WORDS) | (word << 8) | (col << 9) | (int(outcome == UNCORRECTABLE) << 12)
+
+    def pend_at(self, cycle):
+        state = self.state_at(cycle)
+        return state.inj_pend is not None or state.par_pend is not None
+
+    def inj_write(self, state, cycle, edge, data, strb, slverr):
+        model = self.model
+        value = merge(state.inj, data, strb) & L1_INJ_MASK
+        pend = {self.pend_at(c) for c in (cycle - 2, cycle - 1)}
+        pend.add(state.inj_pend is not None or state.par_pend is not None)
+        refuse = {p or inj_refused(self.build, value) for p in pend}
+        if slverr not in refuse:
+            model.error("register", f"L1_INJ write {data:#010x} strb {strb:x} at edge {edge} over "
+                        f"{state.inj:#x}: PSLVERR {slverr}, expected {int(refuse.pop())}")
+        elif len(refuse) > 1:
+            model.cover["l1_inj_race"] += 1
+        if slverr:
+            model.cover["l1_inj_refused_pending" if any(pend) and not inj_refused(self.build, value)
+                        else "l1_inj_refused"] += 1
+        else:
+            state.inj = value
+            model.cover["l1_inj_written"] += 1
+
+    # STATE FOR REGISTER READS
+    def state_at(self, cycle):
+        pos = bisect.bisect_right(self.starts, cycle) - 1
+        return self.changes[max(pos, 0)][1]
+
+    def parity_span(self, cycle, clears):
+        """Parity errors counted since the last clear before this cycle, as (fewest, most)."""
+        last = max((c for c in clears if c < cycle), default=-1)
+        low = high = 0
+        for earliest, latest in self.parity:
+            if earliest > last and latest is not None and latest < cycle:
+                low += 1
+            if (latest is None or latest >= last) and earliest <= cycle:
+                high += 1
+        return min(low, CNT_MAX), min(high, CNT_MAX)
 
 
 # MODEL
@@ -157,8 +618,17 @@ class L1Model:
     apb is a list of (edge, write, addr, data, strb, slverr) in time order.
     """
 
-    def __init__(self, build, log, apb, bcr_edges, strobe_starts, bc_of, record_of):
+    def __init__(self, build, log, apb, bcr_edges, strobe_starts, bc_of, record_of, upsets=()):
         self.build = build
+        self.layout = RecordLayout(build)
+        self.upsets = sorted(upsets)  # (cycle, address, column, bit) flipped in the pipeline macro
+        self.upsets_read = set()
+        grouped = defaultdict(list)
+        for entry in self.upsets:
+            grouped[(entry[1], entry[2])].append(entry)
+        self.upset_index = {key: ([e[0] for e in entries], entries) for key, entries in grouped.items()}
+        self.single_bits = defaultdict(set)  # codeword -> column bits injected alone and corrected
+        self.ecc = []
         self.log = log
         self.apb = apb
         self.bcr_edges = sorted(bcr_edges)
@@ -235,7 +705,7 @@ class L1Model:
                     value = new
                 self.cover["l1_cfg_refused" if not legal else "l1_cfg_written"] += 1
             else:
-                if l1_register(word) and slverr:
+                if l1_register(word) and word != REG_L1_INJ and slverr:
                     self.error("register", f"write {word:#06x} at edge {edge} has PSLVERR")
                 if word == REG_L1_OVF and strb:
                     self.ovf_clears.append(cycle)
@@ -368,7 +838,7 @@ class L1Model:
     def expected_beats(self, epoch, event):
         bc = self.bc_of(epoch, event.crossing)
         head = header_word(event.number, bc if bc is not None else 0, event.window, event.latency, event.lost,
-                           event.unwritten)
+                           event.unwritten, event.corrected, event.uncorrectable)
         beats = [head]
         known = [bc is not None]
         for k in range(event.window):
@@ -384,7 +854,16 @@ class L1Model:
                 known += [False] * self.rb
                 self.cover["record_not_predicted"] += 1
             else:
-                beats += record_beats(self.build, *record)
+                flipped = [event.flips.get((k, word)) for word in (0, 1)]
+                if any(flipped):
+                    words = list(self.layout.words_of(*record))
+                    for word in (0, 1):
+                        if flipped[word]:
+                            words[word], _ = self.layout.read_word(word, words[word], flipped[word])
+                    beats += self.layout.beats_of(*words)
+                    self.cover["ecc_record_compared"] += 1
+                else:
+                    beats += record_beats(self.build, *record)
                 known += [True] * self.rb
                 self.cover["record_compared"] += 1
         return beats, known
@@ -405,6 +884,14 @@ class L1Model:
                 self.error("readout", f"event {event.number} starts at cycle {got[0][0]}, not after its L1A "
                            f"at cycle {event.cycle}")
             head = got[0][1]
+            for name, low in (("corrected", 50), ("uncorrectable", 51)):
+                if not known[0] and (want[0] >> low) & 1 != (head >> low) & 1:
+                    self.error("header", f"event of the L1A at cycle {event.cycle} (crossing "
+                               f"{event.crossing}): {name} {(head >> low) & 1}, expected {(want[0] >> low) & 1}")
+            if (head >> 50) & 1:
+                self.cover["header_corrected"] += 1
+            if (head >> 51) & 1:
+                self.cover["header_uncorrectable"] += 1
             if known[0]:
                 for name, low, width in HEADER_FIELDS:
                     e = (want[0] >> low) & ((1 << width) - 1)
@@ -530,6 +1017,11 @@ class L1Model:
                     continue
                 epoch = epochs[epoch_pos]
                 number, ovf, sticky = self.state_at(cycle, change_sets[epoch_pos], start_sets[epoch_pos])
+                ecc_epoch = self.ecc[epoch_pos]
+                ecc = ecc_epoch.state_at(cycle)
+                parity = {int(n > 0) for n in ecc_epoch.parity_span(cycle, ecc_epoch.par_w1c)}
+                pend = (int(ecc.inj_pend is not None) << 6) | (int(ecc.par_pend is not None) << 7)
+                flags = (int(ecc.sticky_corrected) << 1) | (int(ecc.sticky_uncorrectable) << 2)
                 index = cycle - self.low
                 if word == REG_L1_CFG:
                     value = L1_CFG_RESET
@@ -541,17 +1033,28 @@ class L1Model:
                     events = int(self.stored[index]) if 0 <= index < len(self.stored) else 0
                     filled = bool(self.filled[index]) if 0 <= index < len(self.filled) else False
                     for busy in (0, 1):
-                        options.add(events | (busy << 4) | (int(filled) << 5))
+                        options.add(events | (busy << 4) | (int(filled) << 5) | pend)
                 elif word == REG_L1_EVCNT:
                     options.add(number)
                 elif word == REG_L1_OVF:
                     options.add(ovf)
                 elif word == REG_L1_STICKY:
-                    options.add(int(sticky))
+                    options.update(int(sticky) | flags | (p << 3) for p in parity)
                 elif word == REG_IRQ_STATUS:
-                    options.add(int(sticky) << 7)
+                    options.update((int(sticky) << 7) | (flags << 7) | (p << 10) for p in parity)
+                elif word == REG_L1_ECC_CNT:
+                    options.add(ecc.corrected | (ecc.uncorrectable << 16))
+                elif word == REG_L1_ECC_ADDR:
+                    options.add(ecc.addr)
+                elif word == REG_L1_INJ:
+                    options.add(ecc.inj)
+                elif word == REG_L1_CMD:
+                    options.add(0)
+                elif word == REG_L1_PAR_CNT:
+                    low, high = ecc_epoch.parity_span(cycle, ecc_epoch.par_clears)
+                    options.update(range(low, high + 1))
             if word == REG_IRQ_STATUS:
-                data &= 0x80
+                data &= 0x80 | IRQ_L1_BITS
             if word == REG_L1_STATUS:
                 busy = (data >> 4) & 1
                 expected_busy = self.busy_at(edge - 2)
@@ -565,6 +1068,14 @@ class L1Model:
                 self.cover[f"read_{word:04x}"] += 1
                 if word == REG_L1_OVF and data == OVF_MAX:
                     self.cover["read_300c_max"] += 1
+                if word == REG_L1_ECC_CNT and data & 0xFFFF == CNT_MAX:
+                    self.cover["read_ecc_corrected_max"] += 1
+                if word == REG_L1_ECC_CNT and data >> 16 == CNT_MAX:
+                    self.cover["read_ecc_uncorrectable_max"] += 1
+                if word == REG_L1_PAR_CNT and data:
+                    self.cover["read_par_cnt_nonzero"] += 1
+                if word == REG_IRQ_STATUS and data & IRQ_L1_BITS:
+                    self.cover["read_irq_l1_ecc"] += 1
 
     def busy_at(self, cycle):
         values = set()
@@ -582,10 +1093,15 @@ class L1Model:
         for epoch in epochs:
             beats = [b for b in log.beats if epoch.release <= b[0] < epoch.stop]
             events, changes = self.run_epoch(epoch, beats)
+            self.ecc.append(EccEpoch(self, epoch, events, beats).run())
             self.check_beats(epoch, events, beats)
             event_sets.append(events)
             change_sets.append(changes)
             self.events += events
+        for (word, col), bits in self.single_bits.items():
+            if len(bits) == COL_W:
+                self.cover[f"ecc_every_single_bit_word{word}_col{col}"] += 1
+        self.cover["ecc_upset_not_read"] += len(self.upsets) - len(self.upsets_read)
         outside = [b for b in log.beats if not any(e.release <= b[0] < e.stop for e in epochs)]
         if outside:
             self.error("readout", f"beat transferred in reset at cycle {outside[0][0]}")
@@ -623,6 +1139,22 @@ def predict_record(checker, strobe):
     return tx_frames(build, bcid, used, frames, snap.table)
 
 
+def load_upsets(path):
+    """Bits flipped by the testbench in the pipeline macro model, if the test made any."""
+    upsets = []
+    if not os.path.exists(path):
+        return upsets
+    with open(path) as text:
+        for line in text:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] != "upset" or len(fields) != 5:
+                raise ValueError(f"unparsed line in upset.log: {line.strip()}")
+            upsets.append(tuple(int(f) for f in fields[1:]))
+    return upsets
+
+
 def check_readout(checker):
     """Runs the readout model on a loaded and checked TX run and merges its results."""
     path = os.path.join(checker.dir, "ro.log")
@@ -653,7 +1185,8 @@ def check_readout(checker):
             cache[strobe.edge] = predict_record(checker, strobe)
         return cache[strobe.edge]
 
-    model = L1Model(checker.build, log, apb, bcr_edges, starts, bc_of, record_of).run()
+    upsets = load_upsets(os.path.join(checker.dir, "upset.log"))
+    model = L1Model(checker.build, log, apb, bcr_edges, starts, bc_of, record_of, upsets).run()
     for line in model.errors:
         kind, text = line.split(": ", 1)
         checker.error(f"l1-{kind}", text)
@@ -664,4 +1197,9 @@ def check_readout(checker):
         checker.cover[key] += count
     checker.notes.append(f"model: {len(model.events)} events stored, {len(model.refused)} L1As refused, "
                          f"{len(log.beats)} beats logged")
+    cover = model.cover
+    checker.notes.append(f"ecc: {cover['ecc_corrected']} corrected and {cover['ecc_uncorrectable']} uncorrectable "
+                         f"codeword reads, {cover['ecc_inj_armed']} flips and {cover['ecc_par_armed']} parity flips "
+                         f"armed, {len(upsets)} macro upsets, {cover['ecc_upset_read']} upset reads, "
+                         f"{cover['ecc_parity_flipped']} parity flips written")
     return model

@@ -18,6 +18,15 @@ REG_IRQ_MASK = 0x0034
 REG_IRQ_STATUS = 0x0038
 REG_LINK_UP = 0x0040
 REG_LINK_FLAGGED = 0x0050
+IRQ_MASK_BITS = 0x7FF  # bits 8 to 10 are the level-1 error flags
+
+# LEVEL-1 ERROR PROTECTION
+REG_L1_ECC_CNT = 0x3014
+REG_L1_PAR_CNT = 0x3018
+REG_L1_ECC_ADDR = 0x301C
+REG_L1_INJ = 0x3020
+REG_L1_CMD = 0x3024
+L1_INJ_MASK = 0x0007FFFF
 
 # PER LINK
 LINK_BASE = 0x1000
@@ -45,6 +54,18 @@ REG_CAL_AGES = 0x2024
 STATUS_GLOBAL = {REG_TIM_STATUS, REG_STICKY, REG_IRQ_STATUS}
 STATUS_GLOBAL.update(REG_LINK_UP + 4 * n for n in range(4))
 STATUS_GLOBAL.update(REG_LINK_FLAGGED + 4 * n for n in range(4))
+
+
+def inj_refused(build, value):
+    """L1_INJ values refused whatever the pending flips: a double flip of one bit, column 1
+    in the small build, and word 1 column 1 in the large build."""
+    bit, bit2 = value & 0xFF, (value >> 8) & 0xFF
+    col, word, double = (value >> 16) & 1, (value >> 17) & 1, (value >> 18) & 1
+    if double and bit == bit2:
+        return True
+    if build.nl <= 64:
+        return bool(col)
+    return bool(word and col)
 
 
 def merge(old, data, strb):
@@ -137,7 +158,7 @@ class RegModel:
                     return 1
                 self.lock_loss = new
             elif a == REG_IRQ_MASK:
-                self.irq_mask = merge(self.irq_mask, data, strb) & 0xFF
+                self.irq_mask = merge(self.irq_mask, data, strb) & IRQ_MASK_BITS
             return 0
         if kind == "link":
             if a >= self.build.nl or b != LNK_CFG:

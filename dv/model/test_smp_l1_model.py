@@ -5,7 +5,8 @@ import copy
 
 import numpy as np
 
-from smp_l1_model import L1Model, ReadoutLog, header_word, record_beats
+from smp_l1_model import (CLEAN, CORRECTED, UNCORRECTABLE, L1Model, ReadoutLog, RecordLayout, header_word,
+                          record_beats, secded_decode, secded_encode)
 from smp_model import Build
 
 FIRST_STROBE = 40
@@ -134,6 +135,9 @@ def test_l1_model(expect):
         bad.l1a = sorted(bad.l1a + [FIRST_STROBE + 11 * 170 + 4])
 
     test_l1_saturation(expect)
+    test_secded(expect)
+    test_layout(expect)
+    test_l1_ecc(expect)
 
     corrupt(flip_lost, "header")
     corrupt(drop_beat, "tlast")
@@ -224,3 +228,205 @@ def test_l1_saturation(expect):
     expect(faulty(change_apb=kept).error_count.get("register", 0) > 0, "model misses an L1_OVF clear ignored")
     expect(faulty(change_beats=number_not_advanced).error_count.get("header", 0) > 0,
            "model misses an event number that skipped the refused L1As")
+
+
+# SEC-DED CODE AGAINST A MATRIX FORM
+def matrix_code():
+    """Parity-check matrix over positions 1..255 and the data positions, built directly."""
+    positions = np.arange(1, 256)
+    data_pos = positions[(positions & (positions - 1)) != 0]
+    check = np.array([[(p >> i) & 1 for p in positions] for i in range(8)], dtype=np.int64)
+    return data_pos, check
+
+
+def matrix_encode(data_bits, data_pos, check):
+    word = np.zeros(256, dtype=np.int64)  # index = position, 0 holds P
+    word[data_pos] = data_bits
+    h = check[:, data_pos - 1] @ data_bits % 2
+    word[1 << np.arange(8)] = h
+    word[0] = word[1:].sum() % 2
+    column = 0
+    for j, pos in enumerate(data_pos):
+        column |= int(word[pos]) << j
+    for i in range(8):
+        column |= int(word[1 << i]) << (247 + i)
+    return column | (int(word[0]) << 255)
+
+
+def column_positions(data_pos):
+    """Codeword position of each column bit, 0 for P."""
+    return list(int(p) for p in data_pos) + [1 << i for i in range(8)] + [0]
+
+
+def matrix_decode(column, data_pos, check):
+    pos_of = column_positions(data_pos)
+    word = np.zeros(256, dtype=np.int64)
+    for bit in range(256):
+        word[pos_of[bit]] = (column >> bit) & 1
+    syndrome = int(sum(int(v) << i for i, v in enumerate(check @ word[1:] % 2)))
+    overall = int(word.sum() % 2)
+    if overall == 0:
+        return (column & ((1 << 247) - 1)), ("clean" if syndrome == 0 else "double")
+    if syndrome:
+        word[syndrome] ^= 1
+    return sum(int(word[p]) << j for j, p in enumerate(data_pos)), "single"
+
+
+def test_secded(expect):
+    rng = np.random.default_rng(7)
+    data_pos, check = matrix_code()
+    expect(len(data_pos) == 247 and list(data_pos[:5]) == [3, 5, 6, 7, 9], "data positions 3, 5, 6, 7, 9, ...")
+    for _ in range(20):
+        bits = rng.integers(0, 2, 247)
+        data = sum(int(b) << j for j, b in enumerate(bits))
+        column = secded_encode(data)
+        expect(column == matrix_encode(bits, data_pos, check), "encoder differs from the matrix form")
+        expect(secded_decode(column) == (data, CLEAN), "clean codeword not passed")
+    bits = rng.integers(0, 2, 247)
+    data = sum(int(b) << j for j, b in enumerate(bits))
+    column = secded_encode(data)
+    for bit in range(256):
+        got = secded_decode(column ^ (1 << bit))
+        want = matrix_decode(column ^ (1 << bit), data_pos, check)
+        expect(got == (data, CORRECTED) and want == (data, "single"), f"single flip of bit {bit} not corrected")
+    missed = 0
+    for first in range(256):
+        for second in range(first + 1, 256):
+            decoded, outcome = secded_decode(column ^ (1 << first) ^ (1 << second))
+            flipped = column ^ (1 << first) ^ (1 << second)
+            if outcome != UNCORRECTABLE or decoded != flipped & ((1 << 247) - 1):
+                missed += 1
+    expect(missed == 0, f"{missed} double flips not detected or not passed as read")
+    for first, second in ((0, 246), (3, 250), (247, 255), (100, 255)):
+        flipped = column ^ (1 << first) ^ (1 << second)
+        expect(matrix_decode(flipped, data_pos, check)[1] == "double", f"matrix form misses {first}, {second}")
+
+
+# RECORD LAYOUT
+def cand_field(rng, ncand):
+    if rng.random() < 0.2:
+        return 0
+    return (int(rng.integers(0, 256)) | (int(rng.integers(1, 16)) << 8) | (int(rng.integers(0, 16)) << 12)
+            | (int(rng.integers(0, ncand)) << 16))
+
+
+def random_record(rng, build):
+    tx0 = [cand_field(rng, build.ncand) | (cand_field(rng, build.ncand) << 32) for _ in range(8)]
+    tx0 += [0, 0, 0]
+    link_map = int(rng.integers(0, 1 << 62)) | (int(rng.integers(0, 1 << 62)) << 62)
+    link_map &= (1 << build.nl) - 1
+    mult = int(rng.integers(0, 1 << 45))
+    tx1 = [mult | (int(rng.integers(0, 4096)) << 52), link_map & (2**64 - 1), link_map >> 64] + [0] * 8
+    return tx0, tx1
+
+
+def test_layout(expect):
+    rng = np.random.default_rng(11)
+    for build, bits, columns in ((Build(8, 16), (241, 208), ((0,), (0,))),
+                                 (Build(32, 72), (457, 104), ((0, 1), (0,)))):
+        layout = RecordLayout(build)
+        expect(layout.word_bits == bits, f"record word sizes {layout.word_bits}, expected {bits}")
+        expect(layout.columns == columns, f"codeword columns {layout.columns}")
+        for _ in range(50):
+            tx0, tx1 = random_record(rng, build)
+            words = layout.words_of(tx0, tx1)
+            expect(all(w >> b == 0 for w, b in zip(words, bits)), "record word wider than its data")
+            expect(layout.beats_of(*words) == record_beats(build, tx0, tx1), "record beats differ after the layout")
+
+        # a double flip of the pt bits of candidate 0 empties or changes its field only
+        tx0, tx1 = random_record(rng, build)
+        tx0[0] = (5 << 8) | 0x33 | (2 << 16)
+        words = list(layout.words_of(tx0, tx1))
+        pt_lsb = 12 + layout.idx_w
+        read, outcomes = layout.read_word(0, words[0], {0: {pt_lsb, pt_lsb + 2}})
+        beats = layout.beats_of(read, words[1])
+        expect(outcomes[0] == UNCORRECTABLE, "double flip not uncorrectable")
+        expect(beats[0] & 0xFFFFFFFF == 0, f"pt 5 with bits 0 and 2 flipped gives an empty field, got {beats[0]:#x}")
+        read, outcomes = layout.read_word(0, words[0], {0: {0, 1}})
+        beats = layout.beats_of(read, words[1])
+        expect(beats[0] & 0xFFFFFFFF == ((5 << 8) | 0x30 | (2 << 16)), "roi bits 0 and 1 flipped in the field")
+        read, outcomes = layout.read_word(0, words[0], {0: {17}})
+        expect(read == words[0] and outcomes[0] == CORRECTED, "single flip corrected")
+
+
+# INJECTION RUN
+def ecc_run(inject_at, command, upsets=(), reads=(), l1a_xings=(10, 14, 18)):
+    """Three events of window 2 with ro_tready high and the flags set by the rules directly."""
+    build = Build(8, 16)
+    rng = np.random.default_rng(5)
+    records = {n: random_record(rng, build) for n in range(0, 40)}
+    latency, window = 4, 2
+    l1a = [FIRST_STROBE + 11 * t + 1 for t in l1a_xings]
+    apb = [(12, True, 0x3000, latency | (window << 8) | (3 << 12), 0xF, 0)]
+    apb.append((inject_at - 3, True, 0x3020, command[0], 0xF, 0))
+    apb.append((inject_at, True, 0x3024, command[1], 0xF, 0))
+    apb += list(reads)
+    beats = []
+    cycle = 0
+    for number, t in enumerate(l1a_xings):
+        cycle = max(cycle, FIRST_STROBE + 11 * (t + 1) + 9)
+        words = [header_word(number, t % 40, window, latency, False, False)]
+        for n in range(t - latency, t - latency + window):
+            words += record_beats(build, *records[n])
+        for pos, word in enumerate(words):
+            beats.append((cycle, word, int(pos == len(words) - 1)))
+            cycle += 1
+    end = cycle + 200
+    log = readout_log(l1a, beats, end, lambda cycle: 0, 7)
+    return build, log, apb, records, upsets
+
+
+def run_ecc(build, log, apb, records, upsets):
+    return L1Model(build, log, apb, [BCR_EDGE], [FIRST_STROBE], lambda epoch, t: t % 40,
+                   lambda epoch, n: records[n], upsets).run()
+
+
+def test_l1_ecc(expect):
+    # single flip of word 1 bit 9 armed before the second L1A: its first record's word 1
+    # is read in cycle 3 of crossing 15
+    inject = FIRST_STROBE + 11 * 13
+    addr_read = FIRST_STROBE + 11 * 16
+    reads = [(addr_read, False, 0x3014, 1, 0, 0), (addr_read + 5, False, 0x301C, (14 - 4) | (1 << 8), 0, 0),
+             (addr_read + 10, False, 0x3010, 0x2, 0, 0)]
+    build, log, apb, records, upsets = ecc_run(inject, (9 | (1 << 17), 1), reads=reads)
+    second = next(i for i, b in enumerate(log.beats) if (b[1] & 0xFFFFFF) == 1 and i > 0 and log.beats[i - 1][2])
+    cycle, data, last = log.beats[second]
+    log.beats[second] = (cycle, data | (1 << 50), last)
+    model = run_ecc(build, log, apb, records, upsets)
+    expect(not model.errors, f"single injection run: {model.errors[:3]}")
+    expect(model.cover["ecc_injected_corrected"] == 1, "one injected corrected error")
+
+    bad = copy.deepcopy(log)
+    bad.beats[second] = (cycle, data, last)
+    expect(run_ecc(build, bad, apb, records, upsets).error_count.get("header", 0) > 0, "missing CORRECTED flag")
+    bad_reads = list(reads)
+    bad_reads[0] = bad_reads[0][:3] + (0,) + bad_reads[0][4:]
+    _, log2, apb2, _, _ = ecc_run(inject, (9 | (1 << 17), 1), reads=bad_reads)
+    log2.beats = log.beats
+    expect(run_ecc(build, log2, apb2, records, upsets).error_count.get("register", 0) > 0, "uncounted error")
+
+    # double flip of data bits 0 and 1 of word 0: the first record of the second event is sent as read
+    build, log, apb, records, upsets = ecc_run(inject, (0 | (1 << 8) | (1 << 18), 1))
+    layout = RecordLayout(build)
+    pos = second
+    cycle, data, last = log.beats[pos]
+    log.beats[pos] = (cycle, data | (1 << 51), last)
+    cycle, data, last = log.beats[pos + 1]
+    field = data & 0xFFFFFFFF
+    if field:
+        log.beats[pos + 1] = (cycle, data ^ 3, last)
+    model = run_ecc(build, log, apb, records, upsets)
+    expect(not model.errors, f"double injection run: {model.errors[:3]}")
+    expect(model.cover["ecc_injected_uncorrectable"] == 1 and layout.large is False, "one uncorrectable error")
+
+    # a macro upset of record 7 word 0 read by the first and second events, one count each
+    upsets = [(FIRST_STROBE + 11 * 10 + 1, 2 * 7, 0, 30)]
+    reads = [(FIRST_STROBE + 11 * 30, False, 0x3014, 2, 0, 0)]
+    build, log, apb, records, _ = ecc_run(FIRST_STROBE + 11 * 2, (0, 0), reads=reads, l1a_xings=(10, 11, 18))
+    for number in (0, 1):
+        pos = next(i for i, b in enumerate(log.beats) if (b[1] & 0xFFFFFF) == number and (i == 0 or log.beats[i - 1][2]))
+        cycle, data, last = log.beats[pos]
+        log.beats[pos] = (cycle, data | (1 << 50), last)
+    model = run_ecc(build, log, apb, records, upsets)
+    expect(not model.errors, f"upset run: {model.errors[:3]}")
+    expect(model.cover["ecc_upset_read_again"] == 1, "upset read twice")

@@ -74,8 +74,8 @@ module smp_tb_romon (
 
   // OFFER RULE OF THE READOUT
   // Checked with +ro_rate. Cycle c must offer a beat when the event holding beat n, the next
-  // one, was copied by cycle c - 2, unless c - 2 was a copy cycle and beat n is a record beat
-  // of a written record. A cycle is judged once the windows it depends on are known from the
+  // one, was copied by cycle c - 2, unless c - 2 was a copy cycle of a written record and beat
+  // n is a record beat of a written record. A cycle is judged once the windows it depends on are known from the
   // headers, so the judgement may lag the stream.
   bit rate_on;
   bit rate_require;  // fail unless events of every window were measured with ro_tready high
@@ -151,7 +151,7 @@ module smp_tb_romon (
 
   // First cycle at which an event of crossing xing with window w counts as copied.
   function automatic longint copied_at(longint xing, int w);
-    return rate_origin + (xing + 1) * CYC + longint'(2 * w + 3);
+    return rate_origin + (xing + 1) * CYC + longint'(2 * w + 4);
   endfunction
 
   // L1A sampled in cycle: taken, refused when 8 events are stored, or ignored.
@@ -268,14 +268,15 @@ module smp_tb_romon (
       record = offset > 0 && xing - longint'(ev_latency[k]) + (offset - 1) / longint'(record_beats()) >= 0;
     end
 
-    // a copy cycle of the event of the previous crossing may hold a record beat back
+    // A copy cycle of a written record of the event of the previous crossing may hold a record
+    // beat back. Whether the record is written is known once that event's header is seen.
     if (record && earlier >= rate_origin) begin
       step = int'((earlier - rate_origin) % CYC);
       j = ev_l1a.size() - 1;
       while (j >= 0 && ev_xing[j] > crossing_of(earlier) - 1) j--;
-      if (j >= 0 && ev_xing[j] == crossing_of(earlier) - 1 && step >= 3 && step <= 8) begin
-        if (step > 4 && ev_window[j] == 0) return 1'b0;
-        if (step <= 4 || step <= 2 * ev_window[j] + 2) begin
+      if (j >= 0 && ev_xing[j] == crossing_of(earlier) - 1 && step >= 4 && step <= 9) begin
+        if (ev_window[j] == 0) return 1'b0;
+        if (step <= 2 * ev_window[j] + 3 && ev_xing[j] - longint'(ev_latency[j]) + (longint'(step) - 64'sd4) / 64'sd2 >= 64'sd0) begin
           stat_held++;
           return 1'b1;
         end

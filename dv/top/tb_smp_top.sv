@@ -231,6 +231,26 @@ module tb_smp_top #(
   string log_dir = "build/verif/run";
   smp_tb_env env;
 
+  // PIPELINE MACRO UPSETS
+  // Bits queued by a test are flipped in the macro model at the falling edge, clear of the
+  // macro's own clock edge.
+`ifndef SMP_GLS
+  localparam int PIPE_COLS = (NUM_BARREL == 32 && NUM_ENDCAP == 72) ? 2 : 1;
+
+  for (genvar c = 0; c < PIPE_COLS; c++) begin : g_upset
+    always @(negedge clk_sys) begin
+      logic [7:0] addr;
+      logic [7:0] bit_pos;
+      if (env != null) begin
+        while (env.upset_take(c, addr, bit_pos)) begin
+          u_dut.u_l1.u_rec.u_pipe_ram.g_macro.g_col[c].g_256.u_macro.mem[addr][bit_pos] =
+              ~u_dut.u_l1.u_rec.u_pipe_ram.g_macro.g_col[c].g_256.u_macro.mem[addr][bit_pos];
+        end
+      end
+    end
+  end
+`endif
+
   // LEVEL-1 TRIGGER AND READOUT READY
   always @(negedge clk_sys) begin
     ttc_l1a <= ttc_enable && ttc_l1a_enable && env != null &&
