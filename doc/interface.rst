@@ -388,6 +388,8 @@ Event counters
    error bit is set, whatever the cause, so it counts the frames lost to the
    trigger. They
    are read through a snapshot and cleared by a write (see ``LNK_COUNT``).
+   In PRBS mode the two counters form the errored-word count (see PRBS
+   test).
 
 Alignment
 ---------
@@ -628,6 +630,193 @@ Clock-domain crossings
        the strobe edge that issues a pulse, and the link samples it once,
        when it detects that pulse at least two word periods later.
        ``LOCK_LOSS`` is covered under Frame lock.
+   * - ``LNK_CFG.PRBS`` to the link domain
+     - false path into a two-register synchronizer
+     - A level, resolved by the synchronizer. The link acts on the change
+       one cycle after the synchronizer output (see PRBS test).
+   * - ``LNK_CFG.PRBS15`` to the link domain
+     - false path
+     - Quasi-static. A change is used from the next word on, and the word
+       checked in the cycle of the change can see a mix of both patterns
+       (see PRBS test).
+
+PRBS test
+---------
+
+A link can be switched from frames to a pseudo-random bit sequence to
+measure its error ratio. With ``LNK_CFG.PRBS`` set, the receiver checks every
+word of the link against PRBS-7 or PRBS-15 (``LNK_CFG.PRBS15``), counts the
+errored words, and the link is out of the trigger. Every other link keeps
+running. The checker reuses the receiver registers that the frame path
+leaves idle, so frame lock, the frame write side and the two event counters
+are stopped while the link is in PRBS mode.
+
+Sequences
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pattern
+     - ``PRBS15``
+     - Recurrence
+     - Polynomial
+   * - PRBS-7
+     - 0
+     - ``b[n] = b[n-7] ^ b[n-6]``
+     - x^7+x^6+1
+   * - PRBS-15
+     - 1
+     - ``b[n] = b[n-15] ^ b[n-14]``
+     - x^15+x^14+1
+
+Neither sequence is inverted. Sequence bit ``b[16*w + i]`` is bit ``i`` of
+word ``w``, so bit 0 of byte 0 is the first bit on the line. The checker
+takes the decoded word, its K flags and its code and disparity error flags.
+PRBS-31 is not built.
+
+Checking
+~~~~~~~~
+
+The checker keeps one 16-bit history word. For each word it predicts the
+next 16 sequence bits from the history with the recurrence of the pattern.
+A word is *errored* when any of the following holds:
+
+- it differs from the prediction in any bit,
+- a K flag is set on either byte,
+- a code or disparity error flag is set on either byte,
+- the history holds the all-zero state, that is bits 15:9 (PRBS-7) or 15:1
+  (PRBS-15) of the history are all zero. This state repeats itself, and it
+  would otherwise lock onto a line of zero words.
+
+A word that is not errored *matches*. The checker is either unlocked or
+locked:
+
+- Unlocked, the history takes each received word, so the checker
+  synchronizes itself from the line and needs no seed. After 8 matching
+  words in a row it locks. An errored word restarts that run.
+- Locked, the history takes the predicted word instead of the received one,
+  so the checker runs as a generator. A line bit error makes exactly one
+  errored word and does not reach the prediction of the next word. Lock is
+  lost after ``LINK_CFG.LOCK_LOSS`` errored words in a row (1 to 15,
+  default 4), and a matching word restarts that run. The history then takes
+  received words again.
+
+The lock state used for a word is the one left by the word before, so the
+eighth matching word is checked unlocked and the word that loses lock is
+checked locked.
+
+Counting
+~~~~~~~~
+
+The errored-word count of a link is 16 bits wide and saturates at 65535. It
+counts every errored word, and every word checked while unlocked whether it
+matches or not, so time out of lock never reads as error-free. The count
+lives in the link domain and is read in ``LNK_COUNT`` 15:0 through the
+snapshot of Per-link registers. A link whose checker is unlocked also sets
+``LNK_STATUS.PRBS_UNLOCKED``, which only ``CMD.PRBS_CLEAR`` and
+``rst_sys_n`` clear.
+
+``PRBS_UNLOCKED`` and ``PRBS_LOCK`` are kept in the system domain. The
+checker's lock state passes a two-register synchronizer, and
+``PRBS_UNLOCKED`` is set at the end of every system cycle in which the link
+is in PRBS mode and ``PRBS_LOCK`` reads 0. The checker needs at least eight
+words to lock, so every unlocked stretch sets the flag. Both bits read 0
+while ``LNK_CFG.PRBS`` is clear. The lock state crosses on the same
+synchronizer bit as ``RUN``, so until the link domain has changed mode (see
+below) and for three system cycles after, ``PRBS_LOCK`` can show the old
+``RUN`` after ``PRBS`` is set, and ``RUN`` the old ``PRBS_LOCK`` after it is
+cleared.
+
+The number of words is the same for every link, because every link carries
+exactly eight words per crossing. One 48-bit time base in the system domain
+therefore stands for all of them. It is increased by 8 at the end of every
+strobe cycle in which at least one link has ``LNK_CFG.PRBS`` set, and it
+saturates at ``2^48 - 8``. The word error ratio of a link is its count over
+the time base, and for sparse errors the bit error ratio is the count over
+16 times the time base.
+
+A link whose clock stops checks no words, so it adds nothing to its count
+while the time base runs, and ``PRBS_LOCK`` keeps its last value. Its
+snapshot then stays pending (``SNAP_PEND``), which is how software sees it.
+
+Commands
+~~~~~~~~
+
+Two commands in ``CMD`` act on every link in PRBS mode at once, so that all
+links are measured over one interval. A link is in PRBS mode for a command
+when its ``LNK_CFG.PRBS`` reads 1 in the first access cycle of the ``CMD``
+write.
+
+``PRBS_CLEAR``
+   Clears the time base at the end of the first access cycle, and the
+   ``PRBS_UNLOCKED`` flag of every link in PRBS mode at the same edge. The
+   count of every link in PRBS mode is cleared in the link domain, through
+   the clear crossing of ``LNK_COUNT``.
+
+``PRBS_SNAP``
+   Copies the time base into ``PRBS_TIME_LO`` and ``PRBS_TIME_HI`` at the end
+   of the first access cycle, and requests a snapshot of every link in PRBS
+   mode, as ``LNK_CMD.SNAP`` does. ``LNK_COUNT`` of a link is valid once its
+   ``SNAP_PEND`` is clear.
+
+Neither command touches a link that is not in PRBS mode, so its code and
+frame error counts and its snapshot are kept. A clear or snapshot reaches a
+link domain within four link cycles of the first access cycle, while the
+time base acts at once. An interval from a clear to a snapshot of ``n``
+crossings therefore covers ``8*n`` words of each link to within four words.
+
+Entering and leaving PRBS mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``LNK_CFG.PRBS`` reaches the link domain through a two-register
+synchronizer. The link changes mode in the link cycle after the
+synchronizer output changes, which is at most five link cycles after the
+``LNK_CFG`` write reaches the link configuration. In that cycle the checker
+and frame lock are set to unlocked with their run counts at zero, and both
+event counters, which hold the count in PRBS mode, are cleared. The word
+received in that cycle is not checked. It enters the history, and the next
+word is the first one checked.
+
+In the system domain the link leaves the trigger as soon as ``PRBS`` is
+set. It stops being up, its write pointer stops once the link domain
+changes mode, and the clock watchdog later clears ``ALIVE``. ``LINK_DOWN``
+is not set while ``PRBS`` is set, whatever the cause, so no ``irq`` is
+raised for the link. While the link is in PRBS mode:
+
+- ``LOCK``, ``RUN`` and ``UP`` read 0, and auto-realign requests no pulse,
+- a pulse from ``LNK_CMD.ALIGN``, ``CMD.ALIGN_ALL`` or the calibration
+  engine finds no end-of-frame word, so ``START_MISSED`` is set and the link
+  stays down,
+- the BCID latch does not capture, and ``LNK_BCID`` reads 0,
+- the link's sticky flags are not set, because the link is never up.
+
+When ``PRBS`` is cleared, the link domain returns to frames as above,
+frame lock starts from unlocked, and the link rejoins the trigger as it does
+after its own reset: frame lock after four frames, and then a pulse from
+auto-realign (``AUTO`` set) or from ``LNK_CMD.ALIGN``. A pulse issued before
+``LOCK`` reads 1 misses its start, and then ``START_MISSED`` and
+``LINK_DOWN`` are set as for any link. ``LNK_BCID`` reads 0 until the first
+BCR latch after ``PRBS`` is cleared.
+
+A change of ``PRBS15`` while the link is in PRBS mode does not restart the
+checker. A locked checker goes on as a generator of the new pattern, which
+no longer matches the line, so it loses lock after ``LOCK_LOSS`` errored
+words and synchronizes again. Every word until it locks again is counted.
+
+Resets
+~~~~~~
+
+``lnk_rst_n[l]`` clears the checker, the count, the snapshot hold register
+and the link's copy of the mode. After the release the link changes to PRBS
+mode again as above, so its first checked word comes a few cycles after the
+first word taken from ``lnk_data``, and it starts unlocked. The time base
+and the other links are not affected, and ``LINK_DOWN`` is not set.
+
+``rst_sys_n`` clears ``LNK_CFG.PRBS`` of every link, the time base,
+``PRBS_TIME``, the flags and the hold registers. Each link domain leaves
+PRBS mode at most five link cycles after the reset is asserted, which clears
+its counters, and the link rejoins as after any system reset.
 
 Timing unit
 -----------
@@ -701,6 +890,7 @@ is going down. ``LINK_DOWN`` is set while the link's reset is seen, at a
 watchdog tick without a pointer toggle for a link that is alive or has a
 pulse issued, and once when alignment stops being busy if a link that had a
 pulse issued then shows ``RUN`` low, ``START_MISSED`` set or no pulse echo.
+It is never set while the link's ``LNK_CFG.PRBS`` is set.
 
 In the crossing that starts at the first strobe after a BCR, the monitor
 latches the BCID of the slot being read into ``LNK_BCID`` together with
@@ -922,7 +1112,7 @@ Global registers
      - ``LINK_CFG``
      - RW
      - 4
-     - ``LOCK_LOSS`` 3:0, zero refused
+     - ``LOCK_LOSS`` 3:0, zero refused (frame lock and the PRBS checker)
    * - ``0x0024``
      - ``TIM_STATUS``
      - RO
@@ -933,7 +1123,8 @@ Global registers
      - WO
      - 0
      - ``ALIGN_ALL`` 0 (request a pulse on every link), ``SNAP_ALL`` 1
-       (snapshot request on every link), reads zero
+       (snapshot request on every link), ``PRBS_CLEAR`` 2 and ``PRBS_SNAP``
+       3 (see PRBS test), reads zero
    * - ``0x0030``
      - ``STICKY``
      - W1C
@@ -961,6 +1152,16 @@ Global registers
      - RO
      - 0
      - the same bit is set when any sticky flag of link ``l`` is set
+   * - ``0x0060``
+     - ``PRBS_TIME_LO``
+     - RO
+     - 0
+     - bits 31:0 of the time base taken by the last ``PRBS_SNAP``
+   * - ``0x0064``
+     - ``PRBS_TIME_HI``
+     - RO
+     - 0
+     - bits 47:32 of the same value in 15:0
 
 Per-link registers
 ~~~~~~~~~~~~~~~~~~
@@ -979,7 +1180,8 @@ Link ``l`` has its registers at ``0x1000 + 0x20 * l``.
      - ``LNK_CFG``
      - RW
      - ``0x00000542``
-     - ``MASK`` 0, ``AUTO`` 1 (auto-realign), ``WR_DELAY`` 6:4,
+     - ``MASK`` 0, ``AUTO`` 1 (auto-realign), ``PRBS`` 2 (PRBS mode),
+       ``PRBS15`` 3 (0 PRBS-7, 1 PRBS-15), ``WR_DELAY`` 6:4,
        ``RD_OFFSET`` 10:8, ``BCID_OFS`` 27:16. Refused if it changes
        ``WR_DELAY`` while ``ALIGN_BUSY`` (as seen in the first access
        cycle), or if ``BCID_OFS`` is not below ``ORBIT_LEN``. ``WR_DELAY``
@@ -995,7 +1197,8 @@ Link ``l`` has its registers at ``0x1000 + 0x20 * l``.
      - RO
      - ``0x40``
      - ``RESET`` 0, ``LOCK`` 1, ``RUN`` 2, ``START_MISSED`` 3, ``ALIGN_BUSY``
-       4, ``ALIVE`` 5, ``ADMITTED`` 6, ``UP`` 7, ``SNAP_PEND`` 8
+       4, ``ALIVE`` 5, ``ADMITTED`` 6, ``UP`` 7, ``SNAP_PEND`` 8,
+       ``PRBS_LOCK`` 9, ``PRBS_UNLOCKED`` 10 (see PRBS test)
    * - ``0x0C``
      - ``LNK_STICKY``
      - W1C
@@ -1005,14 +1208,16 @@ Link ``l`` has its registers at ``0x1000 + 0x20 * l``.
      - ``LNK_COUNT``
      - RO, write clears
      - 0
-     - ``CODE_ERR`` 7:0, ``FRAME_ERR`` 15:8 of the last snapshot. Any write
-       clears both counters in the link domain.
+     - ``CODE_ERR`` 7:0, ``FRAME_ERR`` 15:8 of the last snapshot, or the
+       errored-word count 15:0 if the snapshot was taken in PRBS mode. Any
+       write clears both counters in the link domain.
    * - ``0x14``
      - ``LNK_BCID``
      - RO
      - 0
      - BCID latched at BCR 11:0, ``FRAME_OK`` 12, ``VALID`` 16 (latched at
-       least once since reset)
+       least once since reset and since ``PRBS`` was last set). Reads 0
+       while ``VALID`` is clear.
 
 Status bits that come from the link domain (``RESET``, ``LOCK``, ``RUN``,
 ``START_MISSED``) pass a two-register synchronizer and lag the link by up to
@@ -1234,6 +1439,50 @@ Requests that meet
        either order
      - The order is free. Link ``l`` rejoins after a pulse issued once its
        ``RESET`` has cleared.
+   * - ``LNK_CFG.PRBS`` set on a link under calibration, or on a link
+       selected in ``CAL_SEL`` before or during a run
+     - The engine never writes ``PRBS`` or ``PRBS15``, so the link stays in
+       PRBS mode. It is never up, so every sample of its steps is invalid.
+       It ends with ``LINK_ERRORS`` while BCRs come (``TIMEOUT`` when the
+       last repeat times out), and its ``LNK_CFG`` fields follow the rule
+       for a link that failed (see Calibration). The checker runs
+       meanwhile.
+   * - ``CMD.PRBS_CLEAR`` or ``CMD.PRBS_SNAP`` in the cycle in which the
+       reset of a link in PRBS mode is asserted or released
+     - The time base, ``PRBS_TIME`` and the flag act as usual. The link's
+       clear is absorbed by the reset, and its snapshot completes after the
+       reset with the count after the reset. The checker starts unlocked
+       after the reset, so ``PRBS_UNLOCKED`` is set again.
+   * - ``CMD.PRBS_CLEAR`` and ``CMD.PRBS_SNAP`` in one write
+     - ``PRBS_TIME`` takes the time base before the clear, and each link's
+       hold register takes its count before the clear.
+   * - ``CMD.PRBS_CLEAR`` or ``PRBS_SNAP`` in a strobe cycle
+     - The clear wins over the increment. The snapshot takes the value
+       before the increment.
+   * - ``CMD.PRBS_CLEAR`` while ``PRBS_LOCK`` of a link reads 0
+     - The set wins, so ``PRBS_UNLOCKED`` stays set.
+   * - ``CMD.PRBS_SNAP`` while a link in PRBS mode has ``SNAP_PEND`` set
+     - That link's request is ignored and its pending snapshot completes.
+       ``PRBS_TIME`` is taken as usual.
+   * - ``LNK_COUNT`` write, ``LNK_CMD.SNAP`` or ``CMD.SNAP_ALL`` for a link
+       in PRBS mode
+     - Act on the errored-word count as on the event counters. The flag
+       and the time base are not changed.
+   * - ``LNK_CFG.PRBS`` cleared while a pulse request of the link is
+       pending
+     - The pulse is issued at the next strobe edge. The link has no frame
+       lock yet, so ``START_MISSED`` is set and, when ``ALIGN_BUSY`` clears,
+       ``LINK_DOWN``. With ``AUTO`` set the link rejoins once it is locked.
+   * - ``lnk_rst_n[l]`` asserted while link ``l`` is in PRBS mode
+     - The checker and the count restart after the release, unlocked (see
+       PRBS test). ``LINK_DOWN`` is not set.
+   * - ``rst_sys_n`` asserted while links are in PRBS mode
+     - Every link leaves PRBS mode and its counters are cleared. The time
+       base, ``PRBS_TIME`` and the flags read 0 after the release.
+   * - ``LNK_CFG.PRBS15`` changed while the checker is locked
+     - The checker loses lock after ``LOCK_LOSS`` errored words and
+       synchronizes to the line again. Every word up to the new lock
+       counts.
 
 Calibration
 -----------

@@ -17,6 +17,8 @@
 #define SMP_REG_IRQ_STATUS 0x0038u
 #define SMP_REG_LINK_UP 0x0040u      /* four words, link l at bit l % 32 of word l / 32 */
 #define SMP_REG_LINK_FLAGGED 0x0050u /* four words, as SMP_REG_LINK_UP */
+#define SMP_REG_PRBS_TIME_LO 0x0060u /* PRBS time base at the last PRBS_SNAP, bits 31:0 */
+#define SMP_REG_PRBS_TIME_HI 0x0064u /* bits 47:32 in 15:0 */
 #define SMP_LINK_WORDS 4u
 #define SMP_LINK_WORD(base, l) ((base) + 4u * ((unsigned)(l) / 32u))
 #define SMP_LINK_BIT(l) (1u << ((unsigned)(l) % 32u))
@@ -86,6 +88,10 @@
 #define SMP_CMD_ALIGN_ALL_MASK 0x00000001u
 #define SMP_CMD_SNAP_ALL_SHIFT 1
 #define SMP_CMD_SNAP_ALL_MASK 0x00000002u
+#define SMP_CMD_PRBS_CLEAR_SHIFT 2 /* time base, count and flag of links in PRBS mode */
+#define SMP_CMD_PRBS_CLEAR_MASK 0x00000004u
+#define SMP_CMD_PRBS_SNAP_SHIFT 3 /* PRBS_TIME and the count of links in PRBS mode */
+#define SMP_CMD_PRBS_SNAP_MASK 0x00000008u
 
 /* STICKY (W1C), IRQ_MASK and IRQ_STATUS share these bits */
 #define SMP_IRQ_BCR_PHASE_SHIFT 0
@@ -129,6 +135,10 @@
 #define SMP_LNK_CFG_MASK_MASK 0x00000001u
 #define SMP_LNK_CFG_AUTO_SHIFT 1
 #define SMP_LNK_CFG_AUTO_MASK 0x00000002u
+#define SMP_LNK_CFG_PRBS_SHIFT 2
+#define SMP_LNK_CFG_PRBS_MASK 0x00000004u
+#define SMP_LNK_CFG_PRBS15_SHIFT 3 /* 0 PRBS-7, 1 PRBS-15 */
+#define SMP_LNK_CFG_PRBS15_MASK 0x00000008u
 #define SMP_LNK_CFG_DELAY_SHIFT 4
 #define SMP_LNK_CFG_DELAY_MASK 0x00000070u
 #define SMP_LNK_CFG_OFFSET_SHIFT 8
@@ -162,6 +172,10 @@
 #define SMP_LNK_ST_UP_MASK 0x00000080u
 #define SMP_LNK_ST_SNAP_PEND_SHIFT 8
 #define SMP_LNK_ST_SNAP_PEND_MASK 0x00000100u
+#define SMP_LNK_ST_PRBS_LOCK_SHIFT 9
+#define SMP_LNK_ST_PRBS_LOCK_MASK 0x00000200u
+#define SMP_LNK_ST_PRBS_UNLOCKED_SHIFT 10 /* cleared only by CMD.PRBS_CLEAR */
+#define SMP_LNK_ST_PRBS_UNLOCKED_MASK 0x00000400u
 
 /* LNK_STICKY (W1C) */
 #define SMP_LNK_STK_CRC_SHIFT 0
@@ -179,6 +193,8 @@
 #define SMP_LNK_COUNT_CODE_MASK 0x000000FFu
 #define SMP_LNK_COUNT_FRAME_SHIFT 8
 #define SMP_LNK_COUNT_FRAME_MASK 0x0000FF00u
+#define SMP_LNK_COUNT_PRBS_SHIFT 0 /* errored words, snapshot taken in PRBS mode */
+#define SMP_LNK_COUNT_PRBS_MASK 0x0000FFFFu
 
 /* LNK_BCID, latched at BCR */
 #define SMP_LNK_BCID_VALUE_SHIFT 0
