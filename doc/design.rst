@@ -196,6 +196,105 @@ Every per-link flip-flop lives in ``smp_link_rx``, ``smp_sync_buf`` or
 ``smp_frame_mon``, including the reset synchronizer and all synchronizers,
 so the flip-flop count of ``make synth`` covers the whole link path.
 
+PRBS checker
+~~~~~~~~~~~~
+
+The checker sits in ``smp_link_rx`` and is built from registers that the
+frame path leaves idle in PRBS mode. The flip-flop limit has no headroom,
+and the checker adds no flip-flop to the count of ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Frame mode
+     - PRBS mode
+   * - ``lrx_word_r`` (16)
+     - input register
+     - history: the received word while unlocked, the predicted word while
+       locked
+   * - ``lrx_locked_r``, ``lrx_count_r`` (1 + 4)
+     - frame lock and its run count
+     - checker lock and its run count
+   * - ``lrx_code_cnt_r``, ``lrx_frame_cnt_r`` (8 + 8)
+     - ``CODE_ERR`` and ``FRAME_ERR``
+     - one 16-bit saturating errored-word count
+   * - ``fmn_latch_ok_r`` (1, system domain)
+     - ``FRAME_OK`` of the BCID latch
+     - ``PRBS_UNLOCKED``
+   * - status synchronizer bit of ``RUN``
+     - write side running
+     - checker lock (``PRBS_LOCK``)
+
+The mode itself needs three new flip-flops per link, a two-register
+synchronizer for ``LNK_CFG.PRBS`` and the register behind it that marks the
+cycle of a mode change. We paid for them inside the receiver. In release 1.0
+the word position was a free-running counter and a copy of the locked
+end-of-frame position (3 + 3). It is now one counter of the position relative
+to the locked end-of-frame word, set to 1 by a K29.7 seen off that position
+while unlocked. The sequence of positions is the same, so frame lock is
+unchanged, and this saves three flip-flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flip-flops per link
+     - ``smp_link_rx``
+     - ``smp_sync_buf``
+     - ``smp_frame_mon``
+     - Total
+   * - barrel, release 1.0
+     - 75
+     - 495
+     - 22
+     - 592
+   * - barrel, with the checker
+     - 75
+     - 495
+     - 22
+     - 592
+   * - endcap, release 1.0
+     - 75
+     - 751
+     - 22
+     - 848
+   * - endcap, with the checker
+     - 75
+     - 751
+     - 22
+     - 848
+
+The per-link figures with the checker are the module totals of
+``make synth-flops`` over the 32 barrel and 72 endcap links of the large
+build, and the release 1.0 figures are those of the same target in the
+release. The total is given under Synthesis and layout.
+
+Notes on the checker:
+
+- The prediction of each bit is a constant XOR of history bits, at most four
+  for PRBS-7 and three for PRBS-15, taken from a table that a constant
+  function builds from the recurrence. The word from the port is compared
+  with it in the cycle it enters the input register, so no register is added
+  and the history mux is selected by the lock flag alone. The path from the
+  port is one XOR, a 16-input OR and the lock and count enables.
+- ``LNK_CFG.PRBS15`` is used without a synchronizer. A change only mixes the
+  prediction of one word, which the lock rules absorb.
+- The lock threshold of 8 matching words fits the 4-bit run count, and a
+  false lock on random data needs 128 matching bits. The loss count reuses
+  ``LINK_CFG.LOCK_LOSS``.
+- The all-zero state repeats itself under both recurrences, so it never
+  counts as a match. A line stuck at zero would otherwise lock the checker
+  and read error-free.
+- The lock state crosses on the synchronizer bit of ``RUN``, because the
+  write side never runs in PRBS mode. The system side takes a link in PRBS
+  mode out of the trigger at once, gates its auto-realign and keeps
+  ``LINK_DOWN`` clear. Frame lock is reported as 0 in PRBS mode, so a link
+  that leaves PRBS mode asks for a pulse only after frame lock has been
+  found again.
+- The time base is a 45-bit crossing counter in ``smp_regs``, shown with
+  three zero bits below it, next to the 48-bit snapshot. It is not part of
+  the link path count.
+
 Buffer proof
 ~~~~~~~~~~~~
 
@@ -546,6 +645,11 @@ L1A and ECR are free in every cycle, more often than the TTC allows.
 
 Synthesis and layout
 --------------------
+
+``make synth-flops`` counts 80,000 flip-flops in the receivers, buffers and
+monitors of the large build (7,800 in ``smp_link_rx``, 69,912 in
+``smp_sync_buf`` and 2,288 in ``smp_frame_mon``), which is exactly the limit
+of the requirements, with the PRBS checker in.
 
 The small build synthesizes to about 180,000 ASAP7 cells
 (``make synth-small``), far past the 40,000 cells up to

@@ -1,4 +1,4 @@
-// Frame monitor: CRC and BCID check of the slot read, frame_good, BCID latch and sticky flags.
+// Frame monitor: CRC and BCID check of the slot read, frame_good, BCID latch, sticky flags and PRBS flag.
 module smp_frame_mon #(
     parameter integer NUM_CAND = 2
 ) (
@@ -10,17 +10,21 @@ module smp_frame_mon #(
     input tim_bcr_xing,
     input [11:0] cfg_bcid_ofs,
     input [11:0] cfg_orbit_len,
+    input cfg_prbs,
     input [3:0] reg_sticky_clr,
+    input reg_prbs_clr,
     input [16*NUM_CAND-1:0] sbf_rd_cand,
     input [15:0] sbf_rd_flags,
     input [7:0] sbf_rd_crc,
     input sbf_rd_err,
     input sbf_up,
     input sbf_down_set,
+    input sbf_prbs_lock,
     output fmn_frame_good,
     output [2:0] fmn_err_evt,
     output [3:0] fmn_sticky,
-    output [13:0] fmn_bcid
+    output [13:0] fmn_bcid,
+    output fmn_prbs_unlocked
 );
 
   `include "smp_defs.vh"
@@ -81,7 +85,7 @@ module smp_frame_mon #(
   assign fmn_check_evt[SMP_LNK_STK_RX] = fmn_check && sbf_rd_err;
 
   assign fmn_sticky_set[SMP_LNK_STK_RX:SMP_LNK_STK_CRC] = fmn_flag_now ? fmn_check_q : 3'b000;
-  assign fmn_sticky_set[SMP_LNK_STK_DOWN] = sbf_down_set;
+  assign fmn_sticky_set[SMP_LNK_STK_DOWN] = sbf_down_set && !cfg_prbs;
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
@@ -94,6 +98,9 @@ module smp_frame_mon #(
   end
 
   // BCID LATCH
+  // The latch does not capture in PRBS mode, and its FRAME_OK flop holds
+  // PRBS_UNLOCKED then. VALID is cleared, so the stale value of the first
+  // PRBS cycle is dropped and LNK_BCID reads 0 until the next capture.
   reg fmn_latch_valid_r;
   reg fmn_latch_ok_r;
   reg [11:0] fmn_latch_bcid_r;
@@ -103,6 +110,9 @@ module smp_frame_mon #(
       fmn_latch_valid_r <= 1'b0;
       fmn_latch_ok_r <= 1'b0;
       fmn_latch_bcid_r <= 12'd0;
+    end else if (cfg_prbs) begin
+      fmn_latch_valid_r <= 1'b0;
+      fmn_latch_ok_r <= (fmn_latch_ok_r && !fmn_latch_valid_r && !reg_prbs_clr) || !sbf_prbs_lock;
     end else if (tim_strobe && tim_bcr_xing) begin
       fmn_latch_valid_r <= 1'b1;
       fmn_latch_ok_r <= fmn_frame_ok;
@@ -119,6 +129,7 @@ module smp_frame_mon #(
   assign fmn_frame_good = fmn_frame_good_r;
   assign fmn_err_evt = (tim_phase == EVENT_PHASE) ? fmn_check_q : 3'b000;
   assign fmn_sticky = fmn_sticky_r;
-  assign fmn_bcid = {fmn_latch_valid_r, fmn_latch_ok_r, fmn_latch_bcid_r};
+  assign fmn_bcid = fmn_latch_valid_r ? {1'b1, fmn_latch_ok_r, fmn_latch_bcid_r} : 14'd0;
+  assign fmn_prbs_unlocked = cfg_prbs && !fmn_latch_valid_r && fmn_latch_ok_r;
 
 endmodule

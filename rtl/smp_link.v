@@ -30,15 +30,19 @@ module smp_link #(
     input [11:0] cfg_orbit_len,
     input [3:0] cfg_lock_loss,
     input cfg_auto,
+    input cfg_prbs,
+    input cfg_prbs15,
     input reg_snap_req,
     input reg_cnt_clr,
     input [3:0] reg_sticky_clr,
+    input reg_prbs_clr,
     output lnk_align_req,
     output [((LINK_TYPE != 0) ? 64 : 32)-1:0] lnk_rd_cand,
     output lnk_frame_good,
     output [2:0] lnk_err_evt,
     output lnk_up,
     output [8:0] lnk_status,
+    output [1:0] lnk_prbs_status,  // PRBS_UNLOCKED, PRBS_LOCK
     output [3:0] lnk_sticky,
     output [15:0] lnk_count,
     output [13:0] lnk_bcid
@@ -50,6 +54,7 @@ module smp_link #(
   wire lrx_live;
   wire [15:0] lrx_word;
   wire lrx_locked;
+  wire lrx_prbs_lock;
   wire lrx_eof_pos;
   wire lrx_eof_ok;
   wire [NUM_CAND:0] lrx_field_en;
@@ -61,6 +66,8 @@ module smp_link #(
   wire [7:0] sbf_rd_crc;
   wire sbf_rd_err;
   wire sbf_down_set;
+  wire sbf_prbs_lock;
+  wire fmn_prbs_unlocked;
 
   // RECEIVER
   smp_link_rx #(
@@ -74,12 +81,15 @@ module smp_link #(
       .lnk_code_err   (lnk_code_err),
       .lnk_disp_err   (lnk_disp_err),
       .cfg_lock_loss  (cfg_lock_loss),
+      .cfg_prbs       (cfg_prbs),
+      .cfg_prbs15     (cfg_prbs15),
       .sbf_snap_req_t (sbf_snap_req_t),
       .sbf_clear_req_t(sbf_clear_req_t),
       .lrx_rst_n      (lrx_rst_n),
       .lrx_live       (lrx_live),
       .lrx_word       (lrx_word),
       .lrx_locked     (lrx_locked),
+      .lrx_prbs_lock  (lrx_prbs_lock),
       .lrx_eof_pos    (lrx_eof_pos),
       .lrx_eof_ok     (lrx_eof_ok),
       .lrx_field_en   (lrx_field_en),
@@ -97,6 +107,7 @@ module smp_link #(
       .lrx_live       (lrx_live),
       .lrx_word       (lrx_word),
       .lrx_locked     (lrx_locked),
+      .lrx_prbs_lock  (lrx_prbs_lock),
       .lrx_eof_pos    (lrx_eof_pos),
       .lrx_eof_ok     (lrx_eof_ok),
       .lrx_field_en   (lrx_field_en),
@@ -112,6 +123,7 @@ module smp_link #(
       .tim_align_pend (tim_align_pend),
       .cfg_rd_offset  (cfg_rd_offset),
       .cfg_auto       (cfg_auto),
+      .cfg_prbs       (cfg_prbs),
       .reg_snap_req   (reg_snap_req),
       .reg_cnt_clr    (reg_cnt_clr),
       .sbf_snap_req_t (sbf_snap_req_t),
@@ -123,6 +135,7 @@ module smp_link #(
       .sbf_up         (lnk_up),
       .sbf_down_set   (sbf_down_set),
       .sbf_status     (lnk_status),
+      .sbf_prbs_lock  (sbf_prbs_lock),
       .sbf_align_req  (lnk_align_req)
   );
 
@@ -130,25 +143,31 @@ module smp_link #(
   smp_frame_mon #(
       .NUM_CAND(NUM_CAND)
   ) u_mon (
-      .clk_sys       (clk_sys),
-      .rst_sys_n     (rst_sys_n),
-      .tim_strobe    (tim_strobe),
-      .tim_phase     (tim_phase),
-      .tim_bc        (tim_bc),
-      .tim_bcr_xing  (tim_bcr_xing),
-      .cfg_bcid_ofs  (cfg_bcid_ofs),
-      .cfg_orbit_len (cfg_orbit_len),
-      .reg_sticky_clr(reg_sticky_clr),
-      .sbf_rd_cand   (lnk_rd_cand),
-      .sbf_rd_flags  (sbf_rd_flags),
-      .sbf_rd_crc    (sbf_rd_crc),
-      .sbf_rd_err    (sbf_rd_err),
-      .sbf_up        (lnk_up),
-      .sbf_down_set  (sbf_down_set),
-      .fmn_frame_good(lnk_frame_good),
-      .fmn_err_evt   (lnk_err_evt),
-      .fmn_sticky    (lnk_sticky),
-      .fmn_bcid      (lnk_bcid)
+      .clk_sys          (clk_sys),
+      .rst_sys_n        (rst_sys_n),
+      .tim_strobe       (tim_strobe),
+      .tim_phase        (tim_phase),
+      .tim_bc           (tim_bc),
+      .tim_bcr_xing     (tim_bcr_xing),
+      .cfg_bcid_ofs     (cfg_bcid_ofs),
+      .cfg_orbit_len    (cfg_orbit_len),
+      .cfg_prbs         (cfg_prbs),
+      .reg_sticky_clr   (reg_sticky_clr),
+      .reg_prbs_clr     (reg_prbs_clr),
+      .sbf_rd_cand      (lnk_rd_cand),
+      .sbf_rd_flags     (sbf_rd_flags),
+      .sbf_rd_crc       (sbf_rd_crc),
+      .sbf_rd_err       (sbf_rd_err),
+      .sbf_up           (lnk_up),
+      .sbf_down_set     (sbf_down_set),
+      .sbf_prbs_lock    (sbf_prbs_lock),
+      .fmn_frame_good   (lnk_frame_good),
+      .fmn_err_evt      (lnk_err_evt),
+      .fmn_sticky       (lnk_sticky),
+      .fmn_bcid         (lnk_bcid),
+      .fmn_prbs_unlocked(fmn_prbs_unlocked)
   );
+
+  assign lnk_prbs_status = {fmn_prbs_unlocked, sbf_prbs_lock};
 
 endmodule

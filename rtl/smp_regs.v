@@ -31,6 +31,8 @@ module smp_regs #(
     output [3:0] cfg_lock_loss,
     output [NUM_BARREL+NUM_ENDCAP-1:0] cfg_mask,
     output [NUM_BARREL+NUM_ENDCAP-1:0] cfg_auto,
+    output [NUM_BARREL+NUM_ENDCAP-1:0] cfg_prbs,
+    output [NUM_BARREL+NUM_ENDCAP-1:0] cfg_prbs15,
     output [NUM_BARREL+NUM_ENDCAP-1:0] cfg_admit,
     output [3*(NUM_BARREL+NUM_ENDCAP)-1:0] cfg_wr_delay,
     output [3*(NUM_BARREL+NUM_ENDCAP)-1:0] cfg_rd_offset,
@@ -41,14 +43,17 @@ module smp_regs #(
     output [NUM_BARREL+NUM_ENDCAP-1:0] reg_snap_req,
     output [NUM_BARREL+NUM_ENDCAP-1:0] reg_cnt_clr,
     output [4*(NUM_BARREL+NUM_ENDCAP)-1:0] reg_sticky_clr,
+    output [NUM_BARREL+NUM_ENDCAP-1:0] reg_prbs_clr,
 
     // Status
     input tim_run,
+    input tim_strobe,
     input [3:0] tim_phase,
     input [11:0] tim_bc,
     input tim_bcr_phase_err,
     input tim_bcr_orbit_err,
     input [9*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_status,
+    input [2*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_prbs_status,  // PRBS_UNLOCKED, PRBS_LOCK
     input [4*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_sticky,
     input [16*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_count,
     input [14*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_bcid,
@@ -89,8 +94,9 @@ module smp_regs #(
   `include "smp_regmap.vh"
 
   localparam integer LINK_SLOTS = 128;  // links the address map has room for
-  localparam integer CFG_W = 20;  // MASK, AUTO, WR_DELAY, RD_OFFSET, BCID_OFS
+  localparam integer CFG_W = 22;  // MASK, AUTO, WR_DELAY, RD_OFFSET, BCID_OFS, PRBS, PRBS15
   localparam integer STATUS_W = 9;
+  localparam integer PRBS_ST_W = 2;
   localparam integer COUNT_W = 16;
   localparam integer BCID_W = 14;
   localparam integer OVL_ENTRIES = NBOUND * OVL_PAIRS;
@@ -131,6 +137,8 @@ module smp_regs #(
   localparam [4:0] A_STICKY = SMP_REG_STICKY[6:2];
   localparam [4:0] A_IRQ_MASK = SMP_REG_IRQ_MASK[6:2];
   localparam [4:0] A_IRQ_STATUS = SMP_REG_IRQ_STATUS[6:2];
+  localparam [4:0] A_PRBS_TIME_LO = SMP_REG_PRBS_TIME_LO[6:2];
+  localparam [4:0] A_PRBS_TIME_HI = SMP_REG_PRBS_TIME_HI[6:2];
   localparam [2:0] A_LINK_UP = SMP_REG_LINK_UP[6:4];  // four words each
   localparam [2:0] A_LINK_FLAGGED = SMP_REG_LINK_FLAGGED[6:4];
   localparam [2:0] A_LNK_CFG = SMP_LNK_CFG[4:2];
@@ -217,12 +225,15 @@ module smp_regs #(
   reg [11:0] trig_age_r;
   reg [3:0] lock_loss_r;
   reg [SMP_IRQ_W-1:0] irq_mask_r;
+  reg [47:0] prbs_time_snap_r;  // PRBS_TIME_HI and PRBS_TIME_LO
   reg [1:0] sticky_r;  // BCR_PHASE, BCR_ORBIT
   reg irq_r;
 
   // PER-LINK CONFIGURATION
   reg [SMP_NL-1:0] lnk_mask_r;
   reg [SMP_NL-1:0] lnk_auto_r;
+  reg [SMP_NL-1:0] lnk_prbs_r;
+  reg [SMP_NL-1:0] lnk_prbs15_r;
   reg [3*SMP_NL-1:0] lnk_wr_delay_r;
   reg [3*SMP_NL-1:0] lnk_rd_offset_r;
   reg [12*SMP_NL-1:0] lnk_bcid_ofs_r;
@@ -233,6 +244,7 @@ module smp_regs #(
   wire [LINK_SLOTS-1:0] link_flagged_all;
   wire [LINK_SLOTS*CFG_W-1:0] cfg_all;
   wire [LINK_SLOTS*STATUS_W-1:0] status_all;
+  wire [LINK_SLOTS*PRBS_ST_W-1:0] prbs_st_all;
   wire [LINK_SLOTS*SMP_LNK_STK_W-1:0] sticky_all;
   wire [LINK_SLOTS*COUNT_W-1:0] count_all;
   wire [LINK_SLOTS*BCID_W-1:0] bcid_all;
@@ -247,6 +259,8 @@ module smp_regs #(
         assign link_up_all[l] = status[SMP_LNK_ST_UP];
         assign link_flagged_all[l] = |lnk_sticky[SMP_LNK_STK_W*l+:SMP_LNK_STK_W];
         assign cfg_all[CFG_W*l+:CFG_W] = {
+          lnk_prbs15_r[l],
+          lnk_prbs_r[l],
           lnk_bcid_ofs_r[12*l+:12],
           lnk_rd_offset_r[3*l+:3],
           lnk_wr_delay_r[3*l+:3],
@@ -258,6 +272,7 @@ module smp_regs #(
           lnk_admit_r[l] & ~cal_active[l],
           status[SMP_LNK_ST_ADMITTED-1:0]
         };
+        assign prbs_st_all[PRBS_ST_W*l+:PRBS_ST_W] = lnk_prbs_status[PRBS_ST_W*l+:PRBS_ST_W];
         assign sticky_all[SMP_LNK_STK_W*l+:SMP_LNK_STK_W] = lnk_sticky[SMP_LNK_STK_W*l+:SMP_LNK_STK_W];
         assign count_all[COUNT_W*l+:COUNT_W] = lnk_count[COUNT_W*l+:COUNT_W];
         assign bcid_all[BCID_W*l+:BCID_W] = lnk_bcid[BCID_W*l+:BCID_W];
@@ -266,6 +281,7 @@ module smp_regs #(
         assign link_flagged_all[l] = 1'b0;
         assign cfg_all[CFG_W*l+:CFG_W] = {CFG_W{1'b0}};
         assign status_all[STATUS_W*l+:STATUS_W] = {STATUS_W{1'b0}};
+        assign prbs_st_all[PRBS_ST_W*l+:PRBS_ST_W] = {PRBS_ST_W{1'b0}};
         assign sticky_all[SMP_LNK_STK_W*l+:SMP_LNK_STK_W] = {SMP_LNK_STK_W{1'b0}};
         assign count_all[COUNT_W*l+:COUNT_W] = {COUNT_W{1'b0}};
         assign bcid_all[BCID_W*l+:BCID_W] = {BCID_W{1'b0}};
@@ -281,7 +297,9 @@ module smp_regs #(
     end
   end
 
+  // The level-1 memory flags above bit 7 read zero until smp_l1 drives them.
   wire [SMP_IRQ_W-1:0] irq_status = {
+    {(SMP_IRQ_W - 8) {1'b0}},
     l1_irq,
     cal_irq,
     sticky_any[SMP_LNK_STK_DOWN],
@@ -319,6 +337,8 @@ module smp_regs #(
       A_STICKY: glb_word[1:0] = sticky_r;
       A_IRQ_MASK: glb_word[SMP_IRQ_W-1:0] = irq_mask_r;
       A_IRQ_STATUS: glb_word[SMP_IRQ_W-1:0] = irq_status;
+      A_PRBS_TIME_LO: glb_word = prbs_time_snap_r[31:0];
+      A_PRBS_TIME_HI: glb_word[15:0] = prbs_time_snap_r[47:32];
       default: begin
         if (glb_addr[4:2] == A_LINK_UP) glb_word = link_up_all[32*glb_addr[1:0]+:32];
         if (glb_addr[4:2] == A_LINK_FLAGGED) glb_word = link_flagged_all[32*glb_addr[1:0]+:32];
@@ -329,6 +349,7 @@ module smp_regs #(
   // PER-LINK READ WORD
   wire [CFG_W-1:0] cfg_sel = cfg_all[CFG_W*lnk_idx+:CFG_W];
   wire [STATUS_W-1:0] status_sel = status_all[STATUS_W*lnk_idx+:STATUS_W];
+  wire [PRBS_ST_W-1:0] prbs_st_sel = prbs_st_all[PRBS_ST_W*lnk_idx+:PRBS_ST_W];
   wire [SMP_LNK_STK_W-1:0] sticky_sel = sticky_all[SMP_LNK_STK_W*lnk_idx+:SMP_LNK_STK_W];
   wire [COUNT_W-1:0] count_sel = count_all[COUNT_W*lnk_idx+:COUNT_W];
   wire [BCID_W-1:0] bcid_sel = bcid_all[BCID_W*lnk_idx+:BCID_W];
@@ -343,11 +364,17 @@ module smp_regs #(
       A_LNK_CFG: begin
         lnk_word[SMP_LNK_CFG_MASK] = cfg_sel[0];
         lnk_word[SMP_LNK_CFG_AUTO] = cfg_sel[1];
+        lnk_word[SMP_LNK_CFG_PRBS] = cfg_sel[20];
+        lnk_word[SMP_LNK_CFG_PRBS15] = cfg_sel[21];
         lnk_word[SMP_LNK_CFG_DELAY_LSB+:3] = cfg_sel[4:2];
         lnk_word[SMP_LNK_CFG_OFFSET_LSB+:3] = cfg_sel[7:5];
         lnk_word[SMP_LNK_CFG_BCID_OFS_LSB+:12] = cfg_sel[19:8];
       end
-      A_LNK_STATUS: lnk_word[STATUS_W-1:0] = status_sel;
+      A_LNK_STATUS: begin
+        lnk_word[STATUS_W-1:0] = status_sel;
+        lnk_word[SMP_LNK_ST_PRBS_LOCK] = prbs_st_sel[0];
+        lnk_word[SMP_LNK_ST_PRBS_UNLOCKED] = prbs_st_sel[1];
+      end
       A_LNK_STICKY: lnk_word[SMP_LNK_STK_W-1:0] = sticky_sel;
       A_LNK_COUNT: lnk_word[COUNT_W-1:0] = count_sel;
       A_LNK_BCID: begin
@@ -405,6 +432,8 @@ module smp_regs #(
   wire [2:0] new_wr_delay = lnk_merged[SMP_LNK_CFG_DELAY_LSB+:3];
   wire [11:0] new_bcid_ofs = lnk_merged[SMP_LNK_CFG_BCID_OFS_LSB+:12];
   wire [CFG_W-1:0] new_cfg = {
+    lnk_merged[SMP_LNK_CFG_PRBS15],
+    lnk_merged[SMP_LNK_CFG_PRBS],
     new_bcid_ofs,
     lnk_merged[SMP_LNK_CFG_OFFSET_LSB+:3],
     new_wr_delay,
@@ -501,6 +530,8 @@ module smp_regs #(
   wire snap_all = wr_cmd && apb_wdata_r[SMP_CMD_SNAP_ALL];
   wire align_one = wr_lnk_cmd && apb_wdata_r[SMP_LNK_CMD_ALIGN];
   wire snap_one = wr_lnk_cmd && apb_wdata_r[SMP_LNK_CMD_SNAP];
+  wire prbs_clear = wr_cmd && apb_wdata_r[SMP_CMD_PRBS_CLEAR];
+  wire prbs_snap = wr_cmd && apb_wdata_r[SMP_CMD_PRBS_SNAP];
 
   generate
     for (l = 0; l < SMP_NL; l = l + 1) begin : g_cfg
@@ -517,6 +548,8 @@ module smp_regs #(
         if (!rst_sys_n) begin
           lnk_mask_r[l] <= SMP_LNK_CFG_RESET[SMP_LNK_CFG_MASK];
           lnk_auto_r[l] <= SMP_LNK_CFG_RESET[SMP_LNK_CFG_AUTO];
+          lnk_prbs_r[l] <= SMP_LNK_CFG_RESET[SMP_LNK_CFG_PRBS];
+          lnk_prbs15_r[l] <= SMP_LNK_CFG_RESET[SMP_LNK_CFG_PRBS15];
           lnk_wr_delay_r[3*l+:3] <= SMP_LNK_CFG_RESET[SMP_LNK_CFG_DELAY_LSB+:3];
           lnk_rd_offset_r[3*l+:3] <= SMP_LNK_CFG_RESET[SMP_LNK_CFG_OFFSET_LSB+:3];
           lnk_bcid_ofs_r[12*l+:12] <= SMP_LNK_CFG_RESET[SMP_LNK_CFG_BCID_OFS_LSB+:12];
@@ -528,6 +561,8 @@ module smp_regs #(
             lnk_wr_delay_r[3*l+:3] <= new_cfg[4:2];
             lnk_rd_offset_r[3*l+:3] <= new_cfg[7:5];
             lnk_bcid_ofs_r[12*l+:12] <= new_cfg[19:8];
+            lnk_prbs_r[l] <= new_cfg[20];
+            lnk_prbs15_r[l] <= new_cfg[21];
           end else if (cal_hit) begin
             if (cal_cfg_en[CAL_EN_MASK]) lnk_mask_r[l] <= cal_cfg_mask;
             if (cal_cfg_en[CAL_EN_DELAY]) lnk_wr_delay_r[3*l+:3] <= cal_cfg_wr_delay;
@@ -545,12 +580,35 @@ module smp_regs #(
       assign cfg_admit[l] = lnk_admit_r[l] && !ofs_write;
 
       assign reg_align_req[l] = align_all || (align_one && hit);
-      assign reg_snap_req[l] = snap_all || (snap_one && hit);
-      assign reg_cnt_clr[l] = wr_lnk_count && hit;
+      assign reg_snap_req[l] = snap_all || (snap_one && hit) || (prbs_snap && lnk_prbs_r[l]);
+      assign reg_cnt_clr[l] = (wr_lnk_count && hit) || (prbs_clear && lnk_prbs_r[l]);
+      assign reg_prbs_clr[l] = prbs_clear && lnk_prbs_r[l];
       assign reg_sticky_clr[SMP_LNK_STK_W*l+:SMP_LNK_STK_W] =
           (wr_lnk_sticky && hit) ? apb_wdata_r[SMP_LNK_STK_W-1:0] : {SMP_LNK_STK_W{1'b0}};
     end
   endgenerate
+
+  // PRBS TIME BASE
+  // Counts the words of one link, eight per crossing, while any link is in
+  // PRBS mode. The three low bits stay zero.
+  localparam [44:0] PRBS_XING_MAX = {45{1'b1}};
+  reg [44:0] prbs_xing_r;
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      prbs_xing_r <= 45'd0;
+      prbs_time_snap_r <= 48'd0;
+    end else begin
+      if (prbs_clear) begin
+        prbs_xing_r <= 45'd0;
+      end else if (tim_strobe && |lnk_prbs_r && prbs_xing_r != PRBS_XING_MAX) begin
+        prbs_xing_r <= prbs_xing_r + 45'd1;
+      end
+      if (prbs_snap) begin
+        prbs_time_snap_r <= {prbs_xing_r, 3'b000};
+      end
+    end
+  end
 
   // OVERLAP TABLE BUS
   // Data and byte strobes come straight from the access registers, so the
@@ -584,6 +642,8 @@ module smp_regs #(
   assign cfg_lock_loss = lock_loss_r;
   assign cfg_mask = lnk_mask_r;
   assign cfg_auto = lnk_auto_r;
+  assign cfg_prbs = lnk_prbs_r;
+  assign cfg_prbs15 = lnk_prbs15_r;
   assign cfg_wr_delay = lnk_wr_delay_r;
   assign cfg_rd_offset = lnk_rd_offset_r;
   assign cfg_bcid_ofs = lnk_bcid_ofs_r;

@@ -8,6 +8,7 @@ module smp_sync_buf #(
     input lrx_live,
     input [15:0] lrx_word,
     input lrx_locked,
+    input lrx_prbs_lock,
     input lrx_eof_pos,
     input lrx_eof_ok,
     input [NUM_CAND:0] lrx_field_en,
@@ -25,6 +26,7 @@ module smp_sync_buf #(
     input tim_align_pend,
     input [2:0] cfg_rd_offset,
     input cfg_auto,
+    input cfg_prbs,
     input reg_snap_req,
     input reg_cnt_clr,
     output sbf_snap_req_t,
@@ -36,6 +38,7 @@ module smp_sync_buf #(
     output sbf_up,
     output sbf_down_set,
     output [8:0] sbf_status,
+    output sbf_prbs_lock,
     output sbf_align_req
 );
 
@@ -198,6 +201,9 @@ module smp_sync_buf #(
   end
 
   // LINK STATUS
+  // The write side never runs in PRBS mode, so the PRBS lock crosses on the
+  // bit of RUN. The two never change at the same link edge, so their OR
+  // cannot glitch into the synchronizer.
   wire sbf_live_s;
   wire sbf_lock_s;
   wire sbf_run_s;
@@ -209,9 +215,16 @@ module smp_sync_buf #(
       .WIDTH(6),
       .RESET_VALUE(6'b000000)
   ) u_status_sync (
-      .clk   (clk_sys),
-      .rst_n (rst_sys_n),
-      .sync_d({lrx_live, lrx_locked, sbf_run_r, sbf_missed_r, sbf_pulse_seen_r, sbf_wr_ptr_r[0]}),
+      .clk(clk_sys),
+      .rst_n(rst_sys_n),
+      .sync_d({
+        lrx_live,
+        lrx_locked,
+        sbf_run_r || lrx_prbs_lock,
+        sbf_missed_r,
+        sbf_pulse_seen_r,
+        sbf_wr_ptr_r[0]
+      }),
       .sync_q({sbf_live_s, sbf_lock_s, sbf_run_s, sbf_missed_s, sbf_pulse_echo_s, sbf_ptr_lsb_s})
   );
 
@@ -278,16 +291,18 @@ module smp_sync_buf #(
   // failure clears the issued pulse, so it is reported once. An issued link
   // whose pointer stays quiet goes down even if it never became alive, so a
   // clock that comes back later cannot bring back the old pointer sequence.
+  // PRBS mode drops the link at once, without a down event.
   reg sbf_issued_r;
   wire sbf_running = sbf_run_s && !sbf_missed_s && sbf_acked_r;
   wire sbf_down = sbf_in_reset || (sbf_quiet && (sbf_alive_r || sbf_issued_r)) ||
                   (sbf_issued_r && !sbf_busy && !sbf_running);
-  wire sbf_up_now = sbf_issued_r && sbf_running && sbf_alive_r && !sbf_busy && !sbf_down;
+  wire sbf_drop = sbf_down || cfg_prbs;
+  wire sbf_up_now = sbf_issued_r && sbf_running && sbf_alive_r && !sbf_busy && !sbf_drop;
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
       sbf_issued_r <= 1'b0;
-    end else if (sbf_down) begin
+    end else if (sbf_drop) begin
       sbf_issued_r <= 1'b0;
     end else if (sbf_issue) begin
       sbf_issued_r <= 1'b1;
@@ -328,16 +343,18 @@ module smp_sync_buf #(
   assign sbf_down_set = sbf_down;
   // A link that waits for ALIVE after its pulse does not ask again, and the
   // watchdog takes it down if ALIVE never comes.
-  assign sbf_align_req = cfg_auto && !sbf_issued_r && !sbf_in_reset && !sbf_busy && sbf_lock_s;
+  assign sbf_align_req = cfg_auto && !cfg_prbs && !sbf_issued_r && !sbf_in_reset && !sbf_busy &&
+      sbf_lock_s;
 
   assign sbf_status[SMP_LNK_ST_RESET] = sbf_in_reset;
-  assign sbf_status[SMP_LNK_ST_LOCK] = sbf_lock_s;
-  assign sbf_status[SMP_LNK_ST_RUN] = sbf_run_s;
+  assign sbf_status[SMP_LNK_ST_LOCK] = sbf_lock_s && !cfg_prbs;
+  assign sbf_status[SMP_LNK_ST_RUN] = sbf_run_s && !cfg_prbs;
   assign sbf_status[SMP_LNK_ST_START_MISSED] = sbf_missed_s;
   assign sbf_status[SMP_LNK_ST_ALIGN_BUSY] = sbf_busy;
   assign sbf_status[SMP_LNK_ST_ALIVE] = sbf_alive_r;
   assign sbf_status[SMP_LNK_ST_ADMITTED] = 1'b0;
   assign sbf_status[SMP_LNK_ST_UP] = sbf_up_now;
   assign sbf_status[SMP_LNK_ST_SNAP_PEND] = sbf_snap_pend;
+  assign sbf_prbs_lock = sbf_run_s && cfg_prbs;
 
 endmodule

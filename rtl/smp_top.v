@@ -68,6 +68,8 @@ module smp_top #(
   wire [                      3:0] cfg_lock_loss;
   wire [               SMP_NL-1:0] cfg_mask;
   wire [               SMP_NL-1:0] cfg_auto;
+  wire [               SMP_NL-1:0] cfg_prbs;
+  wire [               SMP_NL-1:0] cfg_prbs15;
   wire [               SMP_NL-1:0] cfg_admit;
   wire [             3*SMP_NL-1:0] cfg_wr_delay;
   wire [             3*SMP_NL-1:0] cfg_rd_offset;
@@ -76,6 +78,7 @@ module smp_top #(
   wire [               SMP_NL-1:0] reg_snap_req;
   wire [               SMP_NL-1:0] reg_cnt_clr;
   wire [             4*SMP_NL-1:0] reg_sticky_clr;
+  wire [               SMP_NL-1:0] reg_prbs_clr;
   wire                             rbus_ovl_wr;
   wire [          SMP_RBUS_AW-1:0] rbus_ovl_addr;
   wire [      SMP_OVL_ENTRY_W-1:0] rbus_ovl_wdata;
@@ -128,6 +131,7 @@ module smp_top #(
   wire [             3*SMP_NL-1:0] lnk_err_evt;
   wire [               SMP_NL-1:0] lnk_up;
   wire [             9*SMP_NL-1:0] lnk_status;
+  wire [             2*SMP_NL-1:0] lnk_prbs_status;
   wire [             4*SMP_NL-1:0] lnk_sticky;
   wire [            16*SMP_NL-1:0] lnk_count;
   wire [            14*SMP_NL-1:0] lnk_bcid;
@@ -172,6 +176,8 @@ module smp_top #(
       .cfg_lock_loss     (cfg_lock_loss),
       .cfg_mask          (cfg_mask),
       .cfg_auto          (cfg_auto),
+      .cfg_prbs          (cfg_prbs),
+      .cfg_prbs15        (cfg_prbs15),
       .cfg_admit         (cfg_admit),
       .cfg_wr_delay      (cfg_wr_delay),
       .cfg_rd_offset     (cfg_rd_offset),
@@ -180,12 +186,15 @@ module smp_top #(
       .reg_snap_req      (reg_snap_req),
       .reg_cnt_clr       (reg_cnt_clr),
       .reg_sticky_clr    (reg_sticky_clr),
+      .reg_prbs_clr      (reg_prbs_clr),
       .tim_run           (tim_run),
+      .tim_strobe        (tim_strobe),
       .tim_phase         (tim_phase),
       .tim_bc            (tim_bc),
       .tim_bcr_phase_err (tim_bcr_phase_err),
       .tim_bcr_orbit_err (tim_bcr_orbit_err),
       .lnk_status        (lnk_status),
+      .lnk_prbs_status   (lnk_prbs_status),
       .lnk_sticky        (lnk_sticky),
       .lnk_count         (lnk_count),
       .lnk_bcid          (lnk_bcid),
@@ -280,15 +289,19 @@ module smp_top #(
           .cfg_orbit_len  (cfg_xing_orbit_len),
           .cfg_lock_loss  (cfg_lock_loss),
           .cfg_auto       (cfg_auto[link]),
+          .cfg_prbs       (cfg_prbs[link]),
+          .cfg_prbs15     (cfg_prbs15[link]),
           .reg_snap_req   (reg_snap_req[link]),
           .reg_cnt_clr    (reg_cnt_clr[link]),
           .reg_sticky_clr (reg_sticky_clr[4*link+:4]),
+          .reg_prbs_clr   (reg_prbs_clr[link]),
           .lnk_align_req  (lnk_align_req[link]),
           .lnk_rd_cand    (rd_cand),
           .lnk_frame_good (lnk_frame_good[link]),
           .lnk_err_evt    (lnk_err_evt[3*link+:3]),
           .lnk_up         (lnk_up[link]),
           .lnk_status     (lnk_status[9*link+:9]),
+          .lnk_prbs_status(lnk_prbs_status[2*link+:2]),
           .lnk_sticky     (lnk_sticky[4*link+:4]),
           .lnk_count      (lnk_count[16*link+:16]),
           .lnk_bcid       (lnk_bcid[14*link+:14])

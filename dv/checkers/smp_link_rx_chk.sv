@@ -1,4 +1,4 @@
-// Checker of smp_link_rx: frame lock, field positions, event counters and the snapshot handshake.
+// Checker of smp_link_rx: frame lock, PRBS lock, field positions, event counters and the snapshot handshake.
 // The properties sample the resets as data, and checker state starts from
 // its declared value.
 /* verilator lint_off SYNCASYNCNET */
@@ -25,17 +25,32 @@ module smp_link_rx_chk #(
     input logic lrx_snap,
     input logic lrx_snap_req_s,
     input logic lrx_snap_ack_r,
-    input logic [15:0] lrx_hold_r
+    input logic [15:0] lrx_hold_r,
+    // The PRBS signals default to frame mode for benches that bind the
+    // checker by name list and never enter PRBS mode.
+    input logic lrx_prbs_r = 1'b0,
+    input logic lrx_mode_change = 1'b0,
+    input logic lrx_prbs_err = 1'b0,
+    input logic lrx_prbs_event = 1'b0
 );
 
   function automatic logic [7:0] sat_inc(logic [7:0] v, logic inc);
     return (inc && v != 8'hFF) ? v + 8'd1 : v;
   endfunction
 
+  function automatic logic [15:0] sat_inc16(logic [15:0] v, logic inc);
+    return (inc && v != 16'hFFFF) ? v + 16'd1 : v;
+  endfunction
+
+  // Frame rules hold in cycles that neither check PRBS words nor change mode.
+  wire frames = !lrx_prbs_r && !lrx_mode_change;
+
   // LOCK
   a_lock_gain :
   assert property (@(posedge lnk_clk) disable iff (!rst_n) $rose(
       lrx_locked_r
+  ) && $past(
+      frames
   ) |-> $past(
       lrx_at_eof && lrx_is_eof && lrx_count_r == 4'd3
   ));
@@ -43,6 +58,8 @@ module smp_link_rx_chk #(
   a_lock_loss :
   assert property (@(posedge lnk_clk) disable iff (!rst_n) $fell(
       lrx_locked_r
+  ) && $past(
+      frames
   ) |-> $past(
       lrx_at_eof && lrx_eof_bad && (5'(lrx_count_r) + 5'd1 >= 5'(cfg_lock_loss))
   ));
@@ -51,7 +68,7 @@ module smp_link_rx_chk #(
   // until the next bad period. The bound is the value that judged the last one.
   a_loss_count :
   assert property (@(posedge lnk_clk) disable iff (!rst_n) lrx_locked_r && $past(
-      lrx_at_eof && lrx_locked_r
+      frames && lrx_at_eof && lrx_locked_r
   ) && $past(
       cfg_lock_loss
   ) != 4'd0 |-> lrx_count_r < $past(
@@ -59,7 +76,39 @@ module smp_link_rx_chk #(
   ));
 
   a_acquire_count :
-  assert property (@(posedge lnk_clk) disable iff (!rst_n) !lrx_locked_r |-> lrx_count_r <= 4'd3);
+  assert property (@(posedge lnk_clk) disable iff (!rst_n)
+      !lrx_locked_r && !lrx_prbs_r |-> lrx_count_r <= 4'd3);
+
+  // PRBS LOCK
+  a_prbs_lock_gain :
+  assert property (@(posedge lnk_clk) disable iff (!rst_n) $rose(
+      lrx_locked_r
+  ) |-> $past(
+      frames
+  ) || $past(
+      !lrx_prbs_err && lrx_count_r == 4'd7
+  ));
+
+  a_prbs_lock_loss :
+  assert property (@(posedge lnk_clk) disable iff (!rst_n) $fell(
+      lrx_locked_r
+  ) && $past(
+      lrx_prbs_r && !lrx_mode_change
+  ) |-> $past(
+      lrx_prbs_err && (5'(lrx_count_r) + 5'd1 >= 5'(cfg_lock_loss))
+  ));
+
+  a_prbs_acquire_count :
+  assert property (@(posedge lnk_clk) disable iff (!rst_n)
+      !lrx_locked_r && lrx_prbs_r |-> lrx_count_r <= 4'd7);
+
+  a_mode_change :
+  assert property (@(posedge lnk_clk) disable iff (!rst_n) lrx_mode_change |=> !lrx_locked_r &&
+      lrx_count_r == 4'd0 && lrx_code_cnt_r == 8'd0 && lrx_frame_cnt_r == 8'd0);
+
+  a_prbs_no_fields :
+  assert property (@(posedge lnk_clk) disable iff (!rst_n)
+      lrx_prbs_r |-> !(|lrx_field_en) && !lrx_eof_pos);
 
   // FIELD POSITIONS
   a_fields_onehot :
@@ -82,14 +131,21 @@ module smp_link_rx_chk #(
   assert property (@(posedge lnk_clk) disable iff (!rst_n) lrx_frame_event |-> lrx_eof_pos);
 
   a_code_count :
-  assert property (@(posedge lnk_clk) disable iff (!rst_n) !lrx_clear |=> lrx_code_cnt_r == sat_inc(
+  assert property (@(posedge lnk_clk) disable iff (!rst_n)
+      !lrx_clear && frames |=> lrx_code_cnt_r == sat_inc(
       $past(lrx_code_cnt_r), $past(lrx_code_err_r)
   ));
 
   a_frame_count :
   assert property (@(posedge lnk_clk) disable iff (!rst_n)
-      !lrx_clear |=> lrx_frame_cnt_r == sat_inc(
+      !lrx_clear && frames |=> lrx_frame_cnt_r == sat_inc(
       $past(lrx_frame_cnt_r), $past(lrx_frame_event)
+  ));
+
+  a_prbs_count :
+  assert property (@(posedge lnk_clk) disable iff (!rst_n)
+      !lrx_clear && !lrx_mode_change && lrx_prbs_r |=> {lrx_frame_cnt_r, lrx_code_cnt_r} == sat_inc16(
+      {$past(lrx_frame_cnt_r), $past(lrx_code_cnt_r)}, $past(lrx_prbs_event)
   ));
 
   a_clear :

@@ -140,6 +140,7 @@ module smp_sync_buf_fv #(
       .lrx_live       (1'b1),
       .lrx_word       (16'h0000),
       .lrx_locked     (1'b1),
+      .lrx_prbs_lock  (1'b0),
       .lrx_eof_pos    (eof_now),
       .lrx_eof_ok     (eof_now),
       .lrx_field_en   (field_en),
@@ -155,6 +156,7 @@ module smp_sync_buf_fv #(
       .tim_align_pend (1'b0),
       .cfg_rd_offset  (offset),
       .cfg_auto       (1'b0),
+      .cfg_prbs       (1'b0),
       .reg_snap_req   (1'b0),
       .reg_cnt_clr    (1'b0),
       .sbf_snap_req_t (sbf_snap_req_t),
@@ -166,6 +168,7 @@ module smp_sync_buf_fv #(
       .sbf_up         (sbf_up),
       .sbf_down_set   (sbf_down_set),
       .sbf_status     (sbf_status),
+      .sbf_prbs_lock  (),
       .sbf_align_req  (sbf_align_req)
   );
 
