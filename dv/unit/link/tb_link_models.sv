@@ -84,6 +84,23 @@ module tb_link_tx #(
   longint last_edge = -1;
   int unsigned burst_seed = 32'd7;
 
+  // PRBS SENDER
+  // With prbs_len 7 or 15 the link sends that sequence instead of frames,
+  // bit b[16*k + i] as bit i of the word at edge k. Idle and bursts still
+  // apply on top. The words sampled at each edge are recorded while record
+  // is set, for the reference checker of the testbench.
+  int prbs_len = 0;
+  bit prbs_zero = 1'b0;  // all-zero words instead of the sequence
+  logic [15:0] prbs_flip[longint];  // bits inverted, by edge
+  logic [1:0] prbs_k[longint];  // K flags, by edge
+  logic [1:0] prbs_code[longint];  // code error flags, by edge
+  bit prbs_seq7[] = new[127];
+  bit prbs_seq15[] = new[32767];
+  bit record = 1'b0;
+  logic [15:0] rec_data[longint];
+  logic [1:0] rec_charisk[longint];
+  logic [1:0] rec_code[longint];
+
   // FRAME CONTENT
   function automatic logic [15:0] cand_word(longint f, int s);
     logic [7:0] roi;
@@ -123,6 +140,15 @@ module tb_link_tx #(
     if (base > near + 32768) base -= 65536;
     if (base < near - 32768) base += 65536;
     return base;
+  endfunction
+
+  function automatic logic [15:0] prbs_word(int len, longint k);
+    logic [15:0] word;
+    for (int i = 0; i < 16; i++) begin
+      if (len == 15) word[i] = prbs_seq15[(16*k+i)%32767];
+      else word[i] = prbs_seq7[(16*k+i)%127];
+    end
+    return word;
   endfunction
 
   // EDGES
@@ -202,6 +228,14 @@ module tb_link_tx #(
         charisk = 2'b00;
       end
     end
+    if (!idle && prbs_len != 0) begin
+      data = prbs_zero ? 16'h0000 : prbs_word(prbs_len, k);
+      charisk = 2'b00;
+      code = 2'b00;
+      if (prbs_flip.exists(k)) data = data ^ prbs_flip[k];
+      if (prbs_k.exists(k)) charisk = prbs_k[k];
+      if (prbs_code.exists(k)) code = prbs_code[k];
+    end
     if (t >= burst_from && t <= burst_to) begin
       data = 16'($urandom(burst_seed));
       burst_seed = burst_seed * 1103515245 + 12345;
@@ -226,6 +260,13 @@ module tb_link_tx #(
     lnk_disp_err = 2'b00;
   endtask
 
+  // Sequences from an all-ones start, one bit at a time.
+  initial begin
+    for (int n = 0; n < 127; n++) prbs_seq7[n] = (n < 7) ? 1'b1 : prbs_seq7[n-7] ^ prbs_seq7[n-6];
+    for (int n = 0; n < 32767; n++)
+    prbs_seq15[n] = (n < 15) ? 1'b1 : prbs_seq15[n-15] ^ prbs_seq15[n-14];
+  end
+
   // CLOCK AND DATA
   initial begin
     longint k;
@@ -240,6 +281,11 @@ module tb_link_tx #(
       drive(k);
       wait_until(edge_time(k));
       if (!stopped) begin
+        if (record) begin
+          rec_data[k] = lnk_data;
+          rec_charisk[k] = lnk_charisk;
+          rec_code[k] = lnk_code_err | lnk_disp_err;
+        end
         lnk_clk   = 1'b1;
         last_edge = now_fs();
         wait_until(edge_time(k) + DATA_DELAY_FS);

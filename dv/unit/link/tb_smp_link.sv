@@ -1,4 +1,4 @@
-// Link path testbench: frame lock, error bit, event counters, snapshot and clear, resets and sticky flags.
+// Link path testbench: frame lock, error bit, event counters, snapshot and clear, resets, sticky flags and PRBS test.
 `timescale 1ps / 1fs
 // Times are 64-bit and mix freely with narrower fields.
 /* verilator lint_off WIDTHEXPAND */
@@ -26,6 +26,8 @@ module tb_smp_link;
   localparam int ST_ALIVE = 5;
   localparam int ST_UP = 7;
   localparam int ST_SNAP_PEND = 8;
+  localparam int PRBS_ST_LOCK = 0;  // lnk_prbs_status
+  localparam int PRBS_ST_UNLOCKED = 1;
 
   // CLOCKS, RESETS AND CONFIGURATION
   // Resets start released and are asserted at 1 ps, so that every
@@ -42,6 +44,9 @@ module tb_smp_link;
   logic [NLINK-1:0] reg_snap_req = '0;
   logic [NLINK-1:0] reg_cnt_clr = '0;
   logic [3:0] reg_sticky_clr[NLINK];
+  logic [NLINK-1:0] cfg_prbs = '0;
+  logic [NLINK-1:0] cfg_prbs15 = '0;
+  logic [NLINK-1:0] reg_prbs_clr = '0;
 
   wire clk_sys;
   wire tim_run;
@@ -71,6 +76,7 @@ module tb_smp_link;
   wire [2:0] lnk_err_evt[NLINK];  // for the calibration engine
   wire [15:0] lnk_count[NLINK];
   wire [13:0] lnk_bcid[NLINK];
+  wire [1:0] lnk_prbs_status[NLINK];
 
   // MODELS
   tb_timing #(
@@ -139,9 +145,12 @@ module tb_smp_link;
       .cfg_orbit_len  (cfg_orbit_len),
       .cfg_lock_loss  (cfg_lock_loss),
       .cfg_auto       (cfg_auto[0]),
+      .cfg_prbs       (cfg_prbs[0]),
+      .cfg_prbs15     (cfg_prbs15[0]),
       .reg_snap_req   (reg_snap_req[0]),
       .reg_cnt_clr    (reg_cnt_clr[0]),
       .reg_sticky_clr (reg_sticky_clr[0]),
+      .reg_prbs_clr   (reg_prbs_clr[0]),
       .lnk_align_req  (lnk_align_req[0]),
       .lnk_rd_cand    (rd_cand_b),
       .lnk_frame_good (lnk_frame_good[0]),
@@ -150,7 +159,8 @@ module tb_smp_link;
       .lnk_status     (lnk_status[0]),
       .lnk_sticky     (lnk_sticky[0]),
       .lnk_count      (lnk_count[0]),
-      .lnk_bcid       (lnk_bcid[0])
+      .lnk_bcid       (lnk_bcid[0]),
+      .lnk_prbs_status(lnk_prbs_status[0])
   );
 
   smp_link #(
@@ -180,9 +190,12 @@ module tb_smp_link;
       .cfg_orbit_len  (cfg_orbit_len),
       .cfg_lock_loss  (cfg_lock_loss),
       .cfg_auto       (cfg_auto[1]),
+      .cfg_prbs       (cfg_prbs[1]),
+      .cfg_prbs15     (cfg_prbs15[1]),
       .reg_snap_req   (reg_snap_req[1]),
       .reg_cnt_clr    (reg_cnt_clr[1]),
       .reg_sticky_clr (reg_sticky_clr[1]),
+      .reg_prbs_clr   (reg_prbs_clr[1]),
       .lnk_align_req  (lnk_align_req[1]),
       .lnk_rd_cand    (rd_cand_e),
       .lnk_frame_good (lnk_frame_good[1]),
@@ -191,7 +204,8 @@ module tb_smp_link;
       .lnk_status     (lnk_status[1]),
       .lnk_sticky     (lnk_sticky[1]),
       .lnk_count      (lnk_count[1]),
-      .lnk_bcid       (lnk_bcid[1])
+      .lnk_bcid       (lnk_bcid[1]),
+      .lnk_prbs_status(lnk_prbs_status[1])
   );
 
   // CRC CHECK VALUE
@@ -257,7 +271,11 @@ module tb_smp_link;
       .lrx_snap       (lrx_snap),
       .lrx_snap_req_s (lrx_snap_req_s),
       .lrx_snap_ack_r (lrx_snap_ack_r),
-      .lrx_hold_r     (lrx_hold_r)
+      .lrx_hold_r     (lrx_hold_r),
+      .lrx_prbs_r     (lrx_prbs_r),
+      .lrx_mode_change(lrx_mode_change),
+      .lrx_prbs_err   (lrx_prbs_err),
+      .lrx_prbs_event (lrx_prbs_event)
   );
 
   // BOOKKEEPING
@@ -922,6 +940,273 @@ module tb_smp_link;
     wait_lock(l, 10);
   endtask
 
+  // PRBS TEST
+  task automatic set_prbs_tx(int l, int len);
+    if (l == 0) u_tx_b.prbs_len = len;
+    else u_tx_e.prbs_len = len;
+  endtask
+
+  task automatic set_prbs_zero(int l, bit v);
+    if (l == 0) u_tx_b.prbs_zero = v;
+    else u_tx_e.prbs_zero = v;
+  endtask
+
+  task automatic set_record(int l, bit v);
+    if (l == 0) u_tx_b.record = v;
+    else u_tx_e.record = v;
+  endtask
+
+  task automatic flip_word(int l, longint k, logic [15:0] bits);
+    if (l == 0) u_tx_b.prbs_flip[k] = bits;
+    else u_tx_e.prbs_flip[k] = bits;
+  endtask
+
+  task automatic k_word(int l, longint k, logic [1:0] flags);
+    if (l == 0) u_tx_b.prbs_k[k] = flags;
+    else u_tx_e.prbs_k[k] = flags;
+  endtask
+
+  task automatic code_word(int l, longint k, logic [1:0] flags);
+    if (l == 0) u_tx_b.prbs_code[k] = flags;
+    else u_tx_e.prbs_code[k] = flags;
+  endtask
+
+  function automatic bit sampled(int l, longint k, output logic [15:0] data,
+                                 output logic [1:0] charisk, output logic [1:0] code);
+    if (l == 0) begin
+      if (!u_tx_b.rec_data.exists(k)) return 1'b0;
+      data = u_tx_b.rec_data[k];
+      charisk = u_tx_b.rec_charisk[k];
+      code = u_tx_b.rec_code[k];
+    end else begin
+      if (!u_tx_e.rec_data.exists(k)) return 1'b0;
+      data = u_tx_e.rec_data[k];
+      charisk = u_tx_e.rec_charisk[k];
+      code = u_tx_e.rec_code[k];
+    end
+    return 1'b1;
+  endfunction
+
+  // Reference checker from the PRBS test rules, with a bit-serial
+  // prediction. It starts locked, with the word sampled at k_from - 1 as
+  // history, and counts over the words sampled at k_from to k_to. Words from
+  // k_pattern on are checked against len_new.
+  task automatic prbs_model(int l, longint k_from, longint k_to, int len, longint k_pattern,
+                            int len_new, output int count, output bit locked_end);
+    logic [15:0] hist;
+    logic [15:0] data;
+    logic [1:0] charisk;
+    logic [1:0] code;
+    logic [31:0] bits;
+    bit locked = 1'b1;
+    bit err;
+    int run = 0;
+    int n;
+    count = 0;
+    locked_end = 1'b0;
+    if (!sampled(l, k_from - 1, hist, charisk, code)) begin
+      error($sformatf("link %0d: word %0d not recorded", l, k_from - 1));
+      return;
+    end
+    for (longint k = k_from; k <= k_to; k++) begin
+      n = (k >= k_pattern) ? len_new : len;
+      if (!sampled(l, k, data, charisk, code)) begin
+        error($sformatf("link %0d: word %0d not recorded", l, k));
+        return;
+      end
+      bits[15:0] = hist;
+      for (int i = 16; i < 32; i++) bits[i] = bits[i-n] ^ bits[i-n+1];
+      err = (data != bits[31:16]) || (charisk != 2'b00) || (code != 2'b00) ||
+          ((n == 15) ? (hist[15:1] == 15'd0) : (hist[15:9] == 7'd0));
+      if (err || !locked) count++;
+      if (locked) begin
+        hist = bits[31:16];
+        if (!err) run = 0;
+        else if (run + 1 >= int'(cfg_lock_loss)) begin
+          locked = 1'b0;
+          run = 0;
+        end else run++;
+      end else begin
+        hist = data;
+        if (err) run = 0;
+        else if (run == 7) begin
+          locked = 1'b1;
+          run = 0;
+        end else run++;
+      end
+    end
+    locked_end = locked;
+  endtask
+
+  task automatic prbs_clear(int l);
+    @(posedge clk_sys);
+    #300;
+    reg_cnt_clr[l]  = 1'b1;
+    reg_prbs_clr[l] = 1'b1;
+    @(posedge clk_sys);
+    #300;
+    reg_cnt_clr[l]  = 1'b0;
+    reg_prbs_clr[l] = 1'b0;
+  endtask
+
+  task automatic wait_prbs_lock(int l, int xings);
+    int n = 0;
+    while (!lnk_prbs_status[l][PRBS_ST_LOCK]) begin
+      @(posedge clk_sys);
+      if (++n > 11 * xings) fail($sformatf("link %0d: PRBS checker never locked", l));
+    end
+  endtask
+
+  // Clear on a clean locked line, then the snapshot once the line is clean
+  // and locked again, so the exact clear and snapshot words do not matter.
+  // Returns the first edge after the clear has reached the link.
+  task automatic prbs_start(int l, string what, output longint k_clear);
+    prbs_clear(l);
+    wait_sys(11);
+    k_clear = first_edge_after(l, now_fs());
+    if (lnk_prbs_status[l][PRBS_ST_UNLOCKED])
+      error($sformatf("link %0d %s: PRBS_UNLOCKED set after a clear while locked", l, what));
+  endtask
+
+  task automatic prbs_check(int l, longint k_clear, int len, longint k_pattern, int len_new,
+                            int injected, bit lost, string what);
+    logic [15:0] count;
+    longint k_snap;
+    int expect_count;
+    bit locked_end;
+    snapshot(l, count);
+    k_snap = first_edge_after(l, now_fs()) - 1;
+    prbs_model(l, k_clear, k_snap, len, k_pattern, len_new, expect_count, locked_end);
+    if (!locked_end) error($sformatf("link %0d %s: reference checker not locked at the end", l, what));
+    if (injected >= 0 && expect_count != injected)
+      error($sformatf("link %0d %s: reference count %0d, %0d errored words sent", l, what,
+                      expect_count, injected));
+    if (count !== 16'(expect_count))
+      error($sformatf("link %0d %s: count %0d, expected %0d", l, what, count, expect_count));
+    if (lnk_prbs_status[l][PRBS_ST_UNLOCKED] !== lost)
+      error($sformatf("link %0d %s: PRBS_UNLOCKED %b, expected %b", l, what,
+                      lnk_prbs_status[l][PRBS_ST_UNLOCKED], lost));
+  endtask
+
+  task automatic test_prbs(int l, int len);
+    int other = (len == 7) ? 15 : 7;
+    longint k_clear;
+    longint k0;
+    longint k_change;
+    longint x;
+
+    // Entry: out of the trigger at once, no LINK_DOWN after the watchdog.
+    set_record(l, 1'b1);
+    @(posedge clk_sys);
+    #300;
+    cfg_prbs15[l] = (len == 15);
+    cfg_prbs[l] = 1'b1;
+    set_prbs_tx(l, len);
+    wait_sys(2);
+    if (lnk_up[l]) error($sformatf("link %0d: up in PRBS mode", l));
+    wait_prbs_lock(l, 4);
+    wait_xing(u_tim.xing + 6);
+    if (lnk_status[l][ST_LOCK] || lnk_status[l][ST_RUN] || lnk_status[l][ST_UP] ||
+        lnk_status[l][ST_ALIVE])
+      error($sformatf("link %0d: LNK_STATUS %h in PRBS mode", l, lnk_status[l]));
+    if (lnk_sticky[l][STK_DOWN]) error($sformatf("link %0d: LINK_DOWN set by PRBS mode", l));
+    if (lnk_bcid[l] !== 14'd0) error($sformatf("link %0d: LNK_BCID %h in PRBS mode", l, lnk_bcid[l]));
+
+    // Single errors, adjacent words, two bits in one word, K and code flags.
+    prbs_start(l, "single errors", k_clear);
+    k0 = k_clear + 24;
+    flip_word(l, k0, 16'h0001);
+    flip_word(l, k0 + 9, 16'h8000);
+    flip_word(l, k0 + 10, 16'h0100);
+    flip_word(l, k0 + 30, 16'h0420);
+    k_word(l, k0 + 45, 2'b10);
+    code_word(l, k0 + 60, 2'b01);
+    for (int i = 0; i < 8; i++) flip_word(l, k0 + 100 + 37 * i, 16'h0001 << ((5 * i) % 16));
+    wait_until(edge_time(l, k0 + 420));
+    prbs_check(l, k_clear, len, k_clear, len, 14, 1'b0, "single and periodic errors");
+
+    // A burst long enough to lose lock, an idle gap and zero words.
+    prbs_start(l, "burst", k_clear);
+    k0 = k_clear + 24;
+    set_burst(l, edge_time(l, k0), edge_time(l, k0 + 19));
+    wait_until(edge_time(l, k0 + 60));
+    set_burst(l, -1, -1);
+    set_idle(l, 1'b1);
+    wait_xing(u_tim.xing + 2);
+    set_idle(l, 1'b0);
+    wait_prbs_lock(l, 4);
+    set_prbs_zero(l, 1'b1);
+    wait_xing(u_tim.xing + 2);
+    if (lnk_prbs_status[l][PRBS_ST_LOCK])
+      error($sformatf("link %0d: PRBS checker locked on zero words", l));
+    set_prbs_zero(l, 1'b0);
+    wait_prbs_lock(l, 4);
+    wait_sys(22);
+    prbs_check(l, k_clear, len, k_clear, len, -1, 1'b1, "burst, idle and zero words");
+
+    // Pattern change while locked: lock is lost and every word counts until
+    // the sender follows.
+    prbs_start(l, "pattern change", k_clear);
+    @(posedge clk_sys);
+    #300;
+    cfg_prbs15[l] = (other == 15);
+    k_change = first_edge_after(l, now_fs());
+    wait_xing(u_tim.xing + 3);
+    if (lnk_prbs_status[l][PRBS_ST_LOCK])
+      error($sformatf("link %0d: PRBS checker locked after a pattern change", l));
+    set_prbs_tx(l, other);
+    wait_prbs_lock(l, 4);
+    wait_sys(22);
+    prbs_check(l, k_clear, len, k_change, other, -1, 1'b1, "pattern change");
+    @(posedge clk_sys);
+    #300;
+    cfg_prbs15[l] = (len == 15);
+    set_prbs_tx(l, len);
+    wait_xing(u_tim.xing + 2);
+    wait_prbs_lock(l, 4);
+
+    // Link reset in mid-test: the checker restarts unlocked and no LINK_DOWN.
+    prbs_start(l, "link reset", k_clear);
+    @(posedge clk_sys);
+    #300;
+    lnk_rst_n[l] = 1'b0;
+    wait_sys(6);
+    lnk_rst_n[l] = 1'b1;
+    wait_sys(4);
+    wait_prbs_lock(l, 4);
+    if (!lnk_prbs_status[l][PRBS_ST_UNLOCKED])
+      error($sformatf("link %0d: PRBS_UNLOCKED clear after a link reset", l));
+    if (lnk_sticky[l][STK_DOWN]) error($sformatf("link %0d: LINK_DOWN set by a link reset", l));
+    prbs_start(l, "after link reset", k_clear);
+    wait_until(edge_time(l, k_clear + 40));
+    prbs_check(l, k_clear, len, k_clear, len, 0, 1'b0, "after link reset");
+
+    // Exit: frames again, counters cleared, back by a software pulse.
+    @(posedge clk_sys);
+    #300;
+    cfg_prbs[l] = 1'b0;
+    cfg_prbs15[l] = 1'b0;
+    set_prbs_tx(l, 0);
+    set_record(l, 1'b0);
+    wait_lock(l, 10);
+    if (lnk_sticky[l][STK_DOWN]) error($sformatf("link %0d: LINK_DOWN set in PRBS mode", l));
+    if (lnk_prbs_status[l] !== 2'b00)
+      error($sformatf("link %0d: PRBS status %b after PRBS mode", l, lnk_prbs_status[l]));
+    expect_code[l]  = 0;
+    expect_frame[l] = 0;
+    check_counts(l, "after PRBS mode");
+    align_link(l);
+    check_counts(l, "up after PRBS mode");
+    if (lnk_bcid[l] !== 14'd0)
+      error($sformatf("link %0d: LNK_BCID %h before a BCR after PRBS mode", l, lnk_bcid[l]));
+    x = u_tim.xing + 2;
+    wait_xing(x);
+    u_tim.bcr_req = 1'b1;
+    wait_until(cycle_end(x + 1, 1));
+    if (lnk_bcid[l] !== {1'b1, 1'b1, 12'(((x + 1 - age[l]) % ORBIT))})
+      error($sformatf("link %0d: BCID latch %h after PRBS mode", l, lnk_bcid[l]));
+  endtask
+
   // MAIN
   initial begin
     for (int l = 0; l < NLINK; l++) begin
@@ -971,6 +1256,9 @@ module tb_smp_link;
       test_first_cycle(l);
       $display("[%0t] link %0d: sticky W1C", $realtime, l);
       test_w1c(l);
+      $display("[%0t] link %0d: PRBS test", $realtime, l);
+      test_prbs(l, 7);
+      test_prbs(l, 15);
       $display("[%0t] link %0d: reset values", $realtime, l);
       test_reset_values(l);
     end

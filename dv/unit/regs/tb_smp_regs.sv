@@ -33,6 +33,8 @@ module tb_smp_regs #(
   localparam logic [15:0] R_IRQ_STATUS = 16'h0038;
   localparam logic [15:0] R_LINK_UP = 16'h0040;
   localparam logic [15:0] R_LINK_FLAGGED = 16'h0050;
+  localparam logic [15:0] R_PRBS_TIME_LO = 16'h0060;
+  localparam logic [15:0] R_PRBS_TIME_HI = 16'h0064;
   localparam logic [15:0] LINK_BASE = 16'h1000;
   localparam logic [15:0] O_CFG = 16'h00;
   localparam logic [15:0] O_CMD = 16'h04;
@@ -42,7 +44,7 @@ module tb_smp_regs #(
   localparam logic [15:0] O_BCID = 16'h14;
   localparam logic [15:0] OVL_BASE = 16'h4000;
   localparam logic [31:0] LNK_CFG_RESET = 32'h0000_0542;
-  localparam logic [31:0] LNK_CFG_FIELDS = 32'h0FFF_0773;
+  localparam logic [31:0] LNK_CFG_FIELDS = 32'h0FFF_077F;
 
   function automatic logic [15:0] link_addr(int link, logic [15:0] offset);
     return LINK_BASE + 16'(32 * link) + offset;
@@ -75,6 +77,10 @@ module tb_smp_regs #(
   logic [3:0] cfg_lock_loss;
   logic [NL-1:0] cfg_mask;
   logic [NL-1:0] cfg_auto;
+  logic [NL-1:0] cfg_prbs;
+  logic [NL-1:0] cfg_prbs15;
+  logic [NL-1:0] reg_prbs_clr;
+  logic [2*NL-1:0] lnk_prbs_status = '0;
   logic [NL-1:0] cfg_admit;
   logic [3*NL-1:0] cfg_wr_delay;
   logic [3*NL-1:0] cfg_rd_offset;
@@ -85,6 +91,7 @@ module tb_smp_regs #(
   logic [4*NL-1:0] reg_sticky_clr;
   logic tim_run = 1'b0;
   logic [3:0] tim_phase;
+  wire tim_strobe = tim_run && tim_phase == 4'd0;
   logic [11:0] tim_bc = '0;
   logic tim_bcr_phase_err = 1'b0;
   logic tim_bcr_orbit_err = 1'b0;
@@ -138,6 +145,8 @@ module tb_smp_regs #(
       .cfg_lock_loss    (cfg_lock_loss),
       .cfg_mask         (cfg_mask),
       .cfg_auto         (cfg_auto),
+      .cfg_prbs         (cfg_prbs),
+      .cfg_prbs15       (cfg_prbs15),
       .cfg_admit        (cfg_admit),
       .cfg_wr_delay     (cfg_wr_delay),
       .cfg_rd_offset    (cfg_rd_offset),
@@ -146,12 +155,15 @@ module tb_smp_regs #(
       .reg_snap_req     (reg_snap_req),
       .reg_cnt_clr      (reg_cnt_clr),
       .reg_sticky_clr   (reg_sticky_clr),
+      .reg_prbs_clr     (reg_prbs_clr),
       .tim_run          (tim_run),
+      .tim_strobe       (tim_strobe),
       .tim_phase        (tim_phase),
       .tim_bc           (tim_bc),
       .tim_bcr_phase_err(tim_bcr_phase_err),
       .tim_bcr_orbit_err(tim_bcr_orbit_err),
       .lnk_status       (lnk_status),
+      .lnk_prbs_status  (lnk_prbs_status),
       .lnk_sticky       (lnk_sticky),
       .lnk_count        (lnk_count),
       .lnk_bcid         (lnk_bcid),
@@ -240,7 +252,7 @@ module tb_smp_regs #(
   logic [11:0] m_bc_load;
   logic [11:0] m_trig_age;
   logic [3:0] m_lock_loss;
-  logic [7:0] m_irq_mask;
+  logic [10:0] m_irq_mask;  // IRQ_MASK is SMP_IRQ_W wide
   logic [1:0] m_sticky;
   logic [31:0] m_lnk_cfg[NL];
   // LNK_CFG as the configuration ports show it, two monitor steps behind the
@@ -257,13 +269,23 @@ module tb_smp_regs #(
   logic [11:0] m_xing_orbit;
   logic m_irq;
 
+  // PRBS time base in crossings, and its last snapshot in words
+  logic [44:0] m_prbs_xing;
+  logic [47:0] m_prbs_snap;
+
+  function automatic logic [NL-1:0] prbs_links();
+    logic [NL-1:0] links;
+    for (int l = 0; l < NL; l++) links[l] = m_lnk_cfg_port[l][2];
+    return links;
+  endfunction
+
   task automatic model_reset();
     m_phase_adj = 4'd0;
     m_orbit_len = 12'd3564;
     m_bc_load = 12'd0;
     m_trig_age = 12'd0;
     m_lock_loss = 4'd4;
-    m_irq_mask = 8'd0;
+    m_irq_mask = 11'd0;
     m_sticky = 2'd0;
     m_irq = 1'b0;
     for (int l = 0; l < NL; l++) begin
@@ -277,6 +299,8 @@ module tb_smp_regs #(
     m_age_admit = 12'd0;
     m_xing_age = 12'd0;
     m_xing_orbit = 12'd3564;
+    m_prbs_xing = '0;
+    m_prbs_snap = '0;
   endtask
 
   function automatic logic [NL-1:0] admit_now();
@@ -293,10 +317,10 @@ module tb_smp_regs #(
     return status;
   endfunction
 
-  function automatic logic [7:0] irq_status();
+  function automatic logic [10:0] irq_status();
     logic [3:0] any = '0;
     for (int l = 0; l < NL; l++) any |= lnk_sticky[4*l+:4];
-    return {2'b00, any, m_sticky};
+    return {5'b00000, any, m_sticky};
   endfunction
 
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
@@ -321,8 +345,10 @@ module tb_smp_regs #(
         R_LINK_CFG: return {28'd0, m_lock_loss};
         R_TIM_STATUS: return {4'd0, tim_bc, 15'd0, tim_run};
         R_STICKY: return {30'd0, m_sticky};
-        R_IRQ_MASK: return {24'd0, m_irq_mask};
-        R_IRQ_STATUS: return {24'd0, irq_status()};
+        R_IRQ_MASK: return {21'd0, m_irq_mask};
+        R_IRQ_STATUS: return {21'd0, irq_status()};
+        R_PRBS_TIME_LO: return m_prbs_snap[31:0];
+        R_PRBS_TIME_HI: return {16'd0, m_prbs_snap[47:32]};
         default: ;
       endcase
       if (word >= R_LINK_UP && word < R_LINK_UP + 16'h10) begin
@@ -350,7 +376,7 @@ module tb_smp_regs #(
           link, 16'h0
       ))
         O_CFG: return m_lnk_cfg[link];
-        O_STATUS: return {23'd0, status_of(link)};
+        O_STATUS: return {21'd0, lnk_prbs_status[2*link+:2], status_of(link)};
         O_STICKY: return {28'd0, lnk_sticky[4*link+:4]};
         O_COUNT: return {16'd0, lnk_count[16*link+:16]};
         O_BCID: return {15'd0, lnk_bcid[14*link+13], 3'd0, lnk_bcid[14*link+:13]};
@@ -376,6 +402,9 @@ module tb_smp_regs #(
   logic [16:0] x_table_mask;
   logic [NL-1:0] x_ofs_write;
   logic [1:0] x_sticky_clear;
+  bit x_prbs_clear;
+  bit x_prbs_snap;
+  logic [NL-1:0] x_prbs_clr;
 
   task automatic model_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb);
     logic [15:0] word = addr & 16'hFFFC;
@@ -405,9 +434,11 @@ module tb_smp_regs #(
         if (strb[0]) begin
           if (data[0]) x_align = '1;
           if (data[1]) x_snap = '1;
+          x_prbs_clear = data[2];
+          x_prbs_snap  = data[3];
         end
         R_STICKY: if (strb[0]) x_sticky_clear = data[1:0];
-        R_IRQ_MASK: m_irq_mask = merged[7:0];
+        R_IRQ_MASK: m_irq_mask = merged[10:0];
         default: ;
       endcase
     end else if (word >= LINK_BASE && word < 16'h2000) begin
@@ -513,6 +544,9 @@ module tb_smp_regs #(
     x_table_wr = 1'b0;
     x_sticky_clear = 2'd0;
     x_ofs_write = '0;
+    x_prbs_clear = 1'b0;
+    x_prbs_snap = 1'b0;
+    x_prbs_clr = '0;
 
     `CHECK("irq", irq, m_irq)
     `CHECK("cfg_admit", cfg_admit, m_admit & ~m_ofs_now)
@@ -567,10 +601,17 @@ module tb_smp_regs #(
       if (x_err) n_refused++;
       if (x_table_wr) n_table_writes++;
     end
+    // PRBS commands act on the links whose PRBS port is set in this cycle
+    if (x_prbs_clear) begin
+      x_prbs_clr = prbs_links();
+      x_cnt_clr  = x_cnt_clr | x_prbs_clr;
+    end
+    if (x_prbs_snap) x_snap = x_snap | prbs_links();
     `CHECK("reg_align_req", reg_align_req, x_align)
     `CHECK("reg_snap_req", reg_snap_req, x_snap)
     `CHECK("reg_cnt_clr", reg_cnt_clr, x_cnt_clr)
     `CHECK("reg_sticky_clr", reg_sticky_clr, x_sticky_clr)
+    `CHECK("reg_prbs_clr", reg_prbs_clr, x_prbs_clr)
     `CHECK("rbus_ovl_wr", rbus_ovl_wr, x_table_wr)
     if (x_table_wr)
       `CHECK("table write", {rbus_ovl_addr, rbus_ovl_wdata & rbus_ovl_wmask, rbus_ovl_wmask},
@@ -581,6 +622,11 @@ module tb_smp_regs #(
     set = {tim_bcr_orbit_err, tim_bcr_phase_err};
     if ((set & x_sticky_clear) != 2'd0) n_sticky_collisions++;
     m_sticky = (m_sticky & ~x_sticky_clear) | set;
+
+    // Snapshot before the clear and the count of this edge
+    if (x_prbs_snap) m_prbs_snap = {m_prbs_xing, 3'b000};
+    if (x_prbs_clear) m_prbs_xing = '0;
+    else if (tim_strobe && prbs_links() != '0 && m_prbs_xing != '1) m_prbs_xing++;
 
     read_expect_prev = read_expect;
     m_irq = irq_next;
@@ -609,6 +655,8 @@ module tb_smp_regs #(
              m_lnk_cfg_port[l][6:4],
              m_lnk_cfg_port[l][1:0]
              })
+      `CHECK($sformatf("PRBS configuration of link %0d", l), {cfg_prbs15[l], cfg_prbs[l]},
+             m_lnk_cfg_port[l][3:2])
     end
   endtask
 
@@ -717,6 +765,7 @@ module tb_smp_regs #(
       lnk_sticky[4*l+:4]  = ($urandom_range(3) == 0) ? 4'($urandom) : 4'd0;
       lnk_count[16*l+:16] = 16'($urandom);
       lnk_bcid[14*l+:14]  = 14'($urandom);
+      lnk_prbs_status[2*l+:2] = 2'($urandom);
     end
   endtask
 
@@ -914,7 +963,7 @@ module tb_smp_regs #(
         16'h000C,
         16'h002C,
         16'h003C,
-        16'h0060,
+        16'h0068,
         16'h007C,
         16'h0080,
         16'h0FFC,
@@ -969,6 +1018,41 @@ module tb_smp_regs #(
       wr(link_addr(link, O_STICKY), 32'($urandom));
       wr(link_addr(link, O_COUNT), 32'($urandom), 4'($urandom_range(1, 15)));
     end
+  endtask
+
+  // PRBS commands and the time base. The monitor checks every pulse and read
+  // against the model, and the counts here check the model itself.
+  task automatic sc_prbs();
+    logic [31:0] data;
+    int strobes;
+    tim_run = 1'b1;
+    for (int l = 0; l < NL; l++) wr(link_addr(l, O_CFG), LNK_CFG_RESET);
+    wr(R_CMD, 32'h4);
+    idle(30);
+    rd(R_PRBS_TIME_LO, unused_data);
+    wr(R_CMD, 32'h8);
+    rd_expect(R_PRBS_TIME_LO, 32'd0);
+    wr(link_addr(0, O_CFG), 32'h0000_0546);
+    wr(link_addr(NL - 1, O_CFG), 32'h0000_054E);
+    wr(R_CMD, 32'h4);
+    strobes = 0;
+    for (int c = 0; c < 200; c++) begin
+      next_cycle();
+      if (tim_strobe) strobes++;
+    end
+    wr(R_CMD, 32'hC);
+    rd(R_PRBS_TIME_LO, data);
+    if (data < 32'(8 * strobes) || data > 32'(8 * strobes + 16))
+      fail($sformatf("PRBS_TIME_LO %0d after %0d strobes", data, strobes));
+    rd_expect(R_PRBS_TIME_HI, 32'd0);
+    for (int k = 0; k < 20; k++) begin
+      wr(R_CMD, 32'($urandom_range(15)));
+      wr(link_addr($urandom_range(NL - 1), O_CFG), {20'h00005, 8'h4, 2'($urandom), 2'b10});
+      idle($urandom_range(1, 30));
+      rd(R_PRBS_TIME_LO, unused_data);
+      rd(R_PRBS_TIME_HI, unused_data);
+    end
+    for (int l = 0; l < NL; l++) wr(link_addr(l, O_CFG), LNK_CFG_RESET);
   endtask
 
   task automatic sc_status();
@@ -1257,6 +1341,7 @@ module tb_smp_regs #(
     sc_strobes();
     sc_unmapped();
     sc_fan_out();
+    sc_prbs();
     sc_status();
     sc_reset_cases();
     sc_engine_meet();

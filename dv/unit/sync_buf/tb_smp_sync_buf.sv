@@ -143,6 +143,9 @@ module tb_smp_sync_buf;
       .reg_snap_req   (reg_snap_req[0]),
       .reg_cnt_clr    (reg_cnt_clr[0]),
       .reg_sticky_clr (reg_sticky_clr[0]),
+      .cfg_prbs       (1'b0),
+      .cfg_prbs15     (1'b0),
+      .reg_prbs_clr   (1'b0),
       .lnk_align_req  (lnk_align_req[0]),
       .lnk_rd_cand    (rd_cand_b),
       .lnk_frame_good (lnk_frame_good[0]),
@@ -151,7 +154,8 @@ module tb_smp_sync_buf;
       .lnk_status     (lnk_status[0]),
       .lnk_sticky     (lnk_sticky[0]),
       .lnk_count      (lnk_count[0]),
-      .lnk_bcid       (lnk_bcid[0])
+      .lnk_bcid       (lnk_bcid[0]),
+      .lnk_prbs_status()
   );
 
   smp_link #(
@@ -184,6 +188,9 @@ module tb_smp_sync_buf;
       .reg_snap_req   (reg_snap_req[1]),
       .reg_cnt_clr    (reg_cnt_clr[1]),
       .reg_sticky_clr (reg_sticky_clr[1]),
+      .cfg_prbs       (1'b0),
+      .cfg_prbs15     (1'b0),
+      .reg_prbs_clr   (1'b0),
       .lnk_align_req  (lnk_align_req[1]),
       .lnk_rd_cand    (rd_cand_e),
       .lnk_frame_good (lnk_frame_good[1]),
@@ -192,7 +199,8 @@ module tb_smp_sync_buf;
       .lnk_status     (lnk_status[1]),
       .lnk_sticky     (lnk_sticky[1]),
       .lnk_count      (lnk_count[1]),
-      .lnk_bcid       (lnk_bcid[1])
+      .lnk_bcid       (lnk_bcid[1]),
+      .lnk_prbs_status()
   );
 
   // CHECKERS
