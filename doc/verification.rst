@@ -46,6 +46,13 @@ Environment
      - self-test of the model and the checker
    * - ``mk/top.mk``
      - make targets
+   * - ``dv/top/smp_tb_prbs.svh``
+     - PRBS checker tests
+   * - ``dv/model/smp_prbs_model.py``
+     - PRBS checker model: errored-word counts and time base from the sender
+       record
+   * - ``mk/prbs_top.mk``
+     - make targets of the PRBS tests
    * - ``dv/models/meta/smp_sync.v``
      - simulation model of ``smp_sync`` whose first register takes an input
        that changed in the window before the edge old or new at random
@@ -129,6 +136,22 @@ equal-pT candidates on given barrel-endcap boundaries.
      - stream moved by one word without reset
    * - ``lk_idle``
      - padding only
+   * - ``lk_prbs``, ``lk_prbs15``
+     - PRBS-7 or PRBS-15 words in place of frames, from a random seed. A
+       pattern change restarts the sequence.
+   * - ``lk_prbs_err_fs``, ``lk_prbs_err_kind``, ``lk_prbs_err_mask``,
+       ``lk_prbs_err_words``, ``lk_prbs_err_every``
+     - a run of errored PRBS words from the first edge at or after the given
+       time, one every N words (1 for a burst). Each word gets the bits of the
+       mask inverted, K flags, code or disparity flags on the masked bytes
+       (byte kept), or padding in place of the word while the sequence runs on.
+
+In PRBS mode the sender keeps its own record. Every word that leaves it
+different from the clean sequence or with a flag is logged and counted in
+``lk_prbs_errored``, whatever control caused it. A code error from the frame
+controls replaces the byte there as well, and only a planned code error keeps
+it. PRBS words count as padding for the frame bookkeeping, so no frame is
+logged while a link sends them.
 
 A code error replaces the flagged byte with a data character. The model marks a
 frame damaged when any of the eight words of its frame period carried a flag,
@@ -271,6 +294,12 @@ numbers from time 0, and numbers are decimal unless marked hex.
      - phase of a link from now on
    * - ``lrst <fs> <link> 0|1``, ``lstop <fs> <link>``
      - ``lnk_rst_n`` level, link clock stopped
+   * - ``prbs <fs> <link> on <pattern> <state>``, ``prbs <fs> <link> off <words>``
+     - PRBS sequence started at the edge ``fs`` from the 31 newest sequence
+       bits in hex (bit ``k`` is bit ``n-1-k``), or stopped after ``words``
+   * - ``prbsw <fs> <link> <index> <data> <k> <code> <disp>``
+     - errored PRBS word ``index`` of the current sequence, driven at ``fs``,
+       as sent
    * - ``end <fs> <edge>``
      - end of the run
 
@@ -296,8 +325,8 @@ The tests ``test-top-e2e-large``, ``test-top-l1-large``,
 ``test-top-cal-large``, ``test-top-cal-errors-large``,
 ``test-top-cal-corner-large``, ``test-top-cal-admit-large``,
 ``test-top-cal-wait-large``, ``test-top-cfg-meet-large``,
-``test-top-meet-link-large``, ``sweep-cal-large`` and
-``sweep-cal-large-phyreset`` use the large build, and all others the small
+``test-top-meet-link-large``, ``test-top-prbs-large``, ``sweep-cal-large``
+and ``sweep-cal-large-phyreset`` use the large build, and all others the small
 build.
 Each target has a fixed seed, random initial state
 (``+verilator+rand+reset+2`` with a Verilator seed), assertions and the
@@ -1168,6 +1197,168 @@ edge that ends its first access cycle. Still open:
   every link clock over that stretch to keep its run short, so the records
   of those crossings are empty and not compared, and the links realign on
   their own before the release.
+
+PRBS checker
+------------
+
+The PRBS checker is checked at the top level only, against a model written
+from the PRBS test section and the register rows of ``doc/interface.rst``.
+The RTL bodies were not read for it. Expected counts come from the sender's
+own record of the words it sent and from the model, never from the design.
+
+Stimulus
+~~~~~~~~
+
+- The link model sends PRBS-7 or PRBS-15 in place of frames, from a random
+  seed per link, and logs the start state and every errored word it sends
+  (see Link model and Log formats). Errors are placed by word and bit: single
+  inverted bits at bit 0, bit 15 or a rotating position, two bits in one
+  word, runs of four words eleven words apart, a K flag, a code error and a
+  disparity error on one byte, and idle gaps of two words.
+- Bursts that lose lock are twelve words with three bits inverted, 20 words
+  with code errors on both bytes, and idle gaps of 40 words, which is longer
+  than the default ``LOCK_LOSS`` of 4. One stretch runs with ``LOCK_LOSS`` 2,
+  so the two-word idle gaps lose lock as well.
+- ``CMD`` writes have their first access cycle in cycle 4 of a crossing,
+  except one ``PRBS_CLEAR`` and one ``PRBS_SNAP`` whose first access cycle is
+  the strobe cycle.
+- Two links in traffic (the witnesses) get short code-error bursts around the
+  PRBS commands, so that their event counts are not zero when a command could
+  touch them.
+
+Model
+~~~~~
+
+``dv/model/smp_prbs_model.py`` reads ``stim.log`` after ``smp_check.py`` has
+checked the TX frames and the readout of the same run.
+
+- It regenerates each sender sequence from its logged start state, applies
+  the logged errored words, and runs the checker of the Checking section bit
+  by bit: one 16-bit history word, eight matching words to lock with the
+  eighth checked unlocked, ``LOCK_LOSS`` errored words in a row to lose lock
+  with the last one checked locked, the history taking the received word
+  while unlocked and the predicted word while locked, and the all-zero state
+  counted as errored. A word counts when it is errored or checked unlocked.
+  A frame word in PRBS mode counts and leaves the history unknown.
+- The prediction uses tables built from the recurrence. A self-check at every
+  run compares them with the recurrence, and the sender sequence with the
+  full period of 127 and 32,767 words.
+- Times that the specification gives only as a range are tried over that
+  range, so a count is predicted as a range: a command reaches the link
+  domain within the six link edges from the start of its first access cycle,
+  a mode change within six link edges from the cycle after the ``LNK_CFG``
+  write (nine after a link reset), and a ``PRBS15`` change within three. A
+  clear wins over the word of its edge, and a snapshot takes the count before
+  the word of its edge.
+- ``PRBS_TIME_LO`` and ``PRBS_TIME_HI`` are compared exactly: 8 per strobe
+  cycle that ends after the clear's first access cycle and before the
+  snapshot's, counted when a link has ``LNK_CFG.PRBS`` set in that cycle and
+  the timing unit runs. A snapshot with no clear since the last system reset
+  is not predicted, and a read of it fails the run.
+- ``smp_check.py`` treats a link with ``LNK_CFG.PRBS`` set as out of the
+  trigger. It must not be used, except in the crossings around the write
+  that sets or clears ``PRBS``, where its use is open and a frame it
+  contributes must still be the right one. The readout model then leaves it
+  out of the records.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+     - Review items
+   * - ``test-top-prbs``
+     - after minimum-latency alignment and ``FILLED``, with L1As and every
+       TX frame and record checked: barrel links 1 (PRBS-7) and 6 (PRBS-15)
+       and endcap links 11 (PRBS-7) and 20 (PRBS-15) in PRBS mode, ``AUTO``
+       kept on the first two; lock, flags, ``LNK_BCID`` and no ``LINK_DOWN``
+       or ``irq``; ``PRBS_CLEAR`` and ``PRBS_SNAP`` against the counts and
+       hold registers of the witness links 3 and 15; 16 rounds of errors
+       that keep lock, compared with the sender record; bursts and idle gaps
+       that lose lock; a reset of link 6 alone with a ``PRBS_SNAP`` whose
+       setup phase is the first system cycle after the release is seen; a pulse on link 20 in PRBS mode; a
+       ``PRBS15`` change on link 11 with the sender switched as well; a
+       ``LNK_COUNT`` write and an ``LNK_CMD.SNAP`` on PRBS links;
+       ``rst_sys_n`` alone with an ``LNK_CFG`` write in the first cycle after
+       the release, then 8 more rounds; PRBS mode left, with the ``AUTO``
+       links back by auto-realign and the others after ``LNK_CMD.ALIGN``;
+       finally both commands with no link in PRBS mode
+     - DR-15, DR-18
+   * - ``test-top-prbs-large``
+     - the same sequence on the large build with barrel links 2 (PRBS-7)
+       and 29 (PRBS-15) and endcap links 37 (PRBS-7, then PRBS-15), 72
+       (PRBS-15) and 103 (PRBS-7), witnesses 3 and 73, and 8 rounds
+     - DR-15, DR-18
+
+Cover points
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counted when
+     - Required by
+   * - ``prbs_link_left_out``
+     - a link in PRBS mode not used in a checked crossing
+     - ``test-top-prbs``, ``test-top-prbs-large``
+   * - ``prbs_change_crossing``
+     - a crossing around a ``PRBS`` change in which the link's use is open
+     - ``test-top-prbs``, ``test-top-prbs-large``
+   * - ``record_compared``, ``event_checked``
+     - as for the level-1 tests
+     - ``test-top-prbs``, ``test-top-prbs-large``
+
+Open points
+~~~~~~~~~~~
+
+- A count whose interval holds a lock loss, a link reset or a pattern change
+  is predicted as a range when a window above holds a counted word. The
+  intervals of errors that keep lock are compared exactly, with the sender
+  record in the testbench as well.
+- A snapshot that can fall on either side of a mode change is predicted with
+  the frame counters at zero. This holds for the PRBS link reset in these
+  tests, whose line carries no code or disparity error.
+- The word checked in the link cycle of a ``PRBS15`` change may see a mix of
+  both patterns. The model tries the old and the new pattern for it only.
+- Not covered by these tests: the saturation of the count at 65,535 and of
+  the time base at ``2^48 - 8``, ``PRBS_CLEAR`` and ``PRBS_SNAP`` in one
+  write, ``PRBS_SNAP`` while ``SNAP_PEND`` is set, ``CMD.SNAP_ALL`` in PRBS
+  mode, ``PRBS`` set on a link under calibration or selected in ``CAL_SEL``,
+  ``PRBS`` cleared while a pulse request is pending, a command in the
+  link cycle in which a link reset is asserted, and a stopped link clock in
+  PRBS mode.
+- ``LNK_STATUS.PRBS_LOCK`` and ``PRBS_UNLOCKED`` are checked by the testbench
+  at points where the test fixes them, not against the model.
+
+Results
+~~~~~~~
+
+Each row comes from one run of its make target on the RTL of this feature,
+on its fixed seed. Both targets passed. The run times are those of the run
+alone, with the testbench already built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Checked
+   * - ``test-top-prbs``
+     - pass
+     - 484 crossings and 42 records against the model, 78 events; 26
+       ``LNK_COUNT`` reads of PRBS links, 24 of them predicted exactly and
+       12 also equal to the sender record, 14 ``PRBS_TIME`` reads; 1,475
+       crossings with a PRBS link left out; 16 s
+   * - ``test-top-prbs-large``
+     - pass
+     - 463 crossings and 49 records against the model, 87 events; 32
+       ``LNK_COUNT`` reads of PRBS links, 30 of them predicted exactly and
+       15 also equal to the sender record, 14 ``PRBS_TIME`` reads; 1,604
+       crossings with a PRBS link left out; 119 s
 
 Results
 -------

@@ -68,7 +68,11 @@ class Snapshot:
         self.bc_load = regs.bc_load
         self.trig_age = regs.trig_age
         self.phase_adj = regs.phase_adj
-        self.admitted = [regs.admitted(l) for l in range(regs.build.nl)]
+        # A link in PRBS mode is out of the trigger, but the mode is not part of the key, because
+        # the mode changes in traffic and the crossings around a change are open.
+        self.prbs = [regs.prbs(l) for l in range(regs.build.nl)]
+        self.admitted_cfg = [regs.admitted(l) for l in range(regs.build.nl)]
+        self.admitted = [a and not p for a, p in zip(self.admitted_cfg, self.prbs)]
         self.bcid_ofs = [regs.bcid_ofs(l) for l in range(regs.build.nl)]
         self.rd_offset = [(regs.lnk_cfg[l] >> 8) & 7 for l in range(regs.build.nl)]
         self.table = regs.table()
@@ -76,7 +80,7 @@ class Snapshot:
     def key(self):
         """Configuration that a crossing in flight depends on. BC_LOAD acts only through the bunch
         count taken at a strobe edge, so a write of it does not reach the frames in flight."""
-        return (self.orbit, self.trig_age, tuple(self.admitted), tuple(self.bcid_ofs),
+        return (self.orbit, self.trig_age, tuple(self.admitted_cfg), tuple(self.bcid_ofs),
                 tuple(tuple(t) for t in self.table))
 
 
@@ -222,6 +226,8 @@ class Checker:
                     self.frames_by_bunch[(frame.link, frame.bunch)] = frame
                 elif kind == "end":
                     self.end_edge = int(fields[2])
+                elif kind in ("prbs", "prbsw"):
+                    continue  # PRBS sender record, checked by smp_prbs_model.py
                 elif kind in ("apb", "bcr", "rsys", "chk", "dc", "point", "phase", "lrst", "lstop", "pulse", "calcfg",
                               "calrun"):
                     self.events.append((int(fields[1]), seq, kind, fields))
@@ -261,6 +267,7 @@ class Checker:
         self.strobes = {}
         self.epochs = []
         self.config_writes = []
+        self.prbs_changes = []
         self.runs = []
         engine_run = None
         cal_sel = [0] * 4
@@ -346,7 +353,10 @@ class Checker:
                     engine_run.status[status_link].append((edge - 1, (data >> 6) & 1, regs.trig_age))
                 if rw == "w":
                     before = snap
+                    was_prbs = space == "link" and status_link < build.nl and regs.prbs(status_link)
                     expect = regs.write(addr, data, strb)
+                    if space == "link" and status_link < build.nl and regs.prbs(status_link) != was_prbs:
+                        self.prbs_changes.append((fs, status_link))
                     if isinstance(expect, tuple):
                         if not slverr:
                             regs.apply_busy_write(expect[1], expect[2])
@@ -443,6 +453,8 @@ class Checker:
                 events.append((fs, {int(fields[2])}))
             elif kind == "lstop":
                 events.append((fs, {int(fields[2])}))
+            elif kind == "apb":
+                events.extend((when, {link}) for when, link in self.prbs_changes if when == fs)
             elif kind == "pulse":
                 links = set(range(self.build.nl)) if fields[3] == "all" else {int(fields[3])}
                 events.append((fs, links))
@@ -564,8 +576,13 @@ class Checker:
                     engine.result is None or (not engine.result[0] and engine.result[1] == snap.trig_age)):
                 offsets.append(snap.trig_age)
             if not offsets:
+                if snap.prbs[link] and link in strobe.transition:
+                    self.cover["prbs_change_crossing"] += 1
+                    continue
+                if snap.prbs[link] and not seen:
+                    self.cover["prbs_link_left_out"] += 1
                 if seen:
-                    why = "but not admitted"
+                    why = "in PRBS mode" if snap.prbs[link] else "but not admitted"
                     if engine is not None and not engine.may_wait:
                         why = "under calibration" if not engine.may_back else "after a run that leaves it out"
                     self.error("used-map", f"edge {sof_edge}: link {link} used {why}")

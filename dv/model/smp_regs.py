@@ -18,6 +18,8 @@ REG_IRQ_MASK = 0x0034
 REG_IRQ_STATUS = 0x0038
 REG_LINK_UP = 0x0040
 REG_LINK_FLAGGED = 0x0050
+REG_PRBS_TIME_LO = 0x0060
+REG_PRBS_TIME_HI = 0x0064
 
 # PER LINK
 LINK_BASE = 0x1000
@@ -29,7 +31,8 @@ LNK_STICKY = 0x0C
 LNK_COUNT = 0x10
 LNK_BCID = 0x14
 LNK_CFG_RESET = 0x00000542
-LNK_CFG_MASK = 0x0FFF0773
+LNK_CFG_MASK = 0x0FFF077F
+LNK_CFG_PRBS = 0x4
 
 OVL_BASE = 0x4000
 OVL_ENTRY_MASK = 0x1FFFF
@@ -42,7 +45,8 @@ REG_CAL_STATUS = 0x2008
 REG_CAL_SEL = 0x2010
 REG_CAL_AGES = 0x2024
 
-STATUS_GLOBAL = {REG_TIM_STATUS, REG_STICKY, REG_IRQ_STATUS}
+# The PRBS time base is checked by smp_prbs_model.py.
+STATUS_GLOBAL = {REG_TIM_STATUS, REG_STICKY, REG_IRQ_STATUS, REG_PRBS_TIME_LO, REG_PRBS_TIME_HI}
 STATUS_GLOBAL.update(REG_LINK_UP + 4 * n for n in range(4))
 STATUS_GLOBAL.update(REG_LINK_FLAGGED + 4 * n for n in range(4))
 
@@ -84,6 +88,9 @@ class RegModel:
 
     def admitted(self, link):
         return not self.mask(link) and self.bcid_ofs(link) == self.trig_age
+
+    def prbs(self, link):
+        return bool(self.lnk_cfg[link] & LNK_CFG_PRBS)
 
     def table(self):
         out = []

@@ -83,6 +83,7 @@ package smp_tb_env_pkg;
     `include "smp_tb_meta_tests.svh"
     `include "smp_tb_meet_timing.svh"
     `include "smp_tb_meet_link.svh"
+    `include "smp_tb_prbs.svh"
     `include "smp_tb_tests.svh"
     /* verilator lint_on UNUSEDSIGNAL */
   endclass

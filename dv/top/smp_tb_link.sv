@@ -49,6 +49,13 @@ module smp_tb_link #(
   int err_count;
   longint rng;
 
+  // PRBS STATE
+  logic [30:0] prbs_hist;  // bit k is sequence bit n-1-k
+  bit prbs_running;
+  bit prbs_pattern;
+  int prbs_err_left;
+  int prbs_err_gap;
+
   // PENDING SLOT WRITES, two edges after a word is driven
   int pend_left[4];
   bit pend_eof[4];
@@ -238,6 +245,73 @@ module smp_tb_link #(
     info_first_fs[int'(bunch % 4)] = -1;
   endtask
 
+  // PRBS SEQUENCE, bit b[16w + i] of the sequence is bit i of word w
+  function automatic logic [15:0] prbs_next();
+    logic [15:0] word;
+    logic b;
+    for (int i = 0; i < 16; i++) begin
+      b = prbs_pattern ? (prbs_hist[14] ^ prbs_hist[13]) : (prbs_hist[6] ^ prbs_hist[5]);
+      word[i] = b;
+      prbs_hist = {prbs_hist[29:0], b};
+    end
+    return word;
+  endfunction
+
+  function automatic void prbs_start();
+    prbs_running = 1'b1;
+    prbs_pattern = lk_prbs15[LINK];
+    prbs_hist = 31'(next_rand()) | 31'h1;
+    lk_prbs_sent[LINK] = 0;
+    prbs_err_left = 0;
+    log_line($sformatf("prbs %0d %0d on %0d %08h", now_fs(), LINK, prbs_pattern ? 15 : 7, prbs_hist));
+  endfunction
+
+  function automatic void prbs_stop();
+    prbs_running = 1'b0;
+    log_line($sformatf("prbs %0d %0d off %0d", now_fs(), LINK, lk_prbs_sent[LINK]));
+  endfunction
+
+  // Applies the planned error of this word to the clean word, and records the word if it
+  // leaves errored.
+  function automatic void prbs_word(inout logic [15:0] data, inout logic [1:0] charisk,
+                                    inout logic [1:0] code, inout logic [1:0] disp);
+    logic [15:0] clean;
+    clean = prbs_next();
+    data = clean;
+    charisk = 2'b00;
+    if (lk_prbs_err_fs[LINK] != 0 && now_fs() >= lk_prbs_err_fs[LINK]) begin
+      lk_prbs_err_fs[LINK] = 0;
+      prbs_err_left = lk_prbs_err_words[LINK];
+      prbs_err_gap = 0;
+    end
+    if (prbs_err_left > 0 && prbs_err_gap == 0) begin
+      prbs_err_left--;
+      prbs_err_gap = (lk_prbs_err_every[LINK] > 1) ? lk_prbs_err_every[LINK] - 1 : 0;
+      case (lk_prbs_err_kind[LINK])
+        PRBS_K: charisk = lk_prbs_err_mask[LINK][1:0];
+        PRBS_CODE: code = code | lk_prbs_err_mask[LINK][1:0];
+        PRBS_DISP: disp = disp | lk_prbs_err_mask[LINK][1:0];
+        PRBS_IDLE: begin
+          data = PAD_WORD;
+          charisk = 2'b01;
+        end
+        default: data = data ^ lk_prbs_err_mask[LINK];
+      endcase
+    end else if (prbs_err_gap > 0) prbs_err_gap--;
+    for (int b = 0; b < 2; b++) begin
+      if (code[b] && lk_prbs_err_kind[LINK] != PRBS_CODE) begin
+        data[8*b+:8] = 8'(next_rand()) & 8'h7F;
+        charisk[b] = 1'b0;
+      end
+    end
+    if (data != clean || charisk != 0 || code != 0 || disp != 0) begin
+      lk_prbs_errored[LINK]++;
+      log_line($sformatf("prbsw %0d %0d %0d %04h %1h %1h %1h", now_fs(), LINK, lk_prbs_sent[LINK],
+                         data, charisk, code, disp));
+    end
+    lk_prbs_sent[LINK]++;
+  endfunction
+
   // WORDS, driven after each rising edge
   always @(posedge lnk_clk) begin
     longint m;
@@ -261,6 +335,7 @@ module smp_tb_link #(
         eof_fault[i] = 1'b1;
       end
       burst_left = 0;
+      if (prbs_running) prbs_stop();
     end
     if (lk_slip_req[LINK] != slip_seen) begin
       lk_phase[LINK] += UI_PER_WORD * (lk_slip_req[LINK] - slip_seen);
@@ -286,8 +361,12 @@ module smp_tb_link #(
       end
     end
 
+    // a pattern change restarts the sequence
+    if (prbs_running && (!lk_prbs[LINK] || lk_prbs15[LINK] != prbs_pattern)) prbs_stop();
+    if (!prbs_running && lk_prbs[LINK]) prbs_start();
+
     m = edge_index - longint'(floor_div(lk_phase[LINK], UI_PER_WORD)) + 1;
-    idle = lk_idle[LINK] || edge_index <= idle_until || m < 0;
+    idle = lk_idle[LINK] || edge_index <= idle_until || m < 0 || prbs_running;
     bunch = (m < 0) ? -1 : m / 8;
     w = int'((m < 0) ? 0 : m % 8);
     if (idle) begin
@@ -323,10 +402,13 @@ module smp_tb_link #(
       lk_disp_fs[LINK] = 0;
       disp = (next_rand() % 2 == 0) ? 2'b01 : 2'b10;
     end
-    for (int b = 0; b < 2; b++) begin
-      if (code[b]) begin
-        data[8*b+:8] = 8'(next_rand()) & 8'h7F;
-        charisk[b] = 1'b0;
+    if (prbs_running) prbs_word(data, charisk, code, disp);
+    else begin
+      for (int b = 0; b < 2; b++) begin
+        if (code[b]) begin
+          data[8*b+:8] = 8'(next_rand()) & 8'h7F;
+          charisk[b] = 1'b0;
+        end
       end
     end
     if (code != 0 || disp != 0) begin

@@ -64,6 +64,22 @@ package smp_tb_pkg;
   int lk_rst_req[MAX_LINKS];
   int lk_rst_edges[MAX_LINKS];
 
+  // PRBS SENDER, one entry per link
+  localparam int PRBS_FLIP = 0;  // bits of the word inverted on the line
+  localparam int PRBS_K = 1;  // K flag on the byte of each set bit of the mask
+  localparam int PRBS_CODE = 2;  // code error flag, byte kept
+  localparam int PRBS_DISP = 3;  // disparity error flag, byte kept
+  localparam int PRBS_IDLE = 4;  // padding in place of the word, sequence runs on
+  bit lk_prbs[MAX_LINKS];  // PRBS words in place of frames
+  bit lk_prbs15[MAX_LINKS];  // 0 PRBS-7, 1 PRBS-15
+  longint lk_prbs_err_fs[MAX_LINKS];  // first errored word at the first edge from this time
+  int lk_prbs_err_kind[MAX_LINKS];
+  logic [15:0] lk_prbs_err_mask[MAX_LINKS];  // bits, or bytes in bits 1:0
+  int lk_prbs_err_words[MAX_LINKS];  // errored words in the run
+  int lk_prbs_err_every[MAX_LINKS];  // words from one errored word to the next, 1 for a burst
+  longint lk_prbs_sent[MAX_LINKS];  // words since the sequence started
+  int lk_prbs_errored[MAX_LINKS];  // words that left the sender errored
+
   // LINK BOOKKEEPING
   longint lk_eof_fs[MAX_LINKS][MAX_BCID];  // slot write of the latest frame per BCID
   bit lk_clean[MAX_LINKS][MAX_BCID];

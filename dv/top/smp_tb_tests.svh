@@ -1575,6 +1575,8 @@ task run_test(input string name);
     "l1_large": test_l1(25);
     "l1_ovf": test_l1_ovf();
     "l1_rate": test_l1_rate(150);
+    "prbs": test_prbs(16);
+    "prbs_large": test_prbs(8);
     "meet_bcload": test_meet_bcload(0);
     "meet_bcload_mid": test_meet_bcload(6);
     "meet_lockloss": test_meet_lockloss();

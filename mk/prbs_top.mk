@@ -1,0 +1,33 @@
+# PRBS CHECKER AT THE TOP LEVEL
+# The tests share the testbench binaries of mk/top.mk, which is read after this
+# fragment, so the rules are queued in TOP_LATE_RULES. Each run is checked twice:
+# smp_check.py takes the TX frames and the readout, and smp_prbs_model.py the
+# errored-word counts and the time base against the sender record. The second
+# prints the final line.
+PRBS_TOP_PYTHON ?= python3
+PRBS_COVER := record_compared,event_checked,prbs_link_left_out,prbs_change_crossing
+
+# $(1) target, $(2) build, $(3) seed, $(4) test, $(5) watchdog cycles
+define PRBS_TOP_TEST
+.PHONY: $(1) $(1)-build
+$(1)-build: $$(TOP_OUT)/$(2)/Vtb_smp_top
+
+$(1): $(1)-build $$(TOP_MODEL_DEPS)
+	@rm -rf $$(TOP_OUT)/$(1)
+	@mkdir -p $$(TOP_OUT)/$(1)
+	@$$(TOP_OUT)/$(2)/Vtb_smp_top +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
+	  +test=$(4) +watchdog=$(5) +logdir=$$(TOP_OUT)/$(1) +ro_rate $$(call COVER_FILE,$(1)) \
+	  > $$(TOP_OUT)/$(1)/sim.log 2>&1 || true
+	@grep -E '^(ERROR|SIM-|prbs:|%Error|%Warning)' $$(TOP_OUT)/$(1)/sim.log || true
+	@$$(PRBS_TOP_PYTHON) dv/model/smp_check.py $$(TOP_OUT)/$(1) --name $(1)-frames --constant-age --readout \
+	  --require $$(PRBS_COVER)
+	@$$(PRBS_TOP_PYTHON) dv/model/smp_prbs_model.py $$(TOP_OUT)/$(1) --name $(1)
+endef
+
+define PRBS_TOP_RULES
+$(eval $(call PRBS_TOP_TEST,test-top-prbs,small,61,prbs,60000))
+$(eval $(call PRBS_TOP_TEST,test-top-prbs-large,large,62,prbs_large,80000))
+endef
+TOP_LATE_RULES += PRBS_TOP_RULES
+
+TEST_TARGETS += test-top-prbs test-top-prbs-large
