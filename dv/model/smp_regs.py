@@ -27,6 +27,8 @@ REG_L1_ECC_ADDR = 0x301C
 REG_L1_INJ = 0x3020
 REG_L1_CMD = 0x3024
 L1_INJ_MASK = 0x0007FFFF
+REG_PRBS_TIME_LO = 0x0060
+REG_PRBS_TIME_HI = 0x0064
 
 # PER LINK
 LINK_BASE = 0x1000
@@ -38,7 +40,8 @@ LNK_STICKY = 0x0C
 LNK_COUNT = 0x10
 LNK_BCID = 0x14
 LNK_CFG_RESET = 0x00000542
-LNK_CFG_MASK = 0x0FFF0773
+LNK_CFG_MASK = 0x0FFF077F
+LNK_CFG_PRBS = 0x4
 
 OVL_BASE = 0x4000
 OVL_ENTRY_MASK = 0x1FFFF
@@ -51,7 +54,8 @@ REG_CAL_STATUS = 0x2008
 REG_CAL_SEL = 0x2010
 REG_CAL_AGES = 0x2024
 
-STATUS_GLOBAL = {REG_TIM_STATUS, REG_STICKY, REG_IRQ_STATUS}
+# The PRBS time base is checked by smp_prbs_model.py.
+STATUS_GLOBAL = {REG_TIM_STATUS, REG_STICKY, REG_IRQ_STATUS, REG_PRBS_TIME_LO, REG_PRBS_TIME_HI}
 STATUS_GLOBAL.update(REG_LINK_UP + 4 * n for n in range(4))
 STATUS_GLOBAL.update(REG_LINK_FLAGGED + 4 * n for n in range(4))
 
@@ -105,6 +109,9 @@ class RegModel:
 
     def admitted(self, link):
         return not self.mask(link) and self.bcid_ofs(link) == self.trig_age
+
+    def prbs(self, link):
+        return bool(self.lnk_cfg[link] & LNK_CFG_PRBS)
 
     def table(self):
         out = []

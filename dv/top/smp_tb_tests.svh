@@ -1580,6 +1580,8 @@ task run_test(input string name);
     "l1_ecc_reset": test_l1_ecc_reset();
     "l1_ecc_sat": test_l1_ecc_sat(1'b0);
     "l1_ecc_sat_both": test_l1_ecc_sat(1'b1);
+    "prbs": test_prbs(16);
+    "prbs_large": test_prbs(8);
     "meet_bcload": test_meet_bcload(0);
     "meet_bcload_mid": test_meet_bcload(6);
     "meet_lockloss": test_meet_lockloss();
