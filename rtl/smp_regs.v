@@ -297,9 +297,7 @@ module smp_regs #(
     end
   end
 
-  // The level-1 memory flags above bit 7 read zero until smp_l1 drives them.
   wire [SMP_IRQ_W-1:0] irq_status = {
-    {(SMP_IRQ_W - 8) {1'b0}},
     l1_irq,
     cal_irq,
     sticky_any[SMP_LNK_STK_DOWN],
