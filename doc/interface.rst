@@ -1084,7 +1084,8 @@ Calibration registers
      - 0
      - of the link finished last: ``LINK`` 6:0, result 10:8, border ``c``
        14:12, scan map 23:16 (bit ``o`` set when offset ``o`` was
-       error-free)
+       error-free), ``RESTORED`` 24 (the link got its settings from before
+       the run back, see Restore)
    * - ``0x2024``
      - ``CAL_AGES``
      - RO
@@ -1259,6 +1260,18 @@ While the engine works on a link, the link is *under calibration*: it is
 not admitted to the trigger (``ADMITTED`` reads 0), its auto-realign
 requests are ignored, and the engine requests its pulses.
 
+The engine *takes up* a link in the last cycle before the link is under
+calibration. In that cycle it keeps a copy of the link's ``MASK``,
+``WR_DELAY``, ``RD_OFFSET`` and ``BCID_OFS`` as held in that cycle, and it
+notes whether the link is *in use*, that is up and admitted. These are the
+values that ``UP`` and ``ADMITTED`` read in that cycle, which calibration
+does not yet hold low. The one exception is the completing cycle of an
+``LNK_CFG`` write to that link with ``PSTRB[2]`` or ``PSTRB[3]`` set, in
+which the link counts as not admitted, as for the trigger path (see Valid
+candidates). An ``LNK_CFG`` write that
+completes in the take-up cycle is stored in the link but not in the copy.
+The engine keeps one copy, for the link it works on.
+
 Software requests (``LNK_CMD.ALIGN``, ``CMD.ALIGN_ALL``) still reach a link
 under calibration and merge with the engine's, and the engine does not see
 them. A pulse issued before the engine's wait for ``ALIGN_BUSY`` ends
@@ -1287,8 +1300,9 @@ Steps
 Before the first step of a link the engine waits until the link's
 ``ALIGN_BUSY`` is clear, so that ``WR_DELAY`` never changes while a pulse
 requested before the run is in flight. If it is not clear within 16
-crossings, the link ends with ``TIMEOUT`` without any step, and of its
-``LNK_CFG`` only ``MASK`` is written.
+crossings, the link ends with ``TIMEOUT`` without any step. Of its
+``LNK_CFG`` only ``MASK`` is then written, or, for a link in use at
+take-up, the restore of the Restore section is done.
 
 The engine works in steps. In a step it writes the link's ``LNK_CFG`` fields
 that the step needs, requests a pulse, waits until ``ALIGN_BUSY`` is clear
@@ -1383,10 +1397,13 @@ engine requests one more pulse and waits until ``ALIGN_BUSY`` clears before
 it moves on, so the link runs with its final settings when it leaves
 calibration. ``CAL_RESULT`` then reads ``DONE``, and the link is admitted when
 its ``BCID_OFS`` equals ``TRIG_AGE``. If ``ALIGN_BUSY`` is still set 16
-crossings after that pulse, the link ends with ``TIMEOUT`` and ``MASK`` set,
-and keeps the values of the table. A link that fails in a step gets ``MASK``
-set and its result code, and keeps the ``WR_DELAY`` and ``RD_OFFSET`` of its
-last step. ``CAL_LAST`` and ``CAL_AGES`` show the border,
+crossings after that pulse, the link ends with ``TIMEOUT``. A link that
+ends with any code other than ``DONE`` and was in use at take-up is
+restored as described in the Restore section. Any other link that ends with
+``TIMEOUT`` after the final pulse gets ``MASK`` set and keeps the values of
+the table, and any other link that fails in a step gets ``MASK`` set and its
+result code, and keeps the ``WR_DELAY`` and ``RD_OFFSET`` of its last step,
+as in release 1.0. ``CAL_LAST`` and ``CAL_AGES`` show the border,
 scan map and ages of the link finished last. The border is the first
 write-side step whose BCID differed from step 0 (0 if none did). The ages
 read 0 when the scan map is 0.
@@ -1425,15 +1442,127 @@ Result codes
      - ``PENDING``
      - selected in the running calibration, not finished yet
 
+Restore
+~~~~~~~
+
+A link that was in use when the engine took it up and ends with any code
+other than ``DONE`` gets its settings from before the run back, so that a
+failed recalibration leaves a working link as it was. In one cycle the
+engine writes the copy taken at take-up into ``MASK``, ``WR_DELAY``,
+``RD_OFFSET`` and ``BCID_OFS`` and requests one more pulse. It then waits
+until ``ALIGN_BUSY`` is clear, with the usual timeout of 16 crossings, and
+only then releases the link. The restore write replaces every value that
+the run, or software, wrote to these fields during the run. The request
+merges with any pulse still pending, so the pulse starts both pointers with
+the restored settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link at take-up
+     - Result
+     - ``LNK_CFG`` after the run
+     - Pulses after the last step
+     - ``CAL_LAST.RESTORED``
+   * - any
+     - ``DONE``
+     - values of the Result table, ``MASK`` clear
+     - one (the final pulse)
+     - 0
+   * - in use
+     - any other code
+     - the copy taken at take-up
+     - one (the restore pulse), after the final pulse if there was one
+     - 1
+   * - not in use
+     - any other code
+     - ``MASK`` set, other fields as in release 1.0 (see Result)
+     - none
+     - 0
+
+``CAL_RESULT`` and ``CAL_LAST`` keep the code of the failure, and
+``CAL_STICKY.FAILED`` is set for the run as for every failure. ``CAL_LAST``
+and ``CAL_AGES`` show the border, map and ages that the run measured, not
+those of the restored settings. If ``ALIGN_BUSY`` is still set 16 crossings
+after the restore request, the engine releases the link anyway. The result
+code stays that of the failure (it does not become ``TIMEOUT``), the fields
+stay restored and ``RESTORED`` reads 1. The link then rejoins the trigger
+when it is up again, like any link after a pulse.
+
+A link is not up after a reset of either domain until a pulse has been
+issued for it, although it reads ``ADMITTED`` 1 with its reset values. In a
+first calibration after reset a link that fails therefore gets ``MASK`` set,
+as in release 1.0.
+
+Recalibration in operation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A single link can be recalibrated while the trigger runs. We use target mode
+at the running ``TRIG_AGE``, so the link comes back at the age of the other
+links and its frames line up on the same BCID. Software does the following:
+
+- leave ``TRIG_AGE``, ``ORBIT_LEN`` and ``BC_LOAD`` unchanged,
+- write ``CAL_CFG`` with ``MODE`` 1,
+- write ``CAL_SEL`` so that only the link to recalibrate is selected (every
+  other bit 0),
+- write ``CAL_CMD.START`` and wait for ``CAL_STICKY.DONE`` (or poll
+  ``CAL_STATUS.BUSY``),
+- read ``CAL_RESULT`` of the link and ``CAL_LAST``, and clear the link's
+  ``LNK_STICKY`` flags and ``CAL_STICKY``.
+
+Minimum-latency mode is not used in operation, because the minimum-latency
+age of a link can differ by one crossing from ``TRIG_AGE``, and a link with
+``BCID_OFS`` other than ``TRIG_AGE`` is not admitted. Moving every link to a
+new common age is a new start of the system and not recalibration in
+operation.
+
+A PHY reset is answered by auto-realign (``LNK_CFG.AUTO``) with the stored
+settings, which keeps BCID and latency within the one word of movement that
+the settings allow for. Recalibration is meant for errors at the stored
+settings: a lock loss that realignment does not cure, or ``CRC_ERR`` or
+``BCID_ERR`` flags of an up link. A recalibration can fail where the stored
+settings still work. After a one-word PHY shift the border can move by one
+step, and the minimum-latency age then moves one crossing past
+``TRIG_AGE``, so the link ends with ``TARGET_OUTSIDE``. The Restore rule
+covers this case. A link that was in use at take-up returns to the trigger
+with its old settings and reports the code, while a link that was not in
+use stays out with ``MASK`` set.
+
+The engine works on one link at a time and writes and pulses only that link.
+During the run the rest of the block shows the following:
+
+- The link under calibration is not admitted from the cycle after take-up
+  until it is released. Its candidates are dropped, and its bit of the TX1
+  used-link map and of the used-link map in the level-1 records is 0 for
+  every crossing in that time.
+- Every other link keeps its ``LNK_CFG``, pulses, delay, offset, mask,
+  status and admission. It is used in every crossing in which it would be
+  used without the run.
+- The output frames keep their timing, their BCID and their latency. The
+  readout is not paused, and L1 accepts are served as usual.
+- The link under calibration can set its own ``CRC_ERR``, ``BCID_ERR``,
+  ``RX_ERR`` and ``LINK_DOWN`` flags while the engine scans offsets at the
+  edges of its window or a step fails. These reach ``irq`` through
+  ``IRQ_STATUS`` bits 2 to 5 when those bits are unmasked. At the end of the
+  run ``CAL_STICKY.DONE`` is set, with ``FAILED`` for a code other than
+  ``DONE``, and ``irq`` rises if ``IRQ_MASK`` bit 6 is set.
+- A link that ends with ``DONE``, or is restored with ``MASK`` clear and
+  ``BCID_OFS`` equal to ``TRIG_AGE``, reads ``ADMITTED`` 1 again from the
+  second cycle after it stops being under calibration. It
+  contributes from the first crossing in which it is up and admitted at the
+  sampling point of the trigger path (end of cycle 10).
+
 Time bound
 ~~~~~~~~~~
 
 With ``R = CAL_CFG.RETRIES``, ``W = CAL_CFG.OBSERVE``, ``N`` selected links
 and ``S = ORBIT_LEN + W + 20`` crossings, a link takes at most
-``17 * (R + 1) * S`` crossings (8 write-side steps, at most 8 scan steps, and
-the waits before the first step and for the final pulse), and a run at most
-``N * 17 * (R + 1) * S + 2`` crossings, with ``ORBIT_LEN`` unchanged during
-the run. ``CAL_STATUS.BUSY`` never lasts longer. The engine needs the timing unit to
+``17 * (R + 1) * S + 17`` crossings (8 write-side steps, at most 8 scan
+steps, the waits before the first step and for the final pulse, and the wait
+for the restore pulse), and a run at most ``N * (17 * (R + 1) * S + 17) + 2``
+crossings, with ``ORBIT_LEN`` unchanged during the run. The last 17 crossings
+per link cover the restore write and the wait for the restore pulse.
+``CAL_STATUS.BUSY`` never lasts longer. The engine needs the timing unit to
 run. While no BCR has started it, the first step of each link times out.
 
 The engine takes no value at ``START``. It uses ``BC_LOAD`` and ``ORBIT_LEN``

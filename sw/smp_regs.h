@@ -236,6 +236,8 @@
 #define SMP_CAL_LAST_BORDER_MASK 0x00007000u
 #define SMP_CAL_LAST_WINDOW_SHIFT 16
 #define SMP_CAL_LAST_WINDOW_MASK 0x00FF0000u
+#define SMP_CAL_LAST_RESTORED_SHIFT 24 /* settings from before the run written back */
+#define SMP_CAL_LAST_RESTORED_MASK 0x01000000u
 
 /* CAL_AGES, link finished last */
 #define SMP_CAL_AGES_MIN_SHIFT 0
