@@ -274,8 +274,9 @@ Calibration engine
 ``CAL_SEL`` bit and the 3-bit ``CAL_RESULT``. Everything else is sized for
 the one link under calibration: a 7-bit link pointer, the step and repeat
 counters, a wait timer, three 12-bit ages (the current one, the reference
-and the last error-free one), the border, the scan map and the ``CAL_LAST``
-and ``CAL_AGES`` copies of the link finished last.
+and the last error-free one), the border, the scan map, the take-up copy of
+the link's ``LNK_CFG`` fields and the ``CAL_LAST`` and ``CAL_AGES`` copies
+of the link finished last.
 
 - The link pointer drives one multiplexer over the 21 status, latch and error
   bits that the engine uses. It selects within groups of 32 links and then
@@ -303,15 +304,49 @@ and ``CAL_AGES`` copies of the link finished last.
 - Every timeout compares with ``>=``, so a wait ends even if its limit
   moves below the count.
 
+Restore
+~~~~~~~
+
+The restore of a link that was in use at take-up costs 21 flip-flops in
+both builds: the in-use bit, the 19 bits of ``MASK``, ``WR_DELAY``,
+``RD_OFFSET`` and ``BCID_OFS``, and ``CAL_LAST.RESTORED``. We counted them
+with Yosys on ``smp_calib`` alone (``proc`` and ``techmap``), 276 to 297 flops
+in the small build and 680 to 701 in the large build.
+
+- The engine reads the four fields of the register file and ``lnk_in_use``
+  (the top level's ``lnk_up & cfg_admit``) through one multiplexer selected
+  by the link pointer, and registers them
+  in the seek cycle that takes the link up. That cycle comes before
+  ``cal_active`` rises, so the admission is not yet held low by the
+  calibration. The path is one cycle long. In the large build it is a
+  104-way multiplexer of 20 bits, which ``make synth`` has not timed yet.
+- ``cfg_admit`` is the register file's admission, which is also low in the
+  completing cycle of a ``BCID_OFS`` write. The engine therefore never
+  restores a value that software was overwriting at take-up.
+- Every failure goes to ``ST_RESTORE`` instead of ``ST_LINK_END`` when the
+  link was in use. ``ST_RESTORE`` writes all four fields and requests a
+  pulse in one cycle, like a step. ``ST_RESTORE_WAIT`` then waits for
+  ``ALIGN_BUSY`` with the 16-crossing timeout and leaves ``cal_code_r`` as it
+  is, so a timeout there keeps the failure code. The ``MASK`` write of
+  ``ST_LINK_END`` is skipped for such a link.
+- The restore request may meet a request that is still pending after a
+  ``TIMEOUT``, which happens while the timing unit is stopped. The two merge
+  into one pulse, and the link takes the restored ``WR_DELAY`` when it
+  detects that pulse. The unit test allows this one write and request
+  under an earlier pulse, and checks that it leaves ``WR_DELAY`` as it was.
+- With the two new states all 16 state codes are used.
+
 Time bound
 ~~~~~~~~~~
 
 Every wait is timed from its own start in cycles, and every other state is
 left after one cycle. With ``A = 11 * (ORBIT_LEN + OBSERVE) + 204 + V``
 cycles for the longest attempt of a step (``V`` is the view latency, 1 small
-and 2 large), a link takes at most ``L = 177 + 16 * (R + 1) * A + 179``
+and 2 large), a link takes at most ``L = 177 + 16 * (R + 1) * A + 179 + 178``
 cycles: the wait before the first step, 16 steps of ``R + 1`` attempts, then
-the result, the wait for the final pulse and the end of the link.
+the result, the wait for the final pulse, the restore write with the wait
+for its pulse, and the end of the link. The bound counts the restore for
+every link, because the engine learns only at the end whether it is needed.
 
 ``formal-calib`` proves the bound by k-induction (smtbmc with bitwuzla, depth
 2, multiclock off) on ``smp_calib`` at two links and ``ORBIT_LEN`` 16. Every
@@ -322,10 +357,11 @@ over registered state, are in ``dv/checkers/smp_calib_bound.svh``. The proof
 harness and ``smp_calib_chk`` both include it, so every simulation with the
 checker bound runs the same properties at 24 links.
 
-- The state code is valid and the cycle count within the crossing is at most
-  10.
+- The cycle count within the crossing is at most 10. Every state code is a
+  state, so the code itself needs no check.
 - The cycles spent in each wait stay within its timeout: 176 for the waits
-  on ``ALIGN_BUSY``, ``11 * (ORBIT_LEN + 2)`` for the BCR latch and
+  on ``ALIGN_BUSY`` (including the restore wait), ``11 * (ORBIT_LEN + 2)``
+  for the BCR latch and
   ``11 * OBSERVE + V - 1`` for the observation.
 - On a link, the link pointer is below the link count and selected, and the
   repeat count is at most ``RETRIES``.
@@ -335,21 +371,31 @@ checker bound runs the same properties at 24 links.
   that the state can still take (the rest of the current wait, the rest of
   the attempt, ``A`` per attempt left, ``L`` per selected link left, one
   cycle per link index left to skip, one for the end), never exceeds
-  ``11 * (N * 17 * (R + 1) * S + 2)``.
+  ``11 * (N * (17 * (R + 1) * S + 17) + 2)``.
 
 The last property gives the bound of the specification directly at the
 proved sizes. For other sizes the same count decreases by at least one in
 every cycle, and only its final comparison depends on the sizes. With
 ``S = ORBIT_LEN + OBSERVE + 20`` we have ``A <= 11 * S - 14``, so
-``L <= 17 * (R + 1) * 11 * S - ((R + 1) * (11 * S + 224) - 356)``. The term
-in parentheses is at least 275 cycles for ``ORBIT_LEN`` 16 and ``OBSERVE``
-1, more than the 104 cycles that skipping can take in the large build, and a
+``L <= 11 * (17 * (R + 1) * S + 17) - ((R + 1) * (11 * S + 224) - 347)``. The
+term in parentheses is at least 284 cycles for ``ORBIT_LEN`` 16 and
+``OBSERVE`` 1, more than the 104 cycles that skipping can take in the large
+build, and a
 run with no selected link takes 2 cycles. The bound therefore holds for
 every legal configuration, but it is proved by the tool only at the sizes
 above.
 
 ``test-calib`` runs the engine against behavioural link models at the small
 build size and checks every result against its own walk of the procedure.
+Its register-file stand-in forms the admission from the fields it holds, so
+every run also decides per link whether a failure is restored. The restore
+runs select links 0 to 8 together and then each of links 0 to 9 alone, so
+that ``CAL_LAST.RESTORED`` is read for every case. They cover a restore after
+``TARGET_OUTSIDE``, ``NO_WINDOW``, ``LINK_ERRORS``, ``TIMEOUT`` (in the scan
+and before the first step) and ``NO_BORDER``, a restore pulse that stays
+busy, a ``DONE`` link, and links masked or at another age before the run
+that fail as in release 1.0. For every selected link the test also counts
+the pulse requests against its walk.
 
 Level-1 pipeline
 ----------------

@@ -29,6 +29,13 @@ module smp_calib #(
     input [14*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_bcid,
     input [ 3*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_err_evt,
 
+    // LINK CONFIGURATION
+    input [   NUM_BARREL+NUM_ENDCAP-1:0] cfg_mask,
+    input [ 3*(NUM_BARREL+NUM_ENDCAP)-1:0] cfg_wr_delay,
+    input [ 3*(NUM_BARREL+NUM_ENDCAP)-1:0] cfg_rd_offset,
+    input [12*(NUM_BARREL+NUM_ENDCAP)-1:0] cfg_bcid_ofs,
+    input [   NUM_BARREL+NUM_ENDCAP-1:0] lnk_in_use,
+
     // REGISTER BUS
     input [9:0] rbus_addr,
     input [31:0] rbus_wdata,
@@ -110,6 +117,13 @@ module smp_calib #(
   reg [2:0] cal_code_r;
   reg cal_failed_r;
 
+  // Copy of the link's LNK_CFG fields at take-up, written back on a failure.
+  reg cal_admitted_r;
+  reg cal_saved_mask_r;
+  reg [2:0] cal_saved_delay_r;
+  reg [2:0] cal_saved_offset_r;
+  reg [11:0] cal_saved_bcid_ofs_r;
+
   reg cal_mode_r;
   reg [7:0] cal_observe_r;
   reg [3:0] cal_retries_r;
@@ -123,6 +137,7 @@ module smp_calib #(
   reg [7:0] last_map_r;
   reg [11:0] last_age_min_r;
   reg [11:0] last_age_old_r;
+  reg last_restored_r;
 
   wire cal_busy = cal_state_r != ST_IDLE;
   wire cal_in_link = cal_state_r >= ST_READY && cal_state_r <= ST_LINK_END;
@@ -256,6 +271,15 @@ module smp_calib #(
   wire sel_here = sel_padded[cal_link_r];
   wire link_last = {25'd0, cal_link_r} == SMP_NL - 1;
 
+  // TAKE-UP COPY
+  wire [127:0] mask_padded = {{(128 - SMP_NL) {1'b0}}, cfg_mask};
+  wire [127:0] admit_padded = {{(128 - SMP_NL) {1'b0}}, lnk_in_use};
+  wire [383:0] delay_padded = {{(384 - 3 * SMP_NL) {1'b0}}, cfg_wr_delay};
+  wire [383:0] offset_padded = {{(384 - 3 * SMP_NL) {1'b0}}, cfg_rd_offset};
+  wire [1535:0] bcid_ofs_padded = {{(1536 - 12 * SMP_NL) {1'b0}}, cfg_bcid_ofs};
+  wire [3:0] fail_state = cal_admitted_r ? ST_RESTORE : ST_LINK_END;
+  wire restored = cal_admitted_r && cal_code_r != SMP_CAL_DONE;
+
   // REGISTER BUS DECODE
   wire [31:0] cfg_word;
   wire [31:0] cfg_merged = (cfg_word & ~rbus_wmask) | (rbus_wdata & rbus_wmask);
@@ -303,6 +327,11 @@ module smp_calib #(
       cal_target_ok_r <= 1'b0;
       cal_code_r <= SMP_CAL_NONE;
       cal_failed_r <= 1'b0;
+      cal_admitted_r <= 1'b0;
+      cal_saved_mask_r <= 1'b0;
+      cal_saved_delay_r <= 3'd0;
+      cal_saved_offset_r <= 3'd0;
+      cal_saved_bcid_ofs_r <= 12'd0;
     end else begin
       cal_up_d_r <= view_up;
       cal_alive_d_r <= view_alive;
@@ -335,6 +364,11 @@ module smp_calib #(
             cal_map_r <= 8'd0;
             cal_hit_r <= 1'b0;
             cal_target_ok_r <= 1'b0;
+            cal_admitted_r <= admit_padded[cal_link_r];
+            cal_saved_mask_r <= mask_padded[cal_link_r];
+            cal_saved_delay_r <= delay_padded[3*cal_link_r+:3];
+            cal_saved_offset_r <= offset_padded[3*cal_link_r+:3];
+            cal_saved_bcid_ofs_r <= bcid_ofs_padded[12*cal_link_r+:12];
           end else if (!sel_any || link_last) begin
             cal_state_r <= ST_END;
           end else begin
@@ -348,7 +382,7 @@ module smp_calib #(
           if (cal_settled && !view_busy) begin
             cal_state_r <= ST_STEP;
           end else if (busy_timeout) begin
-            cal_state_r <= ST_LINK_END;
+            cal_state_r <= fail_state;
             cal_code_r  <= SMP_CAL_TIMEOUT;
           end
         end
@@ -400,7 +434,7 @@ module smp_calib #(
               cal_state_r <= ST_STEP;
               cal_try_r   <= cal_try_r + 4'd1;
             end else begin
-              cal_state_r <= ST_LINK_END;
+              cal_state_r <= fail_state;
               cal_code_r  <= cal_late_r ? SMP_CAL_TIMEOUT : SMP_CAL_LINK_ERRORS;
             end
           end else if (cal_scan && cal_err_r) begin
@@ -417,7 +451,7 @@ module smp_calib #(
             if (border_found) cal_border_r <= cal_k;
             if (border_broken) cal_broken_r <= 1'b1;
             if (cal_step_r == 4'd7 && (cal_broken_r || border_broken)) begin
-              cal_state_r <= ST_LINK_END;
+              cal_state_r <= fail_state;
               cal_code_r  <= SMP_CAL_NO_BORDER;
             end
           end
@@ -441,7 +475,7 @@ module smp_calib #(
           end
 
           if (!scan_free && cal_k == 3'd0) begin
-            cal_state_r <= ST_LINK_END;
+            cal_state_r <= fail_state;
             cal_code_r  <= SMP_CAL_NO_WINDOW;
           end else if (!scan_free || cal_k == 3'd7) begin
             cal_state_r <= ST_RESULT;
@@ -458,7 +492,7 @@ module smp_calib #(
             cal_cyc_r   <= 4'd0;
             cal_xing_r  <= 13'd0;
           end else begin
-            cal_state_r <= ST_LINK_END;
+            cal_state_r <= fail_state;
             cal_code_r  <= SMP_CAL_TARGET_OUTSIDE;
           end
         end
@@ -468,9 +502,20 @@ module smp_calib #(
             cal_state_r <= ST_LINK_END;
             cal_code_r  <= SMP_CAL_DONE;
           end else if (busy_timeout) begin
-            cal_state_r <= ST_LINK_END;
+            cal_state_r <= fail_state;
             cal_code_r  <= SMP_CAL_TIMEOUT;
           end
+        end
+
+        ST_RESTORE: begin
+          cal_state_r <= ST_RESTORE_WAIT;
+          cal_cyc_r   <= 4'd0;
+          cal_xing_r  <= 13'd0;
+        end
+
+        // A timeout here keeps the code of the failure and the restored fields.
+        ST_RESTORE_WAIT: begin
+          if ((cal_settled && !view_busy) || busy_timeout) cal_state_r <= ST_LINK_END;
         end
 
         ST_LINK_END: begin
@@ -497,19 +542,22 @@ module smp_calib #(
   wire write_step = cal_state_r == ST_STEP;
   wire write_age = cal_state_r == ST_JUDGE && cal_scan && !cal_bad_r && !cal_late_r && !cal_err_r;
   wire write_final = cal_state_r == ST_RESULT && result_ok;
-  wire write_fail = cal_state_r == ST_LINK_END && cal_code_r != SMP_CAL_DONE;
-  wire request = write_step || write_final;
+  wire write_fail = cal_state_r == ST_LINK_END && cal_code_r != SMP_CAL_DONE && !cal_admitted_r;
+  wire write_restore = cal_state_r == ST_RESTORE;
+  wire request = write_step || write_final || write_restore;
 
-  assign cal_cfg_wr = write_step || write_age || write_final || write_fail;
+  assign cal_cfg_wr = write_step || write_age || write_final || write_fail || write_restore;
   assign cal_cfg_link = cal_link_r;
-  assign cal_cfg_en[EN_MASK] = write_final || write_fail;
-  assign cal_cfg_en[EN_DELAY] = write_step;
-  assign cal_cfg_en[EN_OFFSET] = write_step || write_final;
-  assign cal_cfg_en[EN_BCID_OFS] = write_age || write_final;
-  assign cal_cfg_mask = write_fail;
-  assign cal_cfg_wr_delay = cal_scan ? stored_delay : cal_k;
-  assign cal_cfg_rd_offset = write_final ? offset_final : cal_scan ? offset_scan : SWEEP_OFFSET;
-  assign cal_cfg_bcid_ofs = write_final ? bcid_ofs_final : cal_age_r;
+  assign cal_cfg_en[EN_MASK] = write_final || write_fail || write_restore;
+  assign cal_cfg_en[EN_DELAY] = write_step || write_restore;
+  assign cal_cfg_en[EN_OFFSET] = write_step || write_final || write_restore;
+  assign cal_cfg_en[EN_BCID_OFS] = write_age || write_final || write_restore;
+  assign cal_cfg_mask = write_restore ? cal_saved_mask_r : write_fail;
+  assign cal_cfg_wr_delay = write_restore ? cal_saved_delay_r : cal_scan ? stored_delay : cal_k;
+  assign cal_cfg_rd_offset = write_restore ? cal_saved_offset_r :
+      write_final ? offset_final : cal_scan ? offset_scan : SWEEP_OFFSET;
+  assign cal_cfg_bcid_ofs = write_restore ? cal_saved_bcid_ofs_r :
+      write_final ? bcid_ofs_final : cal_age_r;
 
   generate
     for (l = 0; l < SMP_NL; l = l + 1) begin : g_ctrl
@@ -563,6 +611,7 @@ module smp_calib #(
       last_map_r <= 8'd0;
       last_age_min_r <= 12'd0;
       last_age_old_r <= 12'd0;
+      last_restored_r <= 1'b0;
     end else begin
       if (cal_state_r == ST_LINK_END) begin
         last_link_r <= cal_link_r;
@@ -571,6 +620,7 @@ module smp_calib #(
         last_map_r <= cal_map_r;
         last_age_min_r <= (cal_map_r != 8'd0) ? cal_ref_r : 12'd0;
         last_age_old_r <= (cal_map_r != 8'd0) ? cal_exp_r : 12'd0;
+        last_restored_r <= restored;
       end
     end
   end
@@ -599,10 +649,11 @@ module smp_calib #(
     end else if (rbus_addr[9:2] == 8'd1) begin
       rdata = sel_padded[32*sel_word+:32];
     end else if (rbus_addr == A_LAST) begin
-      rdata[SMP_CAL_LAST_LINK_LSB+:7]   = last_link_r;
+      rdata[SMP_CAL_LAST_LINK_LSB+:7] = last_link_r;
       rdata[SMP_CAL_LAST_RESULT_LSB+:3] = last_code_r;
       rdata[SMP_CAL_LAST_BORDER_LSB+:3] = last_border_r;
       rdata[SMP_CAL_LAST_WINDOW_LSB+:8] = last_map_r;
+      rdata[SMP_CAL_LAST_RESTORED] = last_restored_r;
     end else if (rbus_addr == A_AGES) begin
       rdata[SMP_CAL_AGES_MIN_LSB+:12] = last_age_min_r;
       rdata[SMP_CAL_AGES_OLD_LSB+:12] = last_age_old_r;

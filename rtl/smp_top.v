@@ -306,6 +306,10 @@ module smp_top #(
   // is never admitted.
   assign lnk_ok = lnk_up & cfg_admit & ~cal_active;
 
+  // The engine notes at take-up whether a link is in use, to restore it on a
+  // failure.
+  wire [SMP_NL-1:0] lnk_in_use = lnk_up & cfg_admit;
+
   // CALIBRATION ENGINE
   smp_calib #(
       .NUM_BARREL(NUM_BARREL),
@@ -326,6 +330,11 @@ module smp_top #(
       .lnk_status       (lnk_status),
       .lnk_bcid         (lnk_bcid),
       .lnk_err_evt      (lnk_err_evt),
+      .cfg_mask         (cfg_mask),
+      .cfg_wr_delay     (cfg_wr_delay),
+      .cfg_rd_offset    (cfg_rd_offset),
+      .cfg_bcid_ofs     (cfg_bcid_ofs),
+      .lnk_in_use       (lnk_in_use),
       .rbus_addr        (rbus_addr),
       .rbus_wdata       (rbus_wdata),
       .rbus_wmask       (rbus_wmask),

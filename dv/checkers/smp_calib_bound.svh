@@ -4,6 +4,7 @@
 // WAIT_MAX + 1 cycles long and the rest of a step is one cycle per state.
 localparam int unsigned WAIT_MAX = 11 * 16;
 localparam int unsigned TAIL = 1 + (WAIT_MAX + 1) + 1;  // result, final pulse, link end
+localparam int unsigned RESTORE_TAIL = 1 + (WAIT_MAX + 1);  // restore write, restore pulse
 
 function automatic logic [31:0] count_from(input logic [NL-1:0] sel, input logic [6:0] first);
   logic [31:0] count;
@@ -19,12 +20,14 @@ wire [31:0] bnd_retries = 32'(cal_retries_r);
 wire [31:0] bnd_observe = 32'(cal_observe_r);
 wire [31:0] bnd_orbit = 32'(cfg_orbit_len);
 wire bnd_in_link = cal_state_r >= ST_READY && cal_state_r <= ST_LINK_END;
-wire bnd_timed_16 = cal_state_r == ST_READY || cal_state_r == ST_BUSY || cal_state_r == ST_FINAL;
+wire bnd_timed_16 = cal_state_r == ST_READY || cal_state_r == ST_BUSY || cal_state_r == ST_FINAL ||
+    cal_state_r == ST_RESTORE_WAIT;
 wire [31:0] bnd_elapsed = 32'd11 * 32'(cal_xing_r) + 32'(cal_cyc_r);
 wire [31:0] bnd_bcr_max = 32'd11 * (bnd_orbit + 32'd2);
 wire [31:0] bnd_obs_max = 32'd11 * bnd_observe + VIEW_LAT - 32'd1;
 wire [31:0] bnd_attempt = 32'd1 + (WAIT_MAX + 1) + (bnd_bcr_max + 1) + 32'd2 + (bnd_obs_max + 1) + 32'd1;
-wire [31:0] bnd_per_link = (WAIT_MAX + 1) + 32'd16 * (bnd_retries + 32'd1) * bnd_attempt + TAIL;
+wire [31:0] bnd_per_link = (WAIT_MAX + 1) + 32'd16 * (bnd_retries + 32'd1) * bnd_attempt + TAIL +
+    RESTORE_TAIL;
 wire [31:0] bnd_attempts_after = (bnd_retries - bnd_try) + (32'd15 - bnd_step) * (bnd_retries + 32'd1);
 
 // cycles left in the current attempt, the current state included
@@ -43,15 +46,19 @@ always_comb begin
 end
 
 // cycles left on the current link
+// Every state before the restore counts the restore as still to come.
 logic [31:0] bnd_link_left;
 always_comb begin
   case (cal_state_r)
     ST_READY:
-    bnd_link_left = (WAIT_MAX - bnd_elapsed + 1) + 32'd16 * (bnd_retries + 32'd1) * bnd_attempt + TAIL;
-    ST_RESULT: bnd_link_left = TAIL;
-    ST_FINAL: bnd_link_left = (WAIT_MAX - bnd_elapsed + 1) + 32'd1;
+    bnd_link_left = (WAIT_MAX - bnd_elapsed + 1) + 32'd16 * (bnd_retries + 32'd1) * bnd_attempt + TAIL +
+        RESTORE_TAIL;
+    ST_RESULT: bnd_link_left = TAIL + RESTORE_TAIL;
+    ST_FINAL: bnd_link_left = (WAIT_MAX - bnd_elapsed + 1) + 32'd1 + RESTORE_TAIL;
+    ST_RESTORE: bnd_link_left = RESTORE_TAIL + 32'd1;
+    ST_RESTORE_WAIT: bnd_link_left = (WAIT_MAX - bnd_elapsed + 1) + 32'd1;
     ST_LINK_END: bnd_link_left = 32'd1;
-    default: bnd_link_left = bnd_attempt_left + bnd_attempt * bnd_attempts_after + TAIL;
+    default: bnd_link_left = bnd_attempt_left + bnd_attempt * bnd_attempts_after + TAIL + RESTORE_TAIL;
   endcase
 end
 
@@ -61,8 +68,8 @@ wire [31:0] bnd_left =
     cal_state_r == ST_SEEK ? ((cal_sel_r != '0) ? (NL - bnd_link) + bnd_per_link * bnd_links_from + 32'd1 : 32'd2) :
     cal_state_r == ST_END ? 32'd1 :
     bnd_in_link ? bnd_link_left + (NL - 32'd1 - bnd_link) + bnd_per_link * bnd_links_after + 32'd1 : 32'd0;
-wire [31:0] bnd_run = 32'd11 * (count_from(cal_sel_r, 7'd0) * 32'd17 * (bnd_retries + 32'd1) *
-                                (bnd_orbit + bnd_observe + 32'd20) + 32'd2);
+wire [31:0] bnd_run = 32'd11 * (count_from(cal_sel_r, 7'd0) * (32'd17 * (bnd_retries + 32'd1) *
+                                (bnd_orbit + bnd_observe + 32'd20) + 32'd17) + 32'd2);
 
 // GHOST STATE
 // Busy cycles of the run before this one, and the indices of the last cycle.
@@ -92,7 +99,8 @@ always_ff @(posedge clk_sys or negedge rst_sys_n) begin
 end
 
 // PROPERTIES
-wire bnd_state_ok = cal_state_r <= ST_END && cal_cyc_r <= 4'd10;
+// Every state code is used, so only the cycle count is checked.
+wire bnd_state_ok = cal_cyc_r <= 4'd10;
 wire bnd_wait_ok = (!bnd_timed_16 || bnd_elapsed <= WAIT_MAX) &&
     (cal_state_r != ST_BCR || bnd_elapsed <= bnd_bcr_max) &&
     (cal_state_r != ST_OBSERVE || bnd_elapsed <= bnd_obs_max);

@@ -15,6 +15,11 @@ module smp_calib_chk #(
     input logic rbus_cal_refuse,
     input logic cal_cfg_wr,
     input logic [6:0] cal_cfg_link,
+    input logic [3:0] cal_cfg_en,
+    input logic cal_cfg_mask,
+    input logic [2:0] cal_cfg_wr_delay,
+    input logic [2:0] cal_cfg_rd_offset,
+    input logic [11:0] cal_cfg_bcid_ofs,
     input logic [NUM_BARREL+NUM_ENDCAP-1:0] cal_align_req,
     input logic [NUM_BARREL+NUM_ENDCAP-1:0] cal_active,
     input logic cal_busy,
@@ -27,7 +32,13 @@ module smp_calib_chk #(
     input logic [12:0] cal_xing_r,
     input logic [7:0] cal_observe_r,
     input logic [3:0] cal_retries_r,
-    input logic cal_mode_r
+    input logic cal_mode_r,
+    input logic [2:0] cal_code_r,
+    input logic cal_admitted_r,
+    input logic cal_saved_mask_r,
+    input logic [2:0] cal_saved_delay_r,
+    input logic [2:0] cal_saved_offset_r,
+    input logic [11:0] cal_saved_bcid_ofs_r
 );
 
   localparam int NL = NUM_BARREL + NUM_ENDCAP;
@@ -79,6 +90,45 @@ module smp_calib_chk #(
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
     !cal_busy |-> !cal_cfg_wr && cal_active == '0 && cal_align_req == '0);
 
+  // RESTORE
+  localparam logic [2:0] CODE_DONE = 3'd1;
+
+  a_restore_admitted :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+    cal_state_r == ST_RESTORE |-> cal_admitted_r && cal_code_r != CODE_DONE);
+
+  a_restore_write :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+    cal_state_r == ST_RESTORE |-> cal_cfg_wr && cal_cfg_en == 4'hF && cal_align_req != '0 &&
+      cal_cfg_mask == cal_saved_mask_r && cal_cfg_wr_delay == cal_saved_delay_r &&
+      cal_cfg_rd_offset == cal_saved_offset_r && cal_cfg_bcid_ofs == cal_saved_bcid_ofs_r);
+
+  a_restore_then_release :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+    cal_state_r == ST_RESTORE |=> cal_state_r == ST_RESTORE_WAIT);
+
+  // An admitted link gets MASK set only back from its own copy.
+  a_admitted_not_masked :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+    cal_cfg_wr && cal_cfg_en[0] && cal_cfg_mask && cal_admitted_r |->
+      cal_state_r == ST_RESTORE && cal_saved_mask_r);
+
+  a_failed_not_admitted_masked :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+    cal_state_r == ST_LINK_END && cal_code_r != CODE_DONE && !cal_admitted_r |->
+      cal_cfg_wr && cal_cfg_en == 4'h1 && cal_cfg_mask);
+
+  generate
+    for (genvar code = 2; code <= 6; code++) begin : g_cover
+      c_restored :
+      cover property (@(posedge clk_sys) disable iff (!rst_sys_n)
+        cal_state_r == ST_LINK_END && cal_admitted_r && cal_code_r == 3'(code));
+      c_not_restored :
+      cover property (@(posedge clk_sys) disable iff (!rst_sys_n)
+        cal_state_r == ST_LINK_END && !cal_admitted_r && cal_code_r == 3'(code));
+    end
+  endgenerate
+
   // REGISTER BUS
   wire wr_cfg = rbus_cal_wr && rbus_addr == 10'd0;
   wire wr_cmd_start = rbus_cal_wr && rbus_addr == 10'd1 && rbus_wmask[0] && rbus_wdata[0];
@@ -125,6 +175,11 @@ bind smp_calib smp_calib_chk #(
     .rbus_cal_refuse(rbus_cal_refuse),
     .cal_cfg_wr     (cal_cfg_wr),
     .cal_cfg_link   (cal_cfg_link),
+    .cal_cfg_en     (cal_cfg_en),
+    .cal_cfg_mask   (cal_cfg_mask),
+    .cal_cfg_wr_delay(cal_cfg_wr_delay),
+    .cal_cfg_rd_offset(cal_cfg_rd_offset),
+    .cal_cfg_bcid_ofs(cal_cfg_bcid_ofs),
     .cal_align_req  (cal_align_req),
     .cal_active     (cal_active),
     .cal_busy       (cal_busy),
@@ -137,5 +192,11 @@ bind smp_calib smp_calib_chk #(
     .cal_xing_r     (cal_xing_r),
     .cal_observe_r  (cal_observe_r),
     .cal_retries_r  (cal_retries_r),
-    .cal_mode_r     (cal_mode_r)
+    .cal_mode_r     (cal_mode_r),
+    .cal_code_r     (cal_code_r),
+    .cal_admitted_r (cal_admitted_r),
+    .cal_saved_mask_r(cal_saved_mask_r),
+    .cal_saved_delay_r(cal_saved_delay_r),
+    .cal_saved_offset_r(cal_saved_offset_r),
+    .cal_saved_bcid_ofs_r(cal_saved_bcid_ofs_r)
 );

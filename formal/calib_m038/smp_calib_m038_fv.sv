@@ -15,6 +15,11 @@ module smp_calib_m038_fv (
     input logic [17:0] lnk_status,
     input logic [27:0] lnk_bcid,
     input logic [5:0] lnk_err_evt,
+    input logic [1:0] cfg_mask,
+    input logic [5:0] cfg_wr_delay,
+    input logic [5:0] cfg_rd_offset,
+    input logic [23:0] cfg_bcid_ofs,
+    input logic [1:0] lnk_in_use,
     input logic [9:0] rbus_addr,
     input logic [31:0] rbus_wdata,
     input logic [31:0] rbus_wmask,
@@ -54,6 +59,11 @@ module smp_calib_m038_fv (
       .lnk_status       (lnk_status), \
       .lnk_bcid         (lnk_bcid), \
       .lnk_err_evt      (lnk_err_evt), \
+      .cfg_mask         (cfg_mask), \
+      .cfg_wr_delay     (cfg_wr_delay), \
+      .cfg_rd_offset    (cfg_rd_offset), \
+      .cfg_bcid_ofs     (cfg_bcid_ofs), \
+      .lnk_in_use       (lnk_in_use), \
       .rbus_addr        (rbus_addr), \
       .rbus_wdata       (rbus_wdata), \
       .rbus_wmask       (rbus_wmask), \
@@ -88,7 +98,9 @@ module smp_calib_m038_fv (
       u.cal_code_r, u.cal_failed_r, u.cal_mode_r, u.cal_observe_r, \
       u.cal_retries_r, u.cal_sticky_r, u.cal_sel_r, u.cal_result_r, \
       u.last_link_r, u.last_code_r, u.last_border_r, u.last_map_r, \
-      u.last_age_min_r, u.last_age_old_r, u.view_group_r \
+      u.last_age_min_r, u.last_age_old_r, u.view_group_r, \
+      u.cal_admitted_r, u.cal_saved_mask_r, u.cal_saved_delay_r, \
+      u.cal_saved_offset_r, u.cal_saved_bcid_ofs_r, u.last_restored_r \
   }
 
   wire flags_differ = u_gold.cal_broken_r != u_mutant.cal_broken_r;

@@ -71,12 +71,12 @@ proc smp_block_outputs { ports clock period } {
 set unit_glue_fraction 0.05
 set unit_default_fraction 0.25
 set unit_fractions {
-  lnk_up 0.45 lnk_ok 0.45 lnk_status 0.45 lnk_align_req 0.45
+  lnk_up 0.45 lnk_ok 0.45 lnk_in_use 0.45 lnk_status 0.45 lnk_align_req 0.45 lnk_prbs_status 0.45
   cal_active 0.45 cal_align_req 0.45 cal_cfg_wr 0.45 cal_cfg_link 0.45 cal_cfg_en 0.45
   cal_cfg_mask 0.45 cal_cfg_wr_delay 0.45 cal_cfg_rd_offset 0.45 cal_cfg_bcid_ofs 0.45
   ovl_veto 0.45
   lnk_rd_cand 0.60 lnk_rd_cand_b 0.60 lnk_rd_cand_e 0.60 rbus_ovl_rdata 0.60
-  reg_align_req 0.65 reg_snap_req 0.65 reg_cnt_clr 0.65 reg_sticky_clr 0.65
+  reg_align_req 0.65 reg_snap_req 0.65 reg_cnt_clr 0.65 reg_sticky_clr 0.65 reg_prbs_clr 0.65
   rbus_cal_wr 0.65 rbus_l1_wr 0.65 rbus_ovl_wr 0.65
   tim_align_req 0.70 rbus_cal_rdata 0.70 rbus_l1_rdata 0.70
   lnk_err_evt 0.80 rbus_cal_refuse 0.80 rbus_l1_refuse 0.80
