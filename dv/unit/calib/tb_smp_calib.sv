@@ -97,6 +97,11 @@ module tb_smp_calib;
   logic [11:0] cal_cfg_bcid_ofs;
   logic [NL-1:0] cal_align_req;
   logic [NL-1:0] cal_active;
+  logic [NL-1:0] cfg_mask_vec;
+  logic [3*NL-1:0] cfg_delay_vec;
+  logic [3*NL-1:0] cfg_offset_vec;
+  logic [12*NL-1:0] cfg_bcid_ofs_vec;
+  logic [NL-1:0] lnk_in_use_vec;
 
   smp_calib #(
       .NUM_BARREL(NB),
@@ -117,6 +122,11 @@ module tb_smp_calib;
       .lnk_status       (lnk_status),
       .lnk_bcid         (lnk_bcid),
       .lnk_err_evt      (lnk_err_evt),
+      .cfg_mask         (cfg_mask_vec),
+      .cfg_wr_delay     (cfg_delay_vec),
+      .cfg_rd_offset    (cfg_offset_vec),
+      .cfg_bcid_ofs     (cfg_bcid_ofs_vec),
+      .lnk_in_use       (lnk_in_use_vec),
       .rbus_addr        (rbus_addr),
       .rbus_wdata       (rbus_wdata),
       .rbus_wmask       (rbus_wmask),
@@ -151,6 +161,26 @@ module tb_smp_calib;
   int cfg_delay[NL];
   int cfg_offset[NL];
   int cfg_bcid_ofs[NL];
+
+  // Admission as the register file forms it: one cycle after the fields,
+  // and held low while the engine holds the link.
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      cfg_mask_vec[l] = cfg_mask[l][0];
+      cfg_delay_vec[3*l+:3] = 3'(cfg_delay[l]);
+      cfg_offset_vec[3*l+:3] = 3'(cfg_offset[l]);
+      cfg_bcid_ofs_vec[12*l+:12] = 12'(cfg_bcid_ofs[l]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lnk_in_use_vec <= '0;
+    end else begin
+      for (int l = 0; l < NL; l++)
+        lnk_in_use_vec[l] <= cfg_mask[l] == 0 && cfg_bcid_ofs[l] == trig_age && !cal_active[l];
+    end
+  end
 
   function automatic int mod(int a, int m);
     int r = a % m;
@@ -230,11 +260,18 @@ module tb_smp_calib;
         if (m_out[l] == BAD_DOWN && !m_busy(l) && tim_phase == 4'd3) m_alive[l] <= 1'b0;
 
         // A pulse from before the run must end before the first request
-        // and the first WR_DELAY write.
-        if (m_pulse[l] == 0 && m_busy(l) && (cal_align_req[l] ||
-            (cal_cfg_wr && cal_cfg_en[1] && int'(cal_cfg_link) == l))) begin
-          $display("ERROR: link %0d written or pulsed while a pulse from before the run is busy", l);
-          early_errors <= early_errors + 1;
+        // and the first WR_DELAY write. Only the restore, which writes all
+        // four fields, may request under it, and it must keep WR_DELAY.
+        if (m_pulse[l] == 0 && m_busy(l)) begin
+          bit here_write;
+          bit restore_write;
+          here_write = cal_cfg_wr && int'(cal_cfg_link) == l;
+          restore_write = here_write && cal_cfg_en == 4'hF;
+          if ((cal_align_req[l] && !restore_write) || (here_write && cal_cfg_en[1] && !restore_write) ||
+              (restore_write && int'(cal_cfg_wr_delay) != cfg_delay[l])) begin
+            $display("ERROR: link %0d written or pulsed while a pulse from before the run is busy", l);
+            early_errors <= early_errors + 1;
+          end
         end
         if (tim_strobe && !m_busy(l) && m_out[l] == BAD_RX) m_rx_done[l] <= 1'b1;
       end
@@ -322,6 +359,8 @@ module tb_smp_calib;
     int map;
     int age_min;
     int age_old;
+    int pulses;  // pulse requests of the run
+    int restored;
   } expect_t;
 
   function automatic expect_t reference(int l, int mode, int retries, int old_bcid_ofs);
@@ -341,6 +380,8 @@ module tb_smp_calib;
     e.map = 0;
     e.age_min = 0;
     e.age_old = 0;
+    e.pulses = 0;
+    e.restored = 0;
     for (int step = 0; step < 16; step++) begin
       bit ok = 0;
       outcome_t last;
@@ -362,6 +403,7 @@ module tb_smp_calib;
       if (!ok) begin
         e.code = (last == BAD_STUCK) ? TIMEOUT : LINK_ERRORS;
         e.mask = 1;
+        e.pulses = pulse;
         return e;
       end
       if (step < 8) begin
@@ -374,6 +416,7 @@ module tb_smp_calib;
         if (step == 7 && broken) begin
           e.code = NO_BORDER;
           e.mask = 1;
+          e.pulses = pulse;
           return e;
         end
       end else begin
@@ -385,6 +428,7 @@ module tb_smp_calib;
         if (k == 0 && !free_k) begin
           e.code = NO_WINDOW;
           e.mask = 1;
+          e.pulses = pulse;
           return e;
         end
         if (k == 0) e.age_min = age;
@@ -408,9 +452,11 @@ module tb_smp_calib;
       end else begin
         e.code = TARGET_OUTSIDE;
         e.mask = 1;
+        e.pulses = pulse;
         return e;
       end
     end
+    e.pulses = pulse + 1;
     if (sc_pulse[l][pulse] == BAD_STUCK) begin
       e.code = TIMEOUT;
       e.mask = 1;
@@ -420,6 +466,28 @@ module tb_smp_calib;
     e.mask = 0;
     return e;
   endfunction
+
+  // A link admitted at take-up that fails gets its fields from before the
+  // run and one more pulse.
+  function automatic expect_t with_restore(expect_t e, bit admitted, int mask, int delay, int offset,
+                                           int bcid_ofs);
+    expect_t r = e;
+    if (admitted && e.code != DONE) begin
+      r.mask = mask;
+      r.delay = delay;
+      r.offset = offset;
+      r.bcid_ofs = bcid_ofs;
+      r.restored = 1;
+      r.pulses = e.pulses + 1;
+    end
+    return r;
+  endfunction
+
+  // COVER COUNTS
+  int cover_restored[8];
+  int cover_not_restored[8];
+  int cover_admitted_done = 0;
+  int cover_restore_wait_timeout = 0;
 
   // REGISTER ACCESS
   int errors = 0;
@@ -506,11 +574,24 @@ module tb_smp_calib;
       before_delay[l] = cfg_delay[l];
       before_offset[l] = cfg_offset[l];
       before_ofs[l] = cfg_bcid_ofs[l];
+      request_count[l] = 0;
       if (sel[l]) begin
+        bit admitted;
+        admitted = cfg_mask[l] == 0 && cfg_bcid_ofs[l] == trig_age;
         e[l] = reference(l, mode, retries, cfg_bcid_ofs[l]);
         if (sc_busy_start[l] > 40) begin
           e[l] = '{code: TIMEOUT, mask: 1, delay: cfg_delay[l], offset: cfg_offset[l],
-                   bcid_ofs: cfg_bcid_ofs[l], border: 0, map: 0, age_min: 0, age_old: 0};
+                   bcid_ofs: cfg_bcid_ofs[l], border: 0, map: 0, age_min: 0, age_old: 0,
+                   pulses: 0, restored: 0};
+        end
+        e[l] = with_restore(e[l], admitted, cfg_mask[l], cfg_delay[l], cfg_offset[l], cfg_bcid_ofs[l]);
+        if (e[l].restored != 0) begin
+          cover_restored[e[l].code]++;
+          if (sc_pulse[l][e[l].pulses-1] == BAD_STUCK) cover_restore_wait_timeout++;
+        end else if (e[l].code != DONE) begin
+          cover_not_restored[e[l].code]++;
+        end else if (admitted) begin
+          cover_admitted_done++;
         end
         last_link = l;
         n++;
@@ -522,7 +603,7 @@ module tb_smp_calib;
       for (int l = 0; l < NL; l++) codes = {codes, sel[l] ? $sformatf(" %0d", e[l].code) : " -"};
       $display("run: mode %0d, retries %0d, orbit %0d, results%s", mode, retries, orbit_len, codes);
     end
-    bound_cycles = 11 * (n * 17 * (retries + 1) * (orbit_len + observe + 20) + 2);
+    bound_cycles = 11 * (n * (17 * (retries + 1) * (orbit_len + observe + 20) + 17) + 2);
 
     for (int l = 0; l < NL; l++) if (sc_busy_start[l] > 0) m_left[l] = sc_busy_start[l];
     expect_write(A_CMD, 32'd1, 0, "START");
@@ -556,6 +637,7 @@ module tb_smp_calib;
         check($sformatf("link %0d WR_DELAY", l), cfg_delay[l], e[l].delay);
         check($sformatf("link %0d RD_OFFSET", l), cfg_offset[l], e[l].offset);
         check($sformatf("link %0d BCID_OFS", l), cfg_bcid_ofs[l], e[l].bcid_ofs);
+        check($sformatf("link %0d pulse requests", l), request_count[l], e[l].pulses);
       end else begin
         check($sformatf("link %0d untouched", l),
               int'(cfg_mask[l] == before_mask[l] && cfg_delay[l] == before_delay[l] &&
@@ -568,6 +650,7 @@ module tb_smp_calib;
       check("CAL_LAST result", int'(data[10:8]), e[last_link].code);
       check("CAL_LAST border", int'(data[14:12]), e[last_link].border);
       check("CAL_LAST map", int'(data[23:16]), e[last_link].map);
+      check("CAL_LAST RESTORED", int'(data[24]), e[last_link].restored);
       bus_read(A_AGES, data);
       check("CAL_AGES min", int'(data[11:0]), e[last_link].map != 0 ? e[last_link].age_min : 0);
       check("CAL_AGES old", int'(data[27:16]), e[last_link].map != 0 ? e[last_link].age_old : 0);
@@ -637,6 +720,48 @@ module tb_smp_calib;
     sel = '0;
     sel[link] = 1'b1;
     run_and_check(sel, mode, 1, 2);
+  endtask
+
+  // RESTORE SCENARIOS
+  // Every link starts admitted at TRIG_AGE 3 with fields of its own, except
+  // links 6 and 7, which are left out of the trigger before the run.
+  task automatic restore_scenarios();
+    expect_t e;
+    clear_scenarios();
+    trig_age = 3;
+    for (int l = 0; l < NL; l++) begin
+      sc_abase[l] = 1;
+      sc_window[l] = 8;
+      cfg_mask[l] = 0;
+      cfg_delay[l] = mod(l + 2, 8);
+      cfg_offset[l] = mod(l + 5, 8);
+      cfg_bcid_ofs[l] = trig_age;
+    end
+    sc_abase[0] = 3;  // TARGET_OUTSIDE at the old edge
+    sc_window[0] = 1;
+    sc_window[1] = 0;  // NO_WINDOW
+    sc_reset[2] = 1;  // LINK_ERRORS
+    sc_pulse[3][9] = BAD_STUCK;  // TIMEOUT in the scan
+    sc_pulse[3][10] = BAD_STUCK;
+    sc_broken[4] = 5;  // NO_BORDER
+    sc_abase[6] = 3;  // TARGET_OUTSIDE, masked before the run
+    sc_window[6] = 1;
+    cfg_mask[6] = 1;
+    sc_window[7] = 0;  // NO_WINDOW, another age before the run
+    cfg_bcid_ofs[7] = 5;
+    sc_abase[8] = 3;  // TARGET_OUTSIDE, the restore pulse stays busy
+    sc_window[8] = 1;
+    e = reference(8, 1, 1, cfg_bcid_ofs[8]);
+    sc_pulse[8][e.pulses] = BAD_STUCK;
+  endtask
+
+  task automatic restore_one(int link);
+    logic [NL-1:0] sel;
+    restore_scenarios();
+    if (link == 9) sc_busy_start[9] = 60;  // TIMEOUT before the first step
+    sel = '0;
+    sel[link] = 1'b1;
+    run_and_check(sel, 1, 1, 2);
   endtask
 
   initial begin
@@ -766,6 +891,32 @@ module tb_smp_calib;
     end
     check("no sticky flag while link 10 is left", int'(fail_irq[9]), 0);
     check("no link active after the run", int'(cal_active), 0);
+
+    // restore of admitted links: one run over links 0 to 8, then each alone
+    orbit_len = 16;
+    bc_load = 0;
+    restore_scenarios();
+    run_and_check(NL'('h1FF), 1, 1, 2);
+    for (int l = 0; l <= 9; l++) restore_one(l);
+    check("no write or pulse under an earlier pulse", early_errors, 0);
+
+    // COVER POINTS
+    begin
+      string names[8] = '{"", "", "no_border", "no_window", "target_outside", "link_errors",
+                          "timeout", ""};
+      for (int code = NO_BORDER; code <= TIMEOUT; code++) begin
+        $display("cover: restored_%s %0d", names[code], cover_restored[code]);
+        check($sformatf("cover restored_%s", names[code]), int'(cover_restored[code] > 0), 1);
+      end
+      $display("cover: failed_not_admitted %0d",
+               cover_not_restored[TARGET_OUTSIDE] + cover_not_restored[NO_WINDOW]);
+      check("cover failed_not_admitted", int'(cover_not_restored[TARGET_OUTSIDE] > 0 &&
+                                             cover_not_restored[NO_WINDOW] > 0), 1);
+      $display("cover: done_admitted %0d", cover_admitted_done);
+      check("cover done_admitted", int'(cover_admitted_done > 0), 1);
+      $display("cover: restore_wait_timeout %0d", cover_restore_wait_timeout);
+      check("cover restore_wait_timeout", int'(cover_restore_wait_timeout > 0), 1);
+    end
 
     // reset in mid-run, then an access in the first cycle after it
     mixed_scenarios(5);
