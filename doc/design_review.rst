@@ -525,10 +525,87 @@ tests, and each row names the test or run that covers it.
      - medium
      - The specification bounds the time from an L1A to the transfer of the
        event's last beat with ``ro_tready`` high from the next cycle on (567
-       cycles small, 620 large, from the derandomizer depth, the window, the
-       beats per record and the copy cycles). ``formal-l1`` proves it by
+       cycles small, 620 large at the time, from the derandomizer depth, the
+       window, the beats per record and the copy cycles, now 568 and 621 with
+       the decode stage of the copy). ``formal-l1`` proves it by
        k-induction in two further stages, and ``smp_l1_chk`` checks it as
        ``a_progress``.
      - ``formal-l1`` (tasks ``track``, ``track_large``, ``progress``,
        ``progress_large``), ``a_progress`` in ``smp_l1_chk`` in ``test-l1``
        and every top-level test
+
+Later work, first round
+-----------------------
+
+The plan of SEC-DED on the pipeline memory, the PRBS checker and
+recalibration of one link in operation was reviewed by one reviewer who saw
+only the requirements, the plan and the released specification and design
+notes. Every finding changed the plan before design work on it started.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-14
+     - A link running at the common age has its PHY reset one word late.
+       Auto-realign keeps it error-free, but a recalibration then moves the
+       border one step, its minimum-latency age becomes one crossing older
+       than ``TRIG_AGE``, and the result is ``TARGET_OUTSIDE`` with the link
+       masked. The mirror case fails at the old edge. A working link is lost.
+     - high
+     - A PHY reset is answered by auto-realign with the stored settings. A
+       link that is up and admitted when the engine takes it up gets its
+       previous ``LNK_CFG`` fields and one more pulse back on any result
+       other than ``DONE``, and ``CAL_LAST.RESTORED`` reads 1.
+     - ``test-top-recal``, ``test-top-recal-large`` (PHY moved one word each
+       way, recalibrated at a ``TRIG_AGE`` outside its new window),
+       ``test-calib`` (restore after every failure code),
+       ``sweep-recal-large``
+   * - DR-15
+     - PRBS-15 with one line bit error: a self-synchronizing check flags
+       bits m, m+14 and m+15 in two words, so the count doubles the error
+       ratio. Time out of lock counted no errors while the time base ran.
+     - high
+     - Once locked, the checker runs as a generator (the input register
+       takes the predicted word), so a line error marks one word. Every word
+       checked while unlocked counts as errored and sets ``PRBS_UNLOCKED``.
+     - ``test-link`` (single, adjacent, periodic and burst errors on both
+       patterns against a bit-serial reference), ``test-top-prbs``,
+       ``test-top-prbs-large``
+   * - DR-16
+     - The flop table of the plan still said 566 and 822 per link with 3%
+       headroom, while the release has 592 and 848, exactly 80,000. A new
+       per-link lock flag gives 80,104, and PRBS-31 gives 81,560.
+     - medium
+     - PRBS-31 is not built. The checker takes its history, count and lock
+       state from registers that PRBS mode leaves idle, and the three flops
+       it still needs are paid for by one relative word-position counter in
+       place of a free-running one and a copy of the lock position.
+     - ``make synth`` (flop count step, 80,000)
+   * - DR-17
+     - An error injected into the next record written is read only if an
+       L1A asks for that crossing. At 1 MHz L1A and window 1, 39 injections
+       in 40 are overwritten unread and nothing shows.
+     - medium
+     - The armed flip is applied to the next pipeline read of the chosen
+       record word by a copy, ahead of the decoder, and a parity flip to the
+       next derandomizer word of that record word written, so the next
+       stored event shows it.
+     - ``test-l1`` (every bit of every codeword on both builds),
+       ``test-top-l1-ecc-inj``, ``test-top-l1-ecc-inj-large``
+   * - DR-18
+     - A link in PRBS mode stops its write pointer, and the watchdog sets
+       ``LINK_DOWN`` and ``irq``. With ``AUTO`` clear it never rejoins, and a
+       shared clear wipes the code and frame error counts of the links that
+       still run.
+     - medium
+     - PRBS mode takes the link out of the trigger without ``LINK_DOWN`` or
+       ``irq``, and it rejoins by auto-realign or ``LNK_CMD.ALIGN``.
+       ``PRBS_CLEAR`` and ``PRBS_SNAP`` act only on links in PRBS mode.
+     - ``test-top-prbs``, ``test-top-prbs-large`` (rejoin with and without
+       ``AUTO``, counts of the other links kept)

@@ -182,7 +182,7 @@ module tb_smp_regs #(
       .rbus_l1_wr       (rbus_l1_wr),
       .rbus_l1_rdata    (32'd0),
       .rbus_l1_refuse   (1'b0),
-      .l1_irq           (1'b0),
+      .l1_irq           (4'd0),
       .cal_cfg_wr       (1'b0),
       .cal_cfg_link     (7'd0),
       .cal_cfg_en       (4'd0),

@@ -55,6 +55,24 @@ pipeline that is read out over AXI4-Stream.
   programmable threshold, overflow counting and a 64-bit AXI4-Stream readout
   that sends a beat in every cycle except where a window copy holds the
   derandomizer memory.
+- SEC-DED protection of the pipeline memory (an extended Hamming code over
+  247 data bits in every 256-bit macro column, check bits in the spare bits
+  of the column, so no macro grows) and one parity bit per column of the
+  derandomizer memory. Corrected and uncorrectable errors are flagged in the
+  event header and counted with the address of the last error, parity errors
+  are counted, and software can arm a single, double or parity flip of the
+  next word a copy reads or writes.
+- Per-link PRBS-7 and PRBS-15 checker on the decoded words with a 16-bit
+  errored-word count per link, a lock status, a flag for words checked out
+  of lock and one 48-bit time base, cleared and taken as a snapshot together
+  for every link in PRBS mode. A link in PRBS mode leaves the trigger
+  without `LINK_DOWN` and rejoins by auto-realign or an alignment request.
+  The checker reuses registers that PRBS mode leaves idle and adds no
+  flip-flop to a link.
+- Recalibration of one link while the trigger runs, in target mode at the
+  running trigger age. A link that was up and admitted when the engine took
+  it up gets its previous settings back, with one more pulse, when its
+  recalibration fails.
 - APB4 register file with one wait state per transfer, an `ID` register
   with the release number (release 1.0 reads `0x534D0100`), and a C header
   (`sw/smp_regs.h`). Trigger age, orbit length and link offsets can be
@@ -84,7 +102,8 @@ plan in `doc/verification.rst`.
 | `make pnr-<unit>` | layout of one unit of the small build (`sort`, `overlap`, `link_endcap`, `link_barrel`, `regs`, `calib`, `l1`, `mult`, `cand_dec`, `out_fmt`, `timing`) |
 | `make sweep` | the full phase sweep with the software alignment procedure (not in CI) |
 | `make sweep-cal` | the full phase sweep with the calibration engine (not in CI) |
-| `make sweep-cal-large` | one batch of the phase sweep with the calibration engine on all 104 links of the large build, and 20 PHY resets per link after engine calibration in both modes (not in CI) |
+| `make sweep-cal-large` | one batch of the phase sweep with the calibration engine on all 104 links of the large build, 20 PHY resets per link after engine calibration in both modes, and the recalibration of each of the 104 links in turn in operation (`sweep-recal-large`) (not in CI) |
+| `make l1-ecc-sat-both` | saturation of both pipeline error counters at the top level (not in CI, about twice the crossings of `test-top-l1-ecc-sat`) |
 
 `BUILD=<folder>` puts every output under another folder than `build`.
 
