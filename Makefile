@@ -110,8 +110,15 @@ TEST_TARGETS :=
 FORMAL_TARGETS :=
 
 # Targets with the longest build or run, started first by make test. A
-# fragment may add its own.
+# fragment may add its own. TEST_LONGEST orders the longest runs across the
+# fragments, longest first, by the run seconds that the exit code files of
+# the last make ci recorded, and make test starts them before the rest of
+# TEST_FIRST.
 TEST_FIRST :=
+TEST_LONGEST := test-top-l1-ecc-inj-large test-top-meta-sweep test-top-recal-large test-top-prbs-large \
+                test-top-meta-phyreset test-top-l1-large test-top-e2e-large test-top-meta-corner \
+                test-top-meta-pulse-path test-top-cfg-meet-large test-top-l1-ecc-sat test-top-l1-ovf \
+                test-top-cal-errors
 
 # $(1) target, $(2) top module, $(3) sources, $(4) extra Verilator flags,
 # $(5) run arguments
@@ -150,7 +157,9 @@ lint:
 # of this pass log to $(LOGS)/build.log. A target whose companion failed to
 # build, or that this pass left without an exit code, runs once more without
 # the prerequisite, so that it rebuilds and fails in its own log.
-TEST_ORDER = $(filter $(TEST_FIRST),$(TEST_TARGETS)) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
+TEST_STARTS = $(foreach t,$(TEST_LONGEST),$(filter $(t),$(TEST_TARGETS))) \
+              $(filter-out $(TEST_LONGEST),$(filter $(TEST_FIRST),$(TEST_TARGETS)))
+TEST_ORDER = $(TEST_STARTS) $(filter-out $(TEST_STARTS),$(TEST_TARGETS))
 TEST_STEP_TIMEOUT ?= 3600
 TEST_RC_BUILD ?= %-build
 TEST_RC_FILES = $(addprefix $(LOGS)/,$(addsuffix .rc,$(1)))
