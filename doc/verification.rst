@@ -34,6 +34,8 @@ Environment
      - register helpers, alignment pulses, status sets, snapshots
    * - ``dv/top/smp_tb_calib.svh``
      - alignment procedure of the Calibration section
+   * - ``dv/top/smp_tb_recal.svh``
+     - recalibration of one link in operation
    * - ``dv/top/smp_tb_tests.svh``
      - the tests
    * - ``dv/model/smp_model.py``
@@ -296,8 +298,9 @@ The tests ``test-top-e2e-large``, ``test-top-l1-large``,
 ``test-top-cal-large``, ``test-top-cal-errors-large``,
 ``test-top-cal-corner-large``, ``test-top-cal-admit-large``,
 ``test-top-cal-wait-large``, ``test-top-cfg-meet-large``,
-``test-top-meet-link-large``, ``sweep-cal-large`` and
-``sweep-cal-large-phyreset`` use the large build, and all others the small
+``test-top-meet-link-large``, ``test-top-recal-large``, ``sweep-cal-large``,
+``sweep-cal-large-phyreset`` and ``sweep-recal-large`` use the large build,
+and all others the small
 build.
 Each target has a fixed seed, random initial state
 (``+verilator+rand+reset+2`` with a Verilator seed), assertions and the
@@ -868,6 +871,261 @@ link, and ``test-calib`` runs 17 single-link scans around it. On a copy of
 fails on an assertion and ``test-top-cal-wrap`` fails with 183 testbench
 errors, 1,312 model mismatches and ``scan_age_wrap`` not hit.
 
+Recalibration in operation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests recalibrate one link at a time while the trigger and the readout
+run, as the Recalibration in operation section tells software to. Every link
+is first calibrated by the procedure of ``smp_tb_calib.svh`` (with the
+cross-check against the prediction) and set to target mode at a common
+``TRIG_AGE``, the smallest of ``age_min + 2`` and ``age_old - 1`` over the
+links. With the checks of the model on, we wait 132 crossings and for
+``L1_STATUS.FILLED``, then set ``L1_CFG`` to latency 64, window 2 and
+threshold 6 and start L1As in one crossing in four with bursts, ECRs and
+``ro_tready`` low about one cycle in twelve. Every TX frame and every record
+of every event is compared with the model, the testbench checks the offer
+rule of the readout (``+ro_rate``), and ``--constant-age`` fails a link
+whose frames are used at two ages.
+
+Each run selects one link in ``CAL_SEL``, writes ``CAL_CFG`` with ``MODE`` 1
+and ``START``, and polls ``CAL_STATUS`` and the link's ``LNK_STATUS`` once
+per crossing. At every poll every other running link must be in the
+used-link map of the last TX frame. In write-side steps 1 to 7 the link must
+read ``ADMITTED`` 0 and be out of the map. After the run the testbench reads
+``CAL_RESULT``, ``LNK_CFG``, ``CAL_LAST`` (with ``RESTORED``), ``CAL_AGES``
+and ``CAL_STICKY`` and compares them with ``predict_engine`` on the link's
+present phase, reads ``LNK_CFG`` and ``LINK_FLAGGED`` of every other link,
+clears the link's flags and ``CAL_STICKY``, and six crossings later expects
+the link in the used-link map with ``ADMITTED`` 1 (0 for a link that stays
+out). ``BUSY`` must clear within ``N * (17 * (R + 1) * S + 17) + 2``
+crossings of ``START``.
+
+The one-word cases of DR-14 need a phase on which the link still runs on its
+settings after the PHY moves one word, while a scan on the moved phase no
+longer contains ``TRIG_AGE``. Before bring-up the testbench searches the
+phases of the link from a random start for one that meets four conditions
+of the prediction: the link calibrates ``DONE``, ``TRIG_AGE`` sits at the
+young edge of its usable window (``age_min``, for a move one word later) or
+at the old edge (``age_old - 1``, for a move one word earlier), the slot read
+with the old ``WR_DELAY`` and ``RD_OFFSET`` on the moved phase holds the same
+frame and is neither being written in cycle 0 nor rewritten before the end of
+cycle 4, and the prediction on the moved phase gives ``TARGET_OUTSIDE``. The
+link's label is then moved so that its edge of the window falls on the common
+``TRIG_AGE``. A link without such a phase fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+     - Review items
+   * - ``test-top-recal``, ``test-top-recal-large``
+     - with traffic, L1As and the readout running, link 13 (small) or 45
+       (large) recalibrated and ``DONE`` with the predicted settings; link
+       19 (small) or 77 (large) with its PHY moved one word later and link 4
+       or 20 one word earlier, each realigned by ``AUTO`` with no CRC or
+       BCID flag and back in the used-link map, then recalibrated at a
+       ``TRIG_AGE`` that its new window excludes: ``TARGET_OUTSIDE``,
+       ``RESTORED`` 1, ``LNK_CFG`` back to the values before the run, the
+       border, map and ages of the run in ``CAL_LAST`` and ``CAL_AGES``,
+       and the link back in the trigger; finally the late link masked and
+       recalibrated again: ``TARGET_OUTSIDE``, ``RESTORED`` 0, ``MASK`` set
+       with the ``WR_DELAY`` and last scan ``RD_OFFSET`` of the run, and the
+       link out of the trigger
+     - DR-14, R-20
+   * - ``test-top-recal-down``
+     - the bring-up of ``test-top-recal`` with no link moved, then link 10
+       held in reset, so admitted by its registers but not up at take-up,
+       and recalibrated: ``LINK_ERRORS`` in step 0, ``RESTORED`` 0,
+       ``MASK`` set with ``WR_DELAY`` 0 and ``RD_OFFSET`` 4, border, map and
+       ages 0, and the link out of the trigger; after its reset ends a
+       second run must end ``DONE`` and bring the link back
+     - DR-14
+   * - ``sweep-recal-large``
+     - the bring-up of ``test-top-recal-large`` with no link moved, then each
+       of the 104 links recalibrated in turn (``DONE``), with the checks of
+       every run above; ``RECAL_SWEEP_ARGS='+recal_first=F +recal_count=N'``
+       runs a part. Not in CI, a prerequisite of ``sweep-cal-large``
+     - DR-14, R-20
+
+The model predicts the restore itself. A link is restored when it is in use
+at take-up, that is up and admitted. At ``START`` the model keeps, for every
+selected link, ``LNK_CFG`` and whether the link is admitted, which is the
+copy the engine takes at take-up as long as neither the link's ``LNK_CFG``
+nor ``TRIG_AGE`` is written during the run (a write leaves the copy open and
+the model then takes the ``calcfg`` record alone).
+
+``UP`` is known to the model only as far as the logs show it. The model
+decides it in three cases, and only when no event of the link that can
+change ``UP`` falls between ``START`` and the end of the run:
+
+- a link held in reset at ``START`` is not up,
+- a link with ``UP`` 1 in a ``LNK_STATUS`` or ``LINK_UP`` read, or in the
+  used-link map of one of the 64 crossings before ``START``, is up when
+  neither an event nor a read with ``UP`` 0 follows,
+- a link with ``UP`` 0 in such a read is not up when neither an event nor a
+  read with ``UP`` 1 follows and ``AUTO`` is clear at ``START``.
+
+Events that can change ``UP`` are a link reset (either edge), a stopped
+clock or PHY reset, a phase change, a logged pulse, an ``LNK_CMD.ALIGN`` or
+``CMD.ALIGN_ALL`` write, a change of ``AUTO`` and a system reset.
+Auto-realign pulses are not logged, which is why a link with ``AUTO`` set
+that was seen down stays open. Where ``UP`` is open the model accepts either
+outcome of the rule in the ``calcfg`` record and counts it
+(``restore_open_restored``, ``restore_open_masked``), and a ``CAL_LAST``
+read of such a link is not checked for ``RESTORED`` and is counted as
+``cal_last_restore_open``. The model takes the end of the run as the latest
+take-up, so an event during a run of several links leaves the later links
+open even where it came after their take-up.
+
+A ``CAL_RESULT`` read after the run fixes the code. A link in use at take-up
+that ends with any code other than ``DONE`` must get ``MASK``,
+``WR_DELAY``, ``RD_OFFSET`` and ``BCID_OFS`` of the copy back, and the model
+fails a ``calcfg`` record that expects anything else, then checks every
+later ``LNK_CFG`` read against the copy. A failed link not in use at take-up
+must be expected with ``MASK`` set. A ``CAL_LAST`` read after a run must
+show ``RESTORED`` 1 exactly when its link was in use at take-up and failed.
+
+The testbench keeps its own expectation in ``eng_start``. A selected link
+counts as in use when its ``MASK`` is clear, its ``BCID_OFS`` equals
+``TRIG_AGE``, it is not held in reset and ``LNK_STATUS.UP`` reads 1 just
+before ``START``. The state at ``START`` stands for the state at take-up.
+This is not exact for a later link of a run that is disturbed before its
+take-up, or for a link with ``AUTO`` set that reads down and realigns
+before its take-up, and a test with such a link must set the expectation
+itself. ``eng_expect_cfg`` then expects the ``LNK_CFG`` of ``START`` back for a
+failed link in use. Such a link is admitted again once released, and the
+reads of ``eng_probe_admission`` cannot place that moment, so the probe
+checks ``ADMITTED`` 0 only in its first four rounds after ``CAL_STATUS``
+names the link (12 reads, about eight crossings). Without BCRs the first
+step lasts more than ``ORBIT_LEN + 2`` crossings, so these reads fall
+before the release.
+
+The level-1 record of a crossing holds what its TX frames hold. Where the
+status reads leave a selected link's use open, the record model takes the
+use that the TX check accepted for that crossing. A link that the TX check
+left out is left out of the record, and a record whose link was used with
+another ``BCID_OFS`` than the one held is not compared.
+
+``test-top-recal`` and ``test-top-recal-large`` require every cover point
+below as well as ``record_compared``, ``event_checked``,
+``calibrated_link_used`` and ``calibrating_link_left_out``.
+``test-top-recal-down`` requires ``restore_predicted``,
+``done_admitted_at_takeup`` and ``restored_link_used``, and
+``sweep-recal-large`` requires ``done_admitted_at_takeup``,
+``others_used_during_run`` and ``calibrated_link_used``, each with
+``record_compared`` and ``event_checked``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counted when
+   * - ``others_used_during_run``
+     - a crossing inside an engine run, checked without mismatch, in which
+       every link outside the run is in the used-link map
+   * - ``done_admitted_at_takeup``
+     - a link admitted at take-up ends ``DONE``
+   * - ``restore_predicted``
+     - a link in use at take-up ends with another code and the model
+       expects its copy back
+   * - ``restore_open_restored``, ``restore_open_masked``
+     - a failed link whose ``UP`` at take-up the logs leave open, expected
+       restored or with ``MASK`` set
+   * - ``restored_link_used``
+     - a restored link used after its ``calcfg`` record
+   * - ``cal_last_restored``, ``cal_last_failed_unrestored``
+     - a ``CAL_LAST`` read of a failed link with ``RESTORED`` 1 or 0, as
+       expected
+   * - ``failed_not_admitted_masked``
+     - a link not in use at take-up fails and is expected with ``MASK`` set
+   * - ``failed_unchecked``, ``restore_open_unchecked``
+     - a failed link whose ``calcfg`` record leaves ``MASK`` out of care
+       (a link disturbed on purpose), with ``UP`` at take-up decided or
+       open
+
+We ran ``test-top-recal``, ``test-top-recal-down``, ``test-top-cal-errors``,
+``test-top-cal-corner`` and ``test-top-meet-link-cal`` on this tree with the
+present testbench except the admission probe, which only
+``test-top-cal-admit`` uses. The model was changed once more afterwards,
+for ``calcfg`` records that leave ``MASK`` out of care, and was run again on
+the logs of these runs with the same verdicts. ``test-top-cal-admit``,
+``test-top-cal-admit-large`` and ``test-top-cal-errors-large`` ran with the
+present testbench and model. ``test-top-recal-down`` fails on its cover list alone and is
+listed in ``dv/known_issues.txt``: ``mk/cal_top.mk`` still requires
+``restore_predicted``, ``done_admitted_at_takeup`` and
+``restored_link_used``, which a link that is not up at take-up cannot hit.
+The figures of ``test-top-recal-large`` and ``sweep-recal-large`` come from
+an earlier run of this tree with a model that took ``ADMITTED`` alone as in
+use, and were not repeated with the present model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Checked
+     - Run time
+   * - ``test-top-recal``
+     - passes: 1,474 crossings and 2,527 TX frames by the model, 589
+       events (712 records compared, 14 L1As refused while the
+       derandomizer was full), 1,051 crossings of a run with every other
+       link used, 4 runs of at most 272 crossings (bound 2,603), links 19
+       (phase 2 UI, moved to 22) and 4 (155 UI, moved to 135) restored with
+       ``RESTORED`` 1, link 19 masked at take-up left with ``MASK`` set
+     - not timed
+   * - ``test-top-recal-large``
+     - 1,612 crossings and 4,839 TX frames, 1,084 events (831 records
+       compared, 53 L1As refused), 1,092 crossings of a run with every
+       other link used, 4 runs of at most 273 crossings (bound 2,603),
+       links 77 (2 UI to 22) and 20 (155 UI to 135) restored, trigger-path
+       latency 22 cycles on every frame
+     - 104 to 115 s simulation (two runs), 22 s model
+   * - ``test-top-recal-down``
+     - simulation and model pass, the cover list fails (known issue):
+       link 10 held in reset ends ``LINK_ERRORS`` with ``LNK_CFG``
+       ``0x00060403`` (``MASK`` set, ``WR_DELAY`` 0, ``RD_OFFSET`` 4) and
+       ``RESTORED`` 0, decided by the model as not up; the second run after
+       the reset ends ``DONE`` with ``0x00060312``. 675 crossings and 1,717
+       TX frames by the model, 250 records compared
+     - not timed
+   * - ``test-top-cal-admit``
+     - passes: all 16 failed links of the four runs (``TIMEOUT``) read
+       ``UP`` 1 before ``START`` and are restored (``restore_predicted``
+       16, ``cal_last_restored`` 4). The admission probe reads
+       ``ADMITTED`` 0 in the first four rounds of every link and checks
+       nothing after them
+     - not timed
+   * - ``test-top-cal-errors``
+     - passes: in the missing-BCR run link 0 reads ``LNK_STATUS``
+       ``0x042`` (``RUN``, ``ALIVE`` and ``UP`` 0) before ``START`` and
+       keeps ``MASK`` set, and link 8 reads ``0x0e6`` (``UP`` 1) and is
+       restored. Links 2 and 4 are decided not in use, link 10 (stopped
+       clock) is left open by the model (``restore_open_masked`` 1)
+     - not timed
+   * - ``test-top-cal-admit-large``
+     - passes, as ``test-top-cal-admit``: 16 failed links restored, no read
+       of ``ADMITTED`` 1 in the probed rounds
+     - not timed
+   * - ``test-top-cal-errors-large``
+     - passes: 5 failed links restored (the four of the missing-BCR run and
+       link 98), links 9 and 33 decided not in use, and 5 failed links left
+       open by the model (link 94 after its stopped clock, and the four
+       links of the run with the timing unit stopped, which read ``UP`` 0
+       before ``START`` with ``AUTO`` set); the testbench expected ``MASK``
+       set for all five and the design agreed
+     - not timed
+   * - ``test-top-cal-corner``, ``test-top-meet-link-cal``
+     - pass, every link of their runs ends ``DONE``, so the restore rule is
+       not exercised
+     - not timed
+   * - ``sweep-recal-large``
+     - 104 runs, every one ``DONE`` with the predicted settings and the
+       link back in the map, at most 278 crossings each (bound 2,603),
+       32,538 crossings and 35,753 TX frames by the model, 10,582 events
+       (19,804 records compared, 782 L1As refused while the derandomizer
+       was full), 27,991 crossings of a run with every other link used
+     - 27 min (23 min simulation on a shared machine)
+
 Synchronizer resolution
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -896,10 +1154,17 @@ synchronizers into the system domain are hit at other phases as well.
 Each model instance prints its counts at the end of the run, and every
 random sample of a pulse synchronizer (an instance whose path contains
 ``pulse``) is logged with its time. ``dv/model/smp_meta_check.py`` sorts
-these samples into calibration (from a link's ``calrun`` record to its
-``calcfg`` record) and operation, prints the counts per instance class and
+these samples with the bounds that the top-level model derives from the
+status reads (see Calibration engine). A sample counts as calibration where
+the link is certainly under calibration, as operation where no run bears on
+the link or the link is certainly waiting for its turn or back in the
+trigger, and as neither where the reads leave the take-up or the leave open.
+The script prints the three counts and the counts per instance class, and
 fails the test unless the pulse synchronizers took both the old and the new
-value in each required phase. The testbench accepts either edge for ``E`` on
+value in each required phase. On ``test-top-meta-corner`` of this tree 72 samples
+that the earlier rule (from a link's ``calrun`` record to its ``calcfg``
+record) counted as calibration fall in the open stretch, and 164 old and 172
+new remain as calibration. The testbench accepts either edge for ``E`` on
 a link whose phase is a multiple of 20 UI (see Calibration engine), which is
 exactly where the model resolves at random, and the model checks the TX
 frames as in the other tests.

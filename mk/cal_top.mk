@@ -15,7 +15,7 @@ $(1): $(1)-build $(wildcard dv/model/*.py)
 	@mkdir -p $(CAL_TOP_OUT)/$(1)
 	@$(CAL_TOP_OUT)/$(2)/Vtb_smp_top +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
 	  +test=$(4) +watchdog=$(5) +logdir=$(CAL_TOP_OUT)/$(1) $(7) $(call COVER_FILE,$(1)) > $(CAL_TOP_OUT)/$(1)/sim.log 2>&1 || true
-	@grep -E '^(ERROR|SIM-|caleng:|calerr:|corner:|map:|sweep:|%Error|%Warning)' $(CAL_TOP_OUT)/$(1)/sim.log || true
+	@grep -E '^(ERROR|SIM-|caleng:|calerr:|corner:|map:|sweep:|recal:|rate:|%Error|%Warning)' $(CAL_TOP_OUT)/$(1)/sim.log || true
 	@$(CAL_TOP_PYTHON) dv/model/smp_check.py $(CAL_TOP_OUT)/$(1) --name $(1) $(6)
 endef
 
@@ -60,3 +60,28 @@ TEST_TARGETS += test-top-cal-sweep test-top-cal-phyreset test-top-cal-corner tes
 TEST_FIRST += test-top-cal-large test-top-cal-errors-large test-top-cal-corner-large test-top-cal-admit-large
 TEST_TARGETS += test-top-cal-wait test-top-cal-wait-large
 TEST_FIRST += test-top-cal-wait-large
+
+# One link at a time recalibrated in target mode at the running TRIG_AGE, with traffic, L1As and the
+# readout going, on both builds: a clean run, the PHY moved one word each way to a TRIG_AGE that the
+# new window excludes (restored), and a masked link that fails as in release 1.0.
+RECAL_CHECK := --constant-age --readout
+RECAL_COVER := record_compared,event_checked,calibrated_link_used,calibrating_link_left_out,others_used_during_run
+RECAL_COVER := $(RECAL_COVER),done_admitted_at_takeup,restore_predicted,restored_link_used,cal_last_restored
+RECAL_COVER := $(RECAL_COVER),cal_last_failed_unrestored,failed_not_admitted_masked
+$(eval $(call CAL_TOP_TEST,test-top-recal,small,60,recal,300000,$(RECAL_CHECK) --require $(RECAL_COVER),+ro_rate))
+$(eval $(call CAL_TOP_TEST,test-top-recal-large,large,61,recal,200000,$(RECAL_CHECK) --require $(RECAL_COVER),+ro_rate))
+TEST_TARGETS += test-top-recal test-top-recal-large
+TEST_FIRST += test-top-recal-large
+
+# A link held in reset is not up at take-up, so it ends LINK_ERRORS with MASK set and is
+# not restored. A run after its reset ends DONE.
+RECAL_DOWN_COVER := record_compared,event_checked,failed_not_admitted_masked,cal_last_failed_unrestored,done_not_admitted_at_takeup,others_used_during_run
+$(eval $(call CAL_TOP_TEST,test-top-recal-down,small,63,recal_down,300000,$(RECAL_CHECK) --require $(RECAL_DOWN_COVER),+ro_rate))
+TEST_TARGETS += test-top-recal-down
+
+# Every link of the large build recalibrated in turn in operation. +recal_first and +recal_count
+# in RECAL_SWEEP_ARGS run a part of it.
+RECAL_SWEEP_ARGS ?=
+RECAL_SWEEP_COVER := record_compared,event_checked,calibrated_link_used,done_admitted_at_takeup,others_used_during_run
+$(eval $(call CAL_TOP_TEST,sweep-recal-large,large,62,recal_sweep,6000000,$(RECAL_CHECK) --require $(RECAL_SWEEP_COVER),+ro_rate $(RECAL_SWEEP_ARGS)))
+sweep-cal-large: sweep-recal-large

@@ -9,7 +9,8 @@ from collections import defaultdict
 
 from smp_model import (Build, T_SYS_FS, TX_START_LIMIT, TX_WORDS, XING_FS, CYC_PER_XING,
                        crc8, word_bytes, sys_edge_fs, tx_frames)
-from smp_regs import LNK_STATUS, REG_CAL_AGES, REG_CAL_CMD, REG_CAL_SEL, REG_CAL_STATUS, RegModel
+from smp_regs import (LNK_CFG, LNK_CFG_MASK, LNK_CMD, LNK_STATUS, REG_CAL_AGES, REG_CAL_CMD, REG_CAL_SEL,
+                      REG_CAL_STATUS, REG_CMD, REG_LINK_UP, REG_TRIG_AGE, RegModel)
 from smp_l1_model import check_readout, l1_register
 
 MAX_FRAME_AGE_FS = 8 * XING_FS
@@ -30,6 +31,22 @@ RESET_FIRST_CYCLE_EDGES = 2
 # bounds the moment a link is taken up or left only to within one crossing either way.
 ENGINE_MARGIN_CYCLES = CYC_PER_XING
 
+# CALIBRATION RESULTS
+REG_CAL_LAST = 0x2020
+REG_CAL_RESULT = 0x2100
+CAL_LAST_RESTORED = 24
+RES_NONE = 0
+RES_DONE = 1
+RES_PENDING = 7
+# LNK_CFG fields that the engine copies at take-up and writes back on a restore
+RESTORE_FIELDS = 0x0FFF0771
+ST_UP = 7
+LNK_CFG_AUTO = 1
+# Strobes searched back from START for the link in the used-link map
+UP_SEARCH_STROBES = 64
+# Four crossings to the watchdog tick, the synchronizer and one crossing of margin
+STOP_DOWN_XINGS = 6
+
 
 class Frame:
     __slots__ = ("link", "bunch", "bcid", "first_fs", "eof_fs", "clean", "cands")
@@ -45,7 +62,8 @@ class Frame:
 
 
 class Strobe:
-    __slots__ = ("edge", "bc", "snap", "check", "dontcare", "label", "phases", "cut", "busy", "transition")
+    __slots__ = ("edge", "bc", "snap", "check", "dontcare", "label", "phases", "cut", "busy", "transition",
+                 "refill")
 
     def __init__(self, edge, bc, snap, check, dontcare, label, phases, busy):
         self.edge = edge
@@ -58,6 +76,7 @@ class Strobe:
         self.cut = False
         self.busy = busy
         self.transition = set()
+        self.refill = set()  # links whose use the level-1 record takes from the TX check
 
 
 class Snapshot:
@@ -100,6 +119,34 @@ class EngineRun:
         self.end_edge = None  # BUSY read 0, or the run was over at this edge
         self.reset_edge = None
         self.outcome = {}  # link -> (fs of its calcfg record, MASK, BCID_OFS)
+        # The copy the engine keeps at take-up, taken from the registers at START. A write of the
+        # link's LNK_CFG or of TRIG_AGE during the run leaves the copy open.
+        self.before = {}  # link -> (LNK_CFG, admitted)
+        self.open_copy = set()
+        # UP at take-up is known from the logs only in part. At START: link -> (held in reset, fs of
+        # the last event that can change UP, fs of the last UP 1 read, fs of the last UP 0 read).
+        self.up_before = {}
+        self.disturbed = set()  # links with an event that can change UP during the run
+        self.codes = {}  # link -> final CAL_RESULT read after the run
+        self.restore = {}  # link -> LNK_CFG that the restore must write back
+
+    def admitted_at_takeup(self, link):
+        """True or False where the copy is known, None where the run left it open."""
+        if link in self.open_copy or link not in self.before:
+            return None
+        return self.before[link][1]
+
+    def in_use_at_takeup(self, link, up_at_start):
+        """In use means up and admitted at take-up. None where the logs do not decide it, and
+        up_at_start is True, False or None in the same way."""
+        admitted = self.admitted_at_takeup(link)
+        if not admitted:
+            return admitted
+        if link not in self.up_before or link in self.disturbed:
+            return None
+        if self.up_before[link][0]:
+            return False
+        return up_at_start
 
     def classify(self, errors):
         """CAL_STATUS reads as 'end', 'stale' (no link taken yet), 'unsure' (the stale link, also
@@ -262,6 +309,20 @@ class Checker:
         self.epochs = []
         self.config_writes = []
         self.runs = []
+        self.restored = {}  # link -> [[fs of the restore, fs of the next START that selects it], ...]
+        self.map_edges = [sof_edge - build.tx_start for sof_edge, _, _ in self.tx]
+        self.map_bits = [tx1[1] | (tx1[2] << 64) for _, _, tx1 in self.tx]
+        held = [False] * build.nl
+        disturbed_fs = [0] * build.nl
+        up_read = [0] * build.nl
+        down_read = [0] * build.nl
+
+        def disturb(links, fs):
+            for link in links:
+                disturbed_fs[link] = fs
+                if engine_run is not None and link in engine_run.links:
+                    engine_run.disturbed.add(link)
+
         engine_run = None
         cal_sel = [0] * 4
         stale_link = 0
@@ -325,6 +386,11 @@ class Checker:
                         engine_run.end_edge = edge - 1
                         stale_link = max(engine_run.links)
                     engine_run = EngineRun(edge - 1, links, stale_link)
+                    engine_run.before = {l: (regs.lnk_cfg[l], regs.admitted(l)) for l in links}
+                    engine_run.up_before = {l: (held[l], disturbed_fs[l], up_read[l], down_read[l]) for l in links}
+                    for link in links:
+                        if link in self.restored and self.restored[link][-1][1] is None:
+                            self.restored[link][-1][1] = fs
                     self.runs.append(engine_run)
                     if not links:
                         engine_run.end_edge = edge - 1
@@ -344,9 +410,37 @@ class Checker:
                 if (rw == "r" and space == "link" and offset == LNK_STATUS and engine_run is not None
                         and status_link in engine_run.links):
                     engine_run.status[status_link].append((edge - 1, (data >> 6) & 1, regs.trig_age))
+                if rw == "r" and space == "link" and offset == LNK_STATUS and status_link < build.nl:
+                    if (data >> ST_UP) & 1:
+                        up_read[status_link] = fs
+                    else:
+                        down_read[status_link] = fs
+                elif rw == "r" and space == "global" and REG_LINK_UP <= status_link < REG_LINK_UP + 16:
+                    word = (status_link - REG_LINK_UP) // 4
+                    for bit in range(32):
+                        if 32 * word + bit < build.nl:
+                            (up_read if (data >> bit) & 1 else down_read)[32 * word + bit] = fs
+                if rw == "w" and not slverr and strb & data & 1:
+                    if space == "link" and offset == LNK_CMD and status_link < build.nl:
+                        disturb([status_link], fs)
+                    elif space == "global" and status_link == REG_CMD:
+                        disturb(range(build.nl), fs)
+                if rw == "w" and not slverr and engine_run is not None:
+                    if space == "link" and offset == LNK_CFG and status_link in engine_run.links:
+                        engine_run.open_copy.add(status_link)
+                    elif space == "global" and status_link == REG_TRIG_AGE:
+                        engine_run.open_copy.update(engine_run.links)
+                if rw == "r" and REG_CAL_RESULT <= addr & 0xFFFC < REG_CAL_RESULT + 4 * build.nl:
+                    self.result_read((addr - REG_CAL_RESULT) // 4, data & 7, engine_run, edge, regs)
+                elif rw == "r" and addr & 0xFFFC == REG_CAL_LAST:
+                    self.last_read(data, engine_run, edge)
                 if rw == "w":
                     before = snap
+                    auto = [(regs.lnk_cfg[l] >> LNK_CFG_AUTO) & 1 for l in range(build.nl)]
                     expect = regs.write(addr, data, strb)
+                    # auto-realign pulses are not logged, so a change of AUTO counts as an event that can
+                    # change UP
+                    disturb([l for l in range(build.nl) if auto[l] != (regs.lnk_cfg[l] >> LNK_CFG_AUTO) & 1], fs)
                     if isinstance(expect, tuple):
                         if not slverr:
                             regs.apply_busy_write(expect[1], expect[2])
@@ -396,6 +490,7 @@ class Checker:
                         epoch["end_fs"] = fs
                     regs.reset()
                     snap = Snapshot(regs)
+                    disturb(range(build.nl), fs)
                     if engine_run is not None:
                         engine_run.reset_edge = int(fields[3])
                         engine_run = None
@@ -408,17 +503,27 @@ class Checker:
                 links = set(range(build.nl)) if fields[3] == "all" else {int(fields[3])}
                 pulses = [p for p in pulses if p[0] + CYC_PER_XING * 10 > int(fields[2]) - 100]
                 pulses.append((int(fields[2]), links))
+                disturb(links, fs)
+            elif kind == "lrst":
+                held[int(fields[2])] = fields[3] == "0"
+                disturb([int(fields[2])], fs)
+            elif kind == "lstop":
+                # A stopped link stays up until a watchdog tick, so an UP 1 seen within that time proves
+                # nothing.
+                disturb([int(fields[2])], fs + STOP_DOWN_XINGS * XING_FS)
+            elif kind == "phase":
+                disturb([int(fields[2])], fs)
             elif kind == "calcfg":
                 link = int(fields[2])
-                regs.engine_write(link, int(fields[3], 16), int(fields[4], 16))
+                value, care = int(fields[3], 16), int(fields[4], 16)
+                run = next((r for r in reversed(self.runs) if link in r.links), None)
+                if care != 0 and run is not None:
+                    value, care = self.engine_outcome(run, link, value, care, regs, fs)
+                regs.engine_write(link, value, care)
                 snap = Snapshot(regs)
                 # A record with nothing in care only stands for the first read of an unsure prediction.
-                if int(fields[4], 16) != 0:
-                    for run in reversed(self.runs):
-                        if link in run.links:
-                            if link not in run.outcome:
-                                run.outcome[link] = (fs, regs.mask(link), regs.bcid_ofs(link))
-                            break
+                if care != 0 and run is not None and link not in run.outcome:
+                    run.outcome[link] = (fs, regs.mask(link), regs.bcid_ofs(link))
             elif kind == "calrun":
                 announced.add(int(fields[2]))
             elif kind == "chk":
@@ -456,6 +561,109 @@ class Checker:
                 start = sys_edge_fs(strobe_edge) - TRANSITION_BEFORE_CYCLES * T_SYS_FS
                 if start <= fs <= sys_edge_fs(strobe_edge + TRANSITION_AFTER_CYCLES):
                     strobe.transition |= links
+
+    # CALIBRATION RESULTS AND THE RESTORE RULE
+    def up_at_start(self, run, link):
+        """True after an UP 1 read, or the link in the used-link map, that follows the last event
+        before START that can change UP and the last UP 0 read. False after an UP 0 read that
+        follows both, with AUTO clear, because only a pulse brings the link up. Else None."""
+        _, disturbed_fs, up_fs, down_fs = run.up_before[link]
+        since = max(disturbed_fs, down_fs)
+        if up_fs > since:
+            return True
+        pos = bisect.bisect_right(self.map_edges, run.start_edge) - 1
+        for index in range(pos, max(pos - UP_SEARCH_STROBES, -1), -1):
+            edge = self.map_edges[index]
+            if sys_edge_fs(edge - 1) <= since:
+                break
+            if (self.map_bits[index] >> link) & 1:
+                return True
+        if down_fs > max(disturbed_fs, up_fs) and not (run.before[link][0] >> LNK_CFG_AUTO) & 1:
+            return False
+        return None
+
+    def in_use(self, run, link):
+        if link not in run.up_before:
+            return None
+        return run.in_use_at_takeup(link, self.up_at_start(run, link))
+
+    def result_read(self, link, code, engine_run, edge, regs):
+        """A CAL_RESULT read after the run that selected the link fixes its code. A link admitted at
+        take-up that ends with any code but DONE gets its copy back."""
+        run = next((r for r in reversed(self.runs) if link in r.links), None)
+        if run is None or run is engine_run or code in (RES_NONE, RES_PENDING):
+            return
+        if link in run.codes and run.codes[link] != code:
+            self.error("engine", f"CAL_RESULT of link {link} at edge {edge} reads {code}, "
+                       f"earlier {run.codes[link]}")
+            return
+        run.codes[link] = code
+        if code != RES_DONE and self.in_use(run, link):
+            run.restore[link] = run.before[link][0]
+
+    def last_read(self, data, engine_run, edge):
+        """CAL_LAST of the link finished last: RESTORED reads 1 exactly when the restore rule applied."""
+        link, code, restored = data & 0x7F, (data >> 8) & 7, (data >> CAL_LAST_RESTORED) & 1
+        run = self.runs[-1] if self.runs else None
+        if run is None or run is engine_run or not run.links or link != max(run.links):
+            return
+        if link in run.codes and run.codes[link] != code:
+            self.error("engine", f"CAL_LAST {data:#010x} at edge {edge}: result {code}, CAL_RESULT read "
+                       f"{run.codes[link]}")
+        in_use = self.in_use(run, link)
+        if in_use is None:
+            if code != RES_DONE:
+                self.cover["cal_last_restore_open"] += 1
+            return
+        expect = int(code != RES_DONE and in_use)
+        if restored != expect:
+            self.error("engine", f"CAL_LAST {data:#010x} at edge {edge}: RESTORED {restored}, expected {expect} "
+                       f"(link {link} {'in use' if in_use else 'not in use'} at take-up, result {code})")
+        elif code != RES_DONE:
+            self.cover["cal_last_restored" if restored else "cal_last_failed_unrestored"] += 1
+
+    def engine_outcome(self, run, link, value, care, regs, fs):
+        """LNK_CFG that the model expects after the run, from the testbench record and the restore
+        rule. The restore is the model's own prediction, and a record that disagrees is an error."""
+        code = run.codes.get(link)
+        if code is None:
+            return value, care
+        if code == RES_DONE:
+            admitted = run.admitted_at_takeup(link)
+            if admitted is not None:
+                self.cover["done_admitted_at_takeup" if admitted else "done_not_admitted_at_takeup"] += 1
+            return value, care
+        in_use = self.in_use(run, link)
+        if in_use is None:
+            # Either outcome of the rule is accepted, and the record names the one the testbench checked.
+            copy = run.before[link][0] if run.admitted_at_takeup(link) else None
+            want = None if copy is None else (regs.lnk_cfg[link] & ~RESTORE_FIELDS) | (copy & RESTORE_FIELDS)
+            if not care & 1:
+                self.cover["restore_open_unchecked"] += 1
+            elif want is not None and not (value ^ want) & care & RESTORE_FIELDS:
+                self.cover["restore_open_restored"] += 1
+            elif value & 1:
+                self.cover["restore_open_masked"] += 1
+            else:
+                self.error("restore", f"link {link} ends with code {code}, UP at take-up open: the testbench "
+                           f"expects LNK_CFG {value:#010x} on bits {care:#010x}, neither the copy nor MASK set")
+            return value, care
+        if link in run.restore:
+            want = (regs.lnk_cfg[link] & ~RESTORE_FIELDS) | (run.restore[link] & RESTORE_FIELDS)
+            if (value ^ want) & care & RESTORE_FIELDS:
+                self.error("restore", f"link {link}: testbench expects LNK_CFG {value:#010x} on bits {care:#010x}, "
+                           f"the restore rule gives {want:#010x}")
+            self.cover["restore_predicted"] += 1
+            self.restored.setdefault(link, []).append([fs, None])
+            return want, LNK_CFG_MASK
+        if not care & 1:
+            self.cover["failed_unchecked"] += 1
+        elif not value & 1:
+            self.error("restore", f"link {link} not in use at take-up ends with code {code}, but the testbench "
+                       f"expects MASK clear ({value:#010x} on bits {care:#010x})")
+        else:
+            self.cover["failed_not_admitted_masked"] += 1
+        return value, care
 
     # CALIBRATION RUNS
     def engine_bounds(self):
@@ -564,6 +772,8 @@ class Checker:
                     engine.result is None or (not engine.result[0] and engine.result[1] == snap.trig_age)):
                 offsets.append(snap.trig_age)
             if not offsets:
+                if engine is not None and snap.admitted[link]:
+                    strobe.busy.add(link)
                 if seen:
                     why = "but not admitted"
                     if engine is not None and not engine.may_wait:
@@ -613,6 +823,11 @@ class Checker:
                 self.cover["waiting_link_used"] += 1
             if optional:
                 self.cover["dontcare_link_used" if seen else "dontcare_link_unused"] += 1
+            if engine is not None:
+                self.record_use(strobe, link, legit and (seen or not optional), link_bcid)
+            if seen and link in self.restored and any(start <= strobe_fs and (end is None or strobe_fs < end)
+                                                      for start, end in self.restored[link]):
+                self.cover["restored_link_used"] += 1
             if legit and (seen or not optional):
                 used.append(link)
                 frames[link] = frame.cands
@@ -622,6 +837,12 @@ class Checker:
                 self.ages[link].add(strobe.edge // CYC_PER_XING - frame.bunch)
                 self.used_count[link] += 1
         self.checked += 1
+        running = {link for run in self.runs if run.start_edge < strobe.edge
+                   and (run.end_edge is None or strobe.edge <= run.end_edge) for link in run.links}
+        if running and not bad:
+            others = [link for link in range(build.nl) if link not in running]
+            if all((used_map >> link) & 1 for link in others):
+                self.cover["others_used_during_run"] += 1
         if strobe.transition:
             self.cover["transition_crossing"] += 1
         info = {}
@@ -634,6 +855,16 @@ class Checker:
         if bad:
             self.cover["bad_frames"] += 1
         self.count_cover(info)
+
+    def record_use(self, strobe, link, used, link_bcid):
+        """The level-1 record of a crossing holds what its TX frames hold. Where a calibration run
+        leaves a link's use open, the record model takes the use that the TX check accepted."""
+        snap = strobe.snap
+        if not used:
+            if snap.admitted[link]:
+                strobe.busy.add(link)
+        elif not snap.admitted[link] or link_bcid != (strobe.bc - snap.bcid_ofs[link]) % snap.orbit:
+            strobe.refill.add(link)
 
     def count_cover(self, info):
         pts = info["pts"]

@@ -1,15 +1,20 @@
 #!/usr/bin/env python3
 """Checks that the pulse synchronizers of dv/models/meta/smp_sync.v resolved both ways in one run.
 
-A pulse sample inside an engine run of its link, from its calrun record to its
-calcfg record in stim.log, counts as calibration, any other as operation. The
-buffer checker also reports end-of-frame writes that met the slot being read
-inside the pulse path budget after the strobe edge."""
+A pulse sample of a link counts as calibration where the top-level model has
+the link certainly under calibration, as operation where no run bears on the
+link or the link is certainly waiting or back, and as neither where the status
+reads of the test leave the take-up or the leave open. The buffer checker also
+reports end-of-frame writes that met the slot being read inside the pulse path
+budget after the strobe edge."""
 import argparse
 import os
 import re
 import sys
 from collections import defaultdict
+
+from smp_check import Checker
+from smp_model import CYC_PER_XING, XING_FS
 
 LINK_RE = re.compile(r"g_link\[(\d+)\]")
 
@@ -19,30 +24,25 @@ def instance_class(path):
     return path.removeprefix("tb_smp_top.u_dut.")
 
 
-def calibration_windows(stim_path):
-    windows = defaultdict(list)
-    open_runs = {}
-    end = 0
-    with open(stim_path, errors="replace") as stim:
-        for line in stim:
-            fields = line.split()
-            if len(fields) < 2 or not fields[1].isdigit():
-                continue
-            fs = int(fields[1])
-            end = max(end, fs)
-            if fields[0] == "calrun":
-                open_runs[int(fields[2])] = fs
-            elif fields[0] == "calcfg" and int(fields[4], 16) != 0:
-                link = int(fields[2])
-                if link in open_runs:
-                    windows[link].append((open_runs.pop(link), fs))
-            elif fields[0] == "rsys" and fields[2] == "0":
-                for link, start in open_runs.items():
-                    windows[link].append((start, fs))
-                open_runs = {}
-    for link, start in open_runs.items():
-        windows[link].append((start, end + 1))
-    return windows
+def engine_timeline(test_dir, name):
+    """The model's bounds of every engine run, from stim.log and tx.log."""
+    checker = Checker(test_dir, name, "")
+    checker.load()
+    checker.timeline()
+    return checker
+
+
+def sample_phase(checker, link, fs):
+    """'cal', 'run' or 'open' for a pulse sample of link at fs."""
+    if link < 0:
+        return "run"
+    edge = int(fs * 2 * CYC_PER_XING // (2 * XING_FS))
+    state = checker.engine_state(link, edge)
+    if state is None or state.certain_wait or state.certain_back:
+        return "run"
+    if not state.may_wait and not state.may_back:
+        return "cal"
+    return "open"
 
 
 def main():
@@ -57,10 +57,10 @@ def main():
     reasons = []
 
     counts = defaultdict(lambda: [0, 0, 0, 0])  # instances, hits, old, new
-    pulse = {"cal": defaultdict(int), "run": defaultdict(int)}
+    pulse = {"cal": defaultdict(int), "run": defaultdict(int), "open": defaultdict(int)}
     budget = defaultdict(int)  # link: end-of-frame writes inside the budget
     try:
-        windows = calibration_windows(os.path.join(args.test_dir, "stim.log"))
+        checker = engine_timeline(args.test_dir, args.name)
         with open(os.path.join(args.test_dir, "sim.log"), errors="replace") as sim:
             for line in sim:
                 fields = line.split()
@@ -76,15 +76,15 @@ def main():
                     fs = int(fields[1])
                     match = LINK_RE.search(fields[2])
                     link = int(match.group(1)) if match else -1
-                    during = any(start <= fs < end for start, end in windows.get(link, ()))
-                    pulse["cal" if during else "run"][fields[5]] += 1
-    except (OSError, ValueError, IndexError) as exc:
+                    pulse[sample_phase(checker, link, fs)][fields[5]] += 1
+    except (OSError, ValueError, IndexError, KeyError) as exc:
         reasons.append(f"log error: {exc}")
 
     for name in sorted(counts):
         instances, hits, old, new = counts[name]
         print(f"meta: {name}: {hits} random samples in {instances} instances, old {old}, new {new}")
-    for phase, label in (("cal", "during calibration"), ("run", "in operation")):
+    for phase, label in (("cal", "during calibration"), ("run", "in operation"),
+                         ("open", "where the status reads leave the take-up or the leave open")):
         print(f"meta: pulse synchronizers {label}: old {pulse[phase]['old']}, new {pulse[phase]['new']}")
     if budget:
         links = ", ".join(f"link {link} {count}" for link, count in sorted(budget.items()))
@@ -95,7 +95,7 @@ def main():
         if phase == "budget":
             if not budget:
                 reasons.append("no end-of-frame write landed inside the pulse path budget")
-        elif phase not in pulse:
+        elif phase not in ("cal", "run"):
             reasons.append(f"unknown requirement {phase}")
         elif pulse[phase]["old"] == 0 or pulse[phase]["new"] == 0:
             reasons.append(f"pulse synchronizers did not resolve both ways ({phase})")

@@ -20,6 +20,8 @@ int eng_expect[MAX_LINKS];  // forced result code, or -1 for the prediction
 int eng_expect_delay[MAX_LINKS];  // WR_DELAY of the last step of a failed link, or -1
 int eng_expect_offset[MAX_LINKS];  // RD_OFFSET of a failed link, or -1 for 4
 int eng_result[MAX_LINKS];
+bit eng_in_use[MAX_LINKS];  // up and admitted at START
+logic [31:0] eng_copy[MAX_LINKS];  // LNK_CFG at START
 int eng_last_link;
 string eng_map_row[MAX_LINKS];
 
@@ -53,6 +55,18 @@ endfunction
 // START AND WAIT
 task eng_start(input linkset_t links, input int mode);
   logic [31:0] word;
+  // UP read just before START stands for UP at take-up while nothing disturbs the link in between.
+  // A link with AUTO set that reads down here can still come up before its take-up, and a stopped
+  // link is taken as down because it goes down within four crossings.
+  for (int l = 0; l < nl; l++) begin
+    eng_in_use[l] = 1'b0;
+    eng_copy[l] = {4'h0, 12'(cfg_bofs[l]), 5'h0, 3'(cfg_offset[l]), 1'b0, 3'(cfg_delay[l]), 2'b00, cfg_auto[l],
+                   cfg_mask[l]};
+    if (!links[l] || cfg_mask[l] || cfg_bofs[l] != reg_trig_age || lk_in_reset[l] || lk_stop[l]) continue;
+    read_status(l, word);
+    eng_in_use[l] = word[ST_UP];
+  end
+
   for (int w = 0; w < 4; w++) begin
     word = '0;
     for (int b = 0; b < 32; b++) if (32 * w + b < nl) word[b] = links[32*w+b];
@@ -112,7 +126,9 @@ function void eng_expect_cfg(int l, int e, output logic [31:0] want, output logi
   care = 32'h0FFF_0773;
   want = {4'h0, 12'(pre_bofs[l][e]), 5'h0, 3'(pre_offset[l][e]), 1'b0, 3'(pre_delay[l][e]), 2'b00,
           cfg_auto[l], 1'b0};
-  if (code != RES_DONE) begin
+  if (code != RES_DONE && eng_in_use[l]) begin
+    want = eng_copy[l];
+  end else if (code != RES_DONE) begin
     want[0] = 1'b1;
     care[27:16] = '0;
     if (eng_expect[l] >= 0) begin
@@ -1102,6 +1118,7 @@ endtask
 // ADMISSION AROUND THE END OF A FAILED LINK
 // A selected link starts unmasked with BCID_OFS at TRIG_AGE. Once the engine has taken it, it
 // is under calibration and then masked by its failure, so ADMITTED must read 0 from then on.
+// A link in use at START gets its settings back instead, so only its first reads are probed.
 // LNK_STATUS is read back to back, every third cycle, with one CAL_STATUS read in seven, and the
 // link taken before is read as well for a while after the engine moves on.
 task eng_probe_admission(input linkset_t links, input string where, output int hits);
@@ -1133,6 +1150,9 @@ task eng_probe_admission(input linkset_t links, input string where, output int h
     for (int i = 0; i < 6; i++) begin
       target = (previous >= 0 && since < 4 && i % 2 == 1) ? previous : current;
       read_status(target, data);
+      // A restored link is admitted again once released, which these reads cannot place. Its first
+      // four rounds fall inside its first step, which lasts over ORBIT_LEN + 2 crossings without BCRs.
+      if (eng_in_use[target] && (target != current || since >= 4)) continue;
       if (data[ST_ADMITTED]) begin
         hits++;
         tb_error($sformatf("%s: link %0d reads ADMITTED at edge %0d, taken by the engine and not finished DONE", where,

@@ -79,6 +79,7 @@ package smp_tb_env_pkg;
     `include "smp_tb_calib.svh"
     `include "smp_tb_cal_tests.svh"
     `include "smp_tb_cal_wait.svh"
+    `include "smp_tb_recal.svh"
     `include "smp_tb_cal_wrap.svh"
     `include "smp_tb_meta_tests.svh"
     `include "smp_tb_meet_timing.svh"

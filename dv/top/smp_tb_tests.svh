@@ -1579,6 +1579,9 @@ task run_test(input string name);
     "meet_bcload_mid": test_meet_bcload(6);
     "meet_lockloss": test_meet_lockloss();
     "meet_release": test_meet_release();
+    "recal": test_recal();
+    "recal_down": test_recal_down();
+    "recal_sweep": test_recal_sweep();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
