@@ -2200,8 +2200,28 @@ Mutant proofs
   k-induction at depth 2 in a few seconds. A copy with an output inverted
   fails the base case, and a copy that sets the flag when a link is taken up
   is not proved.
-- ``make formal-calib-eqv`` proves the same equivalence with eqy from the
-  ports alone. It is not in ``make formal`` because ``abc pdr`` on that miter
+- M042 (reset value of ``l1_ecc_wr_q`` set to 1) is proved equivalent to the
+  design by ``formal-l1-m042``, on a miter of two copies of ``smp_l1`` (8
+  barrel and 16 endcap links, a pipeline of 8 crossings) with the stubs of
+  ``formal-l1`` tied between the copies. The flag only holds back the count
+  of the cycle after an ``L1_ECC_CNT`` write, and in the first cycle after a
+  reset neither copy holds an error report to count. A copy with another
+  reset value of ``l1_busy_q`` fails at step 1.
+- M051 (reset value of ``lrx_prbs_r`` set to 1) is proved equivalent to the
+  design by ``formal-link-rx-m051``, with the eqy set-up of M023 for both
+  receiver types. The flag takes the synchronizer output, which resets to 0,
+  at the first edge after a link reset, and the mode change that the mutant
+  sees in that cycle clears lock state and counters that still hold their
+  reset values.
+- M056 and M057 (reset values of ``cal_saved_bcid_ofs_r`` and
+  ``cal_saved_offset_r``) are proved equivalent to the design by
+  ``formal-calib-m056`` and ``formal-calib-m057`` on the two-link miter of
+  M038, with the saved fields allowed to differ only in ``ST_IDLE``,
+  ``ST_SEEK`` and ``ST_END``. Take-up loads them in both copies, and only
+  ``ST_RESTORE`` reads them. A copy that loads a wrong value at take-up is
+  not proved.
+- ``make formal-calib-eqv`` proves the same equivalence as for M038 with eqy
+  from the ports alone. It is not in ``make formal`` because ``abc pdr`` on that miter
   ended in 224 to 627 s in eight runs and two runs were stopped unfinished
   after 942 s and 1,715 s.
 

@@ -236,10 +236,13 @@ Proofs (`make formal`):
 | Sorter, 24 candidates to 4: sorted, drawn from the inputs of its crossing, no duplicates, no rejected candidate above an output | unbounded (k-induction, depth 14), a new candidate set in every crossing |
 | Synchronization buffer: a read never meets the frame being written, any offset in the usable window, read lasting to the end of cycle 4, any link phase, metastable first pulse sample | unbounded (k-induction, depth 1), both link types |
 | Output timing depends only on the strobe count | unbounded (abc pdr), both builds |
-| Readout: accepted events leave in L1A order, none lost or duplicated, busy before any refusal, a beat offered two cycles after every cycle with a copied beat left to issue and no copy write, and with `ro_tready` high from the cycle after its L1A an event's last beat leaves within 567 cycles (small build) or 620 cycles (large build) of its L1A | unbounded (k-induction in three stages, each assuming the ones before: order at depth 4, tracking invariants at depth 4, progress at depth 2), small and large build, pipeline of 8 crossings |
+| Readout: accepted events leave in L1A order, none lost or duplicated, busy before any refusal, a beat offered two cycles after every cycle with a copied beat left to issue and no copy write, and with `ro_tready` high from the cycle after its L1A an event's last beat leaves within 568 cycles (small build) or 621 cycles (large build) of its L1A | unbounded (k-induction in three stages, each assuming the ones before: order at depth 4, tracking invariants at depth 4, progress at depth 2), small and large build, pipeline of 8 crossings |
 | Calibration ends within the bound of the specification | unbounded (k-induction, depth 2), 2 links, `ORBIT_LEN` 16, three settings of retries and observation window |
 | Surviving mutant M023 is equivalent to the design (`formal-link-rx-eqv`) | unbounded eqy proof from reset |
 | Surviving mutant M038 is equivalent to the design (`formal-calib-m038`) | unbounded, k-induction on a miter of both copies with an invariant relating their registers (the eqy proof `make formal-calib-eqv` runs outside CI) |
+| Surviving mutants M042, M056 and M057 are equivalent to the design (`formal-l1-m042`, `formal-calib-m056`, `formal-calib-m057`) | unbounded, k-induction on a miter of both copies with an invariant relating their registers |
+| Surviving mutant M051 is equivalent to the design (`formal-link-rx-m051`) | unbounded eqy proof from reset, both receiver types |
+| SEC-DED codec: any single flip of a codeword corrected and flagged, any two flagged uncorrectable with the data as read, the encoder equal to the code of the specification (`formal-secded`) | combinational, every data word and flip position: at 247 data bits (every coded column of both builds) by BDDs in `yosys-abc`, at 11 and 8 data bits by BDDs and by SymbiYosys |
 
 ## Known issues
 
@@ -263,7 +266,8 @@ it. None of the lines below is data corruption or a hang.
   `abc pdr` run ended in 224 to 627 s in eight runs on the same miter and was
   stopped unfinished after 942 s and 1,715 s in two others. CI proves the same
   equivalence with SymbiYosys by k-induction on a miter of both copies
-  (`formal-calib-m038`), not with eqy or mcy as the requirements name.
+  (`formal-calib-m038`), not with eqy or mcy as the requirements name. The
+  same holds for M042, M056 and M057.
 - The flip-flop count of receivers, buffers and monitors is 80,000, exactly at
   the limit, so any further per-link flop must be paid for inside the link
   path.
@@ -297,7 +301,9 @@ it. None of the lines below is data corruption or a hang.
   whole-run bound holds at other sizes is argued by hand in
   `doc/design.rst`.
 - The readout proof covers control only, with a pipeline of 8 crossings and
-  one reset. An event that meets `ro_tready` low after its L1A has no bound.
+  one reset. It takes the decoder's outputs as free inputs, so header bits
+  50 and 51 and the error reports are checked by simulation only
+  (`smp_l1_chk`, `test-l1` and the `test-top-l1-ecc-*` targets). An event that meets `ro_tready` low after its L1A has no bound.
   Record content, the `LOST` and `UNWRITTEN` flags, the bunch counter, the
   upper event-number bits and later resets are left to simulation.
 - The readout bound is stated and proved at window 3 for every setting.
@@ -334,24 +340,58 @@ it. None of the lines below is data corruption or a hang.
   (`test-top-cal-wait-large`). The model allows one crossing either way
   around every read and takes a rise of `STEP` between two reads of the same
   link as the engine still working on it.
-- `dv/model/smp_meta_check.py` still counts a pulse sample of a selected link
-  as calibration from its `calrun` record to its `calcfg` record. Samples
-  taken while the link waits for its turn or after the engine has left it
-  therefore count towards the calibration half of the both-ways check of the
-  `test-top-meta-*` targets, because the script was not changed when the
-  model began to follow the engine through the status reads.
 - In minimum-latency mode a link whose edge lies on the strobe edge or within
   the pulse path budget after it can come out one crossing older or younger
   depending on how the border step resolved, so its age may change from one
   calibration to the next. Such a link is not admitted until `BCID_OFS` and
   `TRIG_AGE` agree again, so minimum-latency mode does not keep a link's data
   timing across recalibrations. Target mode is not affected.
-- `make synth` must run without `-j`. The ORFS make that it calls takes
-  the job slots of the outer make and then starts its Yosys step twice at
-  once into the same work folder, because that step writes the netlist and
-  the SDC file as two targets of one rule. This was seen once and stopped
-  by hand, and `make synth` then completed from the netlist of the
-  remaining run.
+- The copy registers every word read from the pipeline memory before the
+  decoder (256 flops in the small build, 512 in the large), which moves the
+  copy schedule, the header and the readout bound by one cycle (568 and 621
+  cycles against 567 and 620 before). Unit synthesis of `smp_l1` at the
+  large build's parameters gave +1.2 ns of setup slack from that register to
+  the derandomizer macro and +1.9 ns from the pipeline macro to it before
+  placement, so the register may not be needed. A copy without it was not
+  built or laid out.
+- The 247-bit codec proof (`formal-secded`) is a BDD check in `yosys-abc`,
+  not SymbiYosys, which did not finish at that width with any engine.
+  SymbiYosys proves the codec at 11 and 8 data bits. At 247 bits the
+  corrected data of a column with three or more flips is not proved (the
+  flags are), and the code does not promise it.
+- Derandomizer parity is checked once per record word and event, at the
+  first beat of the word. The later beats of the word are read from the same
+  memory word unchecked. The top-level tests judge a parity count over the
+  cycles from the derandomizer write to the transfer of the beat, because the
+  memory read is not seen at the ports, and they run macro upsets and
+  three-flip reads on the small build only.
+- `L1_STICKY.OVERFLOW` loses a refusal that falls in the first access cycle
+  of its W1C write, as in release 1.0, while the three error flags of the
+  same register stay set in both cycles of the write. Both behaviours are
+  specified.
+- `LNK_CFG.PRBS15` reaches the link domain without a synchronizer, as a
+  quasi-static value. The word checked in the cycle of a change can see a mix
+  of both patterns and is counted as errored or not. `PRBS_LOCK` crosses on
+  the synchronizer bit of `RUN`, so the two can show each other's old value
+  for a few cycles after a mode change.
+- A pulse request still pending when PRBS mode ends misses its start and the
+  link gets `LINK_DOWN`. A link whose clock stops in PRBS mode adds nothing to
+  its count, which only `SNAP_PEND` shows. `LINK_CFG.LOCK_LOSS` is shared by
+  frame lock and the PRBS checker. A link in PRBS mode that is calibrated
+  ends with `LINK_ERRORS`, or `TIMEOUT` without BCRs.
+- The PRBS clear and snapshot reach a link two to four link cycles after the
+  time base acts, so an interval covers the words of the time base to within
+  four words. Count saturation at 65,535, time-base saturation,
+  `PRBS_CLEAR` and `PRBS_SNAP` in one write, PRBS mode set on a link under
+  calibration and a command in the link cycle of a link reset are specified
+  but not tested at the top level. `PRBS_LOCK` and `PRBS_UNLOCKED` are
+  checked by the testbench where the test fixes them, not against the model.
+- The restore of a recalibrated link reads its four `LNK_CFG` fields through
+  one multiplexer of 20 bits over the links, 104 ways in the large build.
+- The top-level model takes the restore copy of a recalibrated link at
+  `START`, not at take-up, and leaves its outcome open where a write of the
+  link's `LNK_CFG` or of `TRIG_AGE` falls inside the run. The DR-14 cases run
+  at one link phase per case and build.
 - `make gls` is not in CI (about 16 minutes with `-j3` once the netlist
   exists, and a changed RTL file first reruns the synthesis of the small
   build).
