@@ -72,6 +72,7 @@ module tb_smp_sync_buf;
   wire [2:0] lnk_err_evt[NLINK];  // for the calibration engine
   wire [15:0] lnk_count[NLINK];
   wire [13:0] lnk_bcid[NLINK];
+  wire [1:0] lnk_prbs_status[NLINK];  // frame mode only
 
   // MODELS
   tb_timing #(
@@ -155,7 +156,7 @@ module tb_smp_sync_buf;
       .lnk_sticky     (lnk_sticky[0]),
       .lnk_count      (lnk_count[0]),
       .lnk_bcid       (lnk_bcid[0]),
-      .lnk_prbs_status()
+      .lnk_prbs_status(lnk_prbs_status[0])
   );
 
   smp_link #(
@@ -200,7 +201,7 @@ module tb_smp_sync_buf;
       .lnk_sticky     (lnk_sticky[1]),
       .lnk_count      (lnk_count[1]),
       .lnk_bcid       (lnk_bcid[1]),
-      .lnk_prbs_status()
+      .lnk_prbs_status(lnk_prbs_status[1])
   );
 
   // CHECKERS
