@@ -1875,11 +1875,16 @@ Results
 -------
 
 The counts below come from the test step of one ``make ci`` on a clean clone
-of this tree, each target on its fixed seed. The rows of ``sweep``,
+of release 1.0, each target on its fixed seed. The rows of ``sweep``,
 ``sweep-cal`` and ``sweep-cal-large`` come from those make targets run on the
 same tree, and ``sweep-cal-meta`` and ``sweep-cal-large-phyreset`` ran as part
 of ``sweep-cal`` and ``sweep-cal-large``. Every target below passed, and none
-is on the known-issues list.
+is on the known-issues list. On the tree that adds error protection, the
+PRBS checker and recalibration in operation, every test target passed again
+in ``make ci``, and the counts of these rows were not read again from that
+run. The results of the new tests are in the sections of their features
+(Error protection, PRBS checker, Recalibration in operation), and the sweeps
+were not run again except ``sweep-recal-large``.
 
 .. list-table::
    :header-rows: 1
@@ -2530,8 +2535,8 @@ instances).
      - 1 of 1
      - 2 of 2
    * - ``rtl/smp_calib.v``
-     - 47 of 47
-     - 96 of 96
+     - 49 of 49
+     - 108 of 108
    * - ``rtl/smp_cand_dec.v``
      - 5 of 5
      - 8 of 8
@@ -2539,20 +2544,23 @@ instances).
      - 3 of 3
      - 2 of 2
    * - ``rtl/smp_frame_mon.v``
-     - 5 of 5
-     - 12 of 12
+     - 6 of 6
+     - 14 of 14
    * - ``rtl/smp_l1.v``
-     - 18 of 18
-     - 50 of 50
+     - 31 of 31
+     - 70 of 70
+   * - ``rtl/smp_l1_copy.v``
+     - 6 of 6
+     - 10 of 10
    * - ``rtl/smp_l1_rec.v``
      - 5 of 5
-     - 12 of 12
+     - 14 of 14
    * - ``rtl/smp_l1_ro.v``
-     - 12 of 12
-     - 38 of 38
+     - 13 of 13
+     - 42 of 42
    * - ``rtl/smp_link_rx.v``
-     - 26 of 26
-     - 20 of 20
+     - 40 of 40
+     - 28 of 28
    * - ``rtl/smp_mult.v``
      - 9 of 9
      - 12 of 12
@@ -2569,8 +2577,8 @@ instances).
      - 1 of 1
      - 4 of 4
    * - ``rtl/smp_regs.v``
-     - 42 of 42
-     - 48 of 48
+     - 46 of 46
+     - 54 of 54
    * - ``rtl/smp_rst_sync.v``
      - 1 of 1
      - 2 of 2
@@ -2590,16 +2598,19 @@ instances).
      - 12 of 12
      - 24 of 24
    * - total
-     - 249 of 249 (100%)
-     - 410 of 410 (100%)
+     - 290 of 290 (100%)
+     - 476 of 476 (100%)
 
 
 No point is left. The clearing arm of the second view register of the
 engine's link multiplexer is excluded because it cannot be reached, and the
 clearing arm of the first is hit by ``test-top-cal-large``, whose links 31
 and 95 sit at positions that the last group of the large build (eight links)
-does not have.
+does not have. The constant functions that build the PRBS prediction
+tables and the masks of the code run only at elaboration and are excluded,
+as those of the sorter and the output formatter are.
 
 Every cover point that a target requires was hit in that run. The lowest
-counts were ``damaged_frame_dropped`` (18) among the model's points and
-``event_cut_by_reset`` (1) among the readout's.
+counts were ``lost_after_saturation`` and ``ovf_cleared_at_max`` (1 each)
+among the readout's points and ``prbs_change_crossing`` (11) among those of
+the PRBS checker, and ``damaged_frame_dropped`` reached 29.

@@ -61,18 +61,22 @@ pipeline that is read out over AXI4-Stream.
   derandomizer memory. Corrected and uncorrectable errors are flagged in the
   event header and counted with the address of the last error, parity errors
   are counted, and software can arm a single, double or parity flip of the
-  next word a copy reads or writes.
+  next word a copy reads or writes (registers `L1_ECC_CNT`, `L1_PAR_CNT`,
+  `L1_ECC_ADDR`, `L1_INJ` and `L1_CMD`, three more `L1_STICKY` flags and
+  `IRQ_STATUS` bits 8 to 10).
 - Per-link PRBS-7 and PRBS-15 checker on the decoded words with a 16-bit
   errored-word count per link, a lock status, a flag for words checked out
   of lock and one 48-bit time base, cleared and taken as a snapshot together
   for every link in PRBS mode. A link in PRBS mode leaves the trigger
   without `LINK_DOWN` and rejoins by auto-realign or an alignment request.
   The checker reuses registers that PRBS mode leaves idle and adds no
-  flip-flop to a link.
+  flip-flop to a link (`LNK_CFG.PRBS` and `PRBS15`, `LNK_STATUS.PRBS_LOCK`
+  and `PRBS_UNLOCKED`, `LNK_COUNT` in PRBS mode, `CMD.PRBS_CLEAR` and
+  `PRBS_SNAP`, `PRBS_TIME_LO` and `PRBS_TIME_HI`).
 - Recalibration of one link while the trigger runs, in target mode at the
   running trigger age. A link that was up and admitted when the engine took
   it up gets its previous settings back, with one more pulse, when its
-  recalibration fails.
+  recalibration fails, and `CAL_LAST.RESTORED` shows it.
 - APB4 register file with one wait state per transfer, an `ID` register
   with the release number (release 1.0 reads `0x534D0100`), and a C header
   (`sw/smp_regs.h`). Trigger age, orbit length and link offsets can be
@@ -114,40 +118,51 @@ packages a new machine may lack and fails if an EDA tool is missing.
 
 ## Measured results
 
-Figures measured on this tree (`ID` reads `0x534D0100`), each with the
-target of the requirements and the make target that measured it. Every make
-target named below ran on the RTL, testbench, constraints and make files of
-this tree: `make ci` on a clean clone, and `make synth`, `make synth-small`,
-`make pnr`, `make gls`, `make sweep`, `make sweep-cal` and
-`make sweep-cal-large` in one working copy. With other runs beside them, the
-layouts of `l1` and `link_barrel` were stopped by the out-of-memory killer in
-detailed routing, and `make pnr-l1` and `make pnr-link_barrel` then finished
-them from their stored global routes.
+Each figure names the target of the requirements and the make target that
+measured it (`ID` reads `0x534D0100`). This tree adds SEC-DED on the
+pipeline memory, the PRBS checker and recalibration in operation to release
+1.0. On this tree we ran `make ci` on a clean clone, and in working copies
+the flop count and unit steps of `make synth`, `make pnr-calib`,
+`make pnr-link_barrel` and `make pnr-link_endcap`. `make pnr-l1`,
+`make pnr-regs` and the timing step of `make synth` (`synth-timing`) were
+started on this tree but had not finished at the time of writing, so the
+timing of the large build and the layouts of `l1` and `regs` are those of
+release 1.0. `sweep-recal-large` ran on the recalibration work before the
+merge of the other two features. `make synth-small`, `make gls`,
+`make sweep`, `make sweep-cal`, the rest of `make sweep-cal-large` and the
+layouts of the six units that this tree does not change were not run on
+this tree. Rows of release 1.0 are marked "release 1.0".
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
 | Flip-flops of receivers, buffers and monitors, large build | 80,000 (592 per barrel link, 848 per endcap link) | at most 80,000 | `make synth` (flop count step) |
-| Synchronization latency, minimum-latency setting, calibration phase over the whole crossing, running phase within one word | 2.273 to 33.366 ns (software procedure and engine) | at most 35 ns | `make sweep`, `make sweep-cal` |
+| Synchronization latency, minimum-latency setting, calibration phase over the whole crossing, running phase within one word | 2.273 to 33.366 ns (software procedure and engine) | at most 35 ns | `make sweep`, `make sweep-cal` (release 1.0) |
 | Same, reduced sweeps | at most 33.21 ns (software procedure), 32.74 ns (engine) | at most 35 ns | `make test` (`test-top-sweep`, `test-top-cal-sweep`) |
-| BCID and CRC errors after engine calibration, calibration phase over the whole crossing, running phase within one word, both modes | 0 at 480 calibration points per mode and 5 running offsets each (9,600 points), also on the synchronizer resolution model (`sweep-cal-meta`) | 0 | `make sweep-cal` |
-| Running offsets free of errors at every calibration phase (software procedure, minimum latency) | -60 to +32 UI (one word is 20 UI) | one word either way | `make sweep` |
+| BCID and CRC errors after engine calibration, calibration phase over the whole crossing, running phase within one word, both modes | 0 at 480 calibration points per mode and 5 running offsets each (9,600 points), also on the synchronizer resolution model (`sweep-cal-meta`) | 0 | `make sweep-cal` (release 1.0) |
+| Running offsets free of errors at every calibration phase (software procedure, minimum latency) | -60 to +32 UI (one word is 20 UI) | one word either way | `make sweep` (release 1.0) |
 | Trigger-path latency, strobe to first TX0 word, every crossing | 22 cycles (50.0 ns) large, 17 cycles small | at most 22 cycles, a new set every crossing | `make test` (`test-top-e2e-large`, `test-top-e2e`) |
 | Output BCID and frame age over 20 PHY resets per link, small build | unchanged (software alignment in target mode, engine in both modes, engine on the synchronizer resolution model) | identical | `make test` (`test-top-phyreset`, `test-top-cal-phyreset`, `test-top-meta-phyreset`) |
-| Output BCID and frame age over 20 PHY resets per link, large build, all 104 links after engine calibration, both modes | unchanged over 4,160 PHY resets (latency moved one word both ways on every link), every link in the used-link map after every round, no CRC or BCID flag, 0 model mismatches over 1,331 checked crossings, trigger-path latency 22 cycles on all 54,913 TX frames | identical | `make sweep-cal-large` (`sweep-cal-large-phyreset`) |
-| BCID and CRC errors after engine calibration, large build, all 104 links, running phase within one word, both modes | 0 at 104 calibration points per mode and 5 running offsets each (1,040 points), latency 2.273 to 33.210 ns | 0, at most 35 ns | `make sweep-cal-large` |
-| Calibration run time against the bound of the specification | 6,143 to 6,154 crossings for 24 links at `ORBIT_LEN` 16 (bound 62,018); 26,620 to 26,632 crossings for 104 links (bound 268,738) | within the bound | `make sweep-cal`, `make sweep-cal-large` |
+| Output BCID and frame age over 20 PHY resets per link, large build, all 104 links after engine calibration, both modes | unchanged over 4,160 PHY resets (latency moved one word both ways on every link), every link in the used-link map after every round, no CRC or BCID flag, 0 model mismatches over 1,331 checked crossings, trigger-path latency 22 cycles on all 54,913 TX frames | identical | `make sweep-cal-large` (`sweep-cal-large-phyreset`) (release 1.0) |
+| BCID and CRC errors after engine calibration, large build, all 104 links, running phase within one word, both modes | 0 at 104 calibration points per mode and 5 running offsets each (1,040 points), latency 2.273 to 33.210 ns | 0, at most 35 ns | `make sweep-cal-large` (release 1.0) |
+| Calibration run time against the bound of the specification | 6,143 to 6,154 crossings for 24 links at `ORBIT_LEN` 16 (bound 62,426 with the restore wait, 62,018 before); 26,620 to 26,632 crossings for 104 links (bound 270,506, 268,738 before) | within the bound | `make sweep-cal`, `make sweep-cal-large` (release 1.0) |
 | Configuration writes in traffic: every TX frame against the frames the links sent, with `TRIG_AGE`, `BCID_OFS` and `ORBIT_LEN` writes completing in each of the 11 cycles | 0 errors over 2,175 TX frames of the small build and 4,479 of the large; the admission and labelling of the previous register file fail the small-build test on a copy with 1,409 errors | every frame BCID equal to the BCID of every frame used | `make test` (`test-top-cfg-meet`, `test-top-cfg-meet-large`) |
-| Readout with `ro_tready` held high | a beat in every cycle in which one was due, record beats held only in copy cycles; 0.875, 0.856 and 0.851 beats per cycle for windows 1, 2 and 3, lowest event 0.463 at window 3 with an L1A in every crossing | one beat per cycle except in copy cycles | `make test` (`test-top-l1-rate`) |
+| Readout with `ro_tready` held high | a beat in every cycle in which one was due, record beats held only in copy cycles; 0.875, 0.857 and 0.851 beats per cycle for windows 1, 2 and 3, lowest event 0.463 at window 3 with an L1A in every crossing | one beat per cycle except in copy cycles | `make test` (`test-top-l1-rate`) |
 | Synchronization latency with the pulse taken one edge late (model window 0.30 ns), end-of-frame word written inside the pulse budget after the strobe edge | 2.116 ns, captured at the end of cycle 0, no BCID or CRC error | at most 35 ns, no error | `make test` (`test-top-meta-pulse-path`) |
 | `L1_OVF` over more than 65,600 refused L1As | holds at 65,535, cleared by a write with a byte strobe set | saturates at 65,535 | `make test` (`test-top-l1-ovf`) |
-| Line and branch coverage of `rtl/` | 100% of lines (249 of 249), 100% of branches (410 of 410), five exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make ci` (coverage step), `make coverage` |
-| Large build, ASAP7 synthesis | 720,060 cells, 107,727 um2 (two fakeram7_256x256 and two fakeram7_64x256) | least area | `make synth` |
-| Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) on the pulse path (0.30 ns max delay), +308 ps slot to system (1.77 ns max delay), +690 ps in `clk_sys`, +858 ps in the sorter, +776 ps into the register file (the overlap-table read-back included), +2,070 ps in the link domain | no negative slack at 440 and 320 MHz | `make synth` |
-| Small build, ASAP7 synthesis | 178,912 cells, 29,071 um2 (one fakeram7_256x256 and one fakeram7_64x256) | least area | `make synth-small` |
-| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 11 of 11 units | every unit | `make pnr` |
-| Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (178,912 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
-| Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
-| CI run (`bash .ci/run`) | passed in 23 min 42 s on a clean clone of this tree with an empty HOME and an empty compiler cache, on 8 cores with `make synth` (one core) running beside its first 12 minutes (load average 9 at the median); lint 80 s and elab 78 s beside the test step, which built and ran all 62 tests with coverage in 722 s (12 min 2 s); then coverage report 3 s, formal 463 s and mutants 699 s after the early steps; user CPU time 141 min; 7 proofs, mutants 33 killed, 2 proved, 2 waived, compiler cache hits 46%; build output 1.9 GB | ten minutes for lint, test and elab, half an hour in all | `make ci` |
+| Pipeline memory errors injected at the unit | every column bit of every codeword as a single flip (512 small, 768 large) corrected, with data equal to the clean record, and 200 and 300 double flips flagged with the data as read; parity flips counted once, also while `ro_tready` held the beat; counters saturated at 65,535 | single errors corrected, double errors detected | `make test` (`test-l1`) |
+| Pipeline memory errors injected at the top level, every beat, header flag, counter, last-error address and `irq` against the model | small build 538 corrected and 20 uncorrectable codeword reads, 7 parity errors; large build 794 and 30, 10 parity errors; every column bit of every codeword flipped once on both builds | as specified | `make test` (`test-top-l1-ecc-inj`, `test-top-l1-ecc-inj-large`) |
+| Upsets of the pipeline macro model | 219 upsets, 91 read by a later L1A (85 corrected, 6 uncorrectable, each counted once per copy read), the rest never read and never counted; `L1_ECC_CNT` held at 65,535 after 66,587 corrected reads and cleared by a write | as specified | `make test` (`test-top-l1-ecc-upset`, `test-top-l1-ecc-sat`) |
+| PRBS errored-word counts against the words the sender made | equal on every link in PRBS mode while locked (24 of 24 on each small-build link, 12 of 12 large), every unlocked word counted on a lock loss, time base equal to eight words per crossing run, other links used in every crossing with their counts kept | every single line error counted once | `make test` (`test-top-prbs`, `test-top-prbs-large`) |
+| Recalibration of one link in operation | `DONE` at the running `TRIG_AGE` on both builds, and after a one-word PHY move each way `TARGET_OUTSIDE` with the previous `LNK_CFG` restored and the link back in the trigger; no other link missing from the used-link map in any poll, every TX frame and level-1 record against the model | other links undisturbed | `make test` (`test-top-recal`, `test-top-recal-large`, `test-top-recal-down`) |
+| Recalibration of each of the 104 links in turn in operation, large build | all 104 `DONE`, longest run 278 crossings (bound 2,603), 32,538 crossings and 35,753 TX frames checked, 19,804 records compared | within the bound, other links undisturbed | `make sweep-cal-large` (`sweep-recal-large`, on the recalibration work before the merge) |
+| Line and branch coverage of `rtl/` | 100% of lines (290 of 290), 100% of branches (476 of 476), seven exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make ci` (coverage step) |
+| Large build, ASAP7 synthesis | 720,060 cells, 107,727 um2 (two fakeram7_256x256 and two fakeram7_64x256) | least area | `make synth` (release 1.0) |
+| Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) on the pulse path (0.30 ns max delay), +308 ps slot to system (1.77 ns max delay), +690 ps in `clk_sys`, +858 ps in the sorter, +776 ps into the register file (the overlap-table read-back included), +2,070 ps in the link domain | no negative slack at 440 and 320 MHz | `make synth` (release 1.0) |
+| Small build, ASAP7 synthesis | 178,912 cells, 29,071 um2 (one fakeram7_256x256 and one fakeram7_64x256) | least area | `make synth-small` (release 1.0) |
+| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 11 of 11 units (`calib`, `link_barrel` and `link_endcap` on this tree, the other eight of release 1.0) | every unit | `make pnr-<unit>`, `make pnr` (release 1.0) |
+| Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (178,912 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) (release 1.0) |
+| Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) (release 1.0) |
+| CI run (`bash .ci/run`) | on a clean clone of this tree, before M030 was listed as a known issue, with an empty HOME and an empty compiler cache: lint 127 s and elab 121 s beside the test step, which built and ran all 72 tests with coverage in 1,080 s (all passed); coverage 100% of lines and branches; formal 12 of 12 proofs in 743 s; mutants 46 killed, 6 proved, 2 waived and M030 survived (failed the run), 1,327 s; all steps 2,407 s (40 min 8 s), user CPU 186 min, on 8 cores shared with two layouts and the synthesis of the large build (load average 13 to 18) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 ## Layout and area per unit
 
@@ -165,17 +180,20 @@ Paths between units are timed by `make synth` before placement only, and
 after layout by the port budgets in `doc/design.rst`.
 
 Layout of each unit (`make pnr`, slack in ps as worst and total negative,
-after detailed routing with parasitics extracted by OpenRCX). All eleven
-units were laid out on the RTL and constraints of this tree.
+after detailed routing with parasitics extracted by OpenRCX). Of the five
+units that this tree changes, `link_endcap`, `link_barrel` and `calib` were
+laid out on it with `make pnr-<unit>`. The layouts of `l1` and `regs` on
+this tree had not finished, and their rows, like those of the six unchanged
+units, are those of release 1.0.
 
 | Unit | Cells | Area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
 | sort | 34,557 | 4,959 | 41% | +266 / 0 | +42 / 0 | +340 / 0 | +19 / 0 | 0 | 0 |
 | overlap | 20,294 | 2,641 | 41% | +41 / 0 | +47 / 0 | +173 / 0 | +28 / 0 | 0 | 0 |
-| link_endcap | 5,325 | 742 | 52% | +20 / 0 | +35 / 0 | +53 / 0 | +20 / 0 | 0 | 0 |
-| link_barrel | 3,873 | 533 | 52% | +29 / 0 | +34 / 0 | +53 / 0 | +19 / 0 | 0 | 0 |
+| link_endcap | 5,461 | 755 | 52% | +29 / 0 | +35 / 0 | +53 / 0 | +18 / 0 | 0 | 0 |
+| link_barrel | 3,983 | 545 | 52% | +29 / 0 | +31 / 0 | +53 / 0 | +19 / 0 | 0 | 0 |
 | regs | 10,775 | 1,136 | 30% | +11 / 0 | +35 / 0 | +214 / 0 | +6 / 0 | 0 | 0 |
-| calib | 4,117 | 446 | 46% | +48 / 0 | +28 / 0 | +118 / 0 | +21 / 0 | 0 | 0 |
+| calib | 5,618 | 583 | 47% | +49 / 0 | +37 / 0 | +132 / 0 | +21 / 0 | 0 | 0 |
 | l1 | 7,244 | 5,368 | 36% | +20 / 0 | +40 / 0 | +130 / 0 | +14 / 0 | 0 | 0 |
 | mult | 3,259 | 386 | 50% | +265 / 0 | +36 / 0 | +340 / 0 | +20 / 0 | 0 | 0 |
 | cand_dec | 3,907 | 478 | 15% | +162 / 0 | +36 / 0 | +300 / 0 | +20 / 0 | 0 | 0 |
@@ -192,27 +210,31 @@ are larger than the whole-build synthesis (720,060 and 178,912 cells) because
 a unit synthesized alone keeps logic that the whole build removes across unit
 boundaries (constant and unused ports). Areas include the macros of `l1`.
 The large table was measured by the unit step of `make synth`
-(`synth-units-large`) and the small table by that of `make synth-small`
-(`synth-units-small`), both on the RTL of this tree.
+(`synth-units-large`) on the RTL of this tree, and the small table by that of
+`make synth-small` (`synth-units-small`) on release 1.0. The features of this
+tree add 3,649 um2 to the large table (3.2%): 1,919 um2 to the links, where
+the PRBS checker adds logic but no flip-flop, 1,101 um2 to `l1` for the
+codec, the copy stage and the parity, 388 um2 to `calib` for the 104-way
+multiplexer of the restore copy and 242 um2 to `regs`.
 
 Large build (`make synth`):
 
 | Unit | Instances | Cells each | Area each (um2) | Cells | Area (um2) | Share of area |
 |---|---|---|---|---|---|---|
-| link_endcap | 72 | 5,106 | 717 | 367,632 | 51,598 | 45.0% |
-| sort | 1 | 133,679 | 17,991 | 133,679 | 17,991 | 15.7% |
-| link_barrel | 32 | 3,661 | 511 | 117,152 | 16,337 | 14.2% |
-| overlap | 1 | 85,672 | 11,288 | 85,672 | 11,288 | 9.8% |
-| l1 | 1 | 6,309 | 9,400 | 6,309 | 9,400 | 8.2% |
-| regs | 1 | 31,820 | 3,531 | 31,820 | 3,531 | 3.1% |
+| link_endcap | 72 | 5,335 | 736 | 384,120 | 52,976 | 44.8% |
+| sort | 1 | 133,679 | 17,991 | 133,679 | 17,991 | 15.2% |
+| link_barrel | 32 | 3,822 | 527 | 122,304 | 16,878 | 14.3% |
+| overlap | 1 | 85,672 | 11,288 | 85,672 | 11,288 | 9.5% |
+| l1 | 1 | 13,710 | 10,501 | 13,710 | 10,501 | 8.9% |
+| regs | 1 | 33,233 | 3,773 | 33,233 | 3,773 | 3.2% |
 | cand_dec | 1 | 9,354 | 1,527 | 9,354 | 1,527 | 1.3% |
 | mult | 1 | 13,022 | 1,480 | 13,022 | 1,480 | 1.3% |
-| calib | 1 | 9,943 | 1,074 | 9,943 | 1,074 | 0.9% |
+| calib | 1 | 14,447 | 1,462 | 14,447 | 1,462 | 1.2% |
 | out_fmt | 1 | 1,994 | 299 | 1,994 | 299 | 0.3% |
-| timing | 1 | 1,207 | 173 | 1,207 | 173 | 0.2% |
-| all units | | | | 777,784 | 114,699 | 100% |
+| timing | 1 | 1,207 | 173 | 1,207 | 173 | 0.1% |
+| all units | | | | 812,742 | 118,348 | 100% |
 
-Small build (`make synth-small`):
+Small build (`make synth-small`, release 1.0):
 
 | Unit | Instances | Cells each | Area each (um2) | Cells | Area (um2) | Share of area |
 |---|---|---|---|---|---|---|
@@ -246,22 +268,32 @@ Proofs (`make formal`):
 
 ## Known issues
 
-No test or mutant is listed in `dv/known_issues.txt` on this tree. A test
-or mutant listed there runs in every CI run and is reported without failing
+Mutant M030 is listed in `dv/known_issues.txt` on this tree. A test or
+mutant listed there runs in every CI run and is reported without failing
 it. None of the lines below is data corruption or a hang.
 
-- CI misses its ten-minute aim for lint, test and elab: 722 s (12 min 2 s)
-  on a clean clone with an empty compiler cache, with one core taken by
-  `make synth` for the whole test step. The whole run meets the half hour
-  (23 min 42 s). Lint and elab end after 80 s beside the test step. The test
-  step is set by its builds and its job order. The three top-level
-  testbenches, built with coverage and competing with the unit builds,
-  were ready after 277 s (small), 336 s (small with the resolution model)
-  and 391 s (large), and the runs of all 62 targets add up to 1,779 s on 8
-  job slots. Because `make test` starts runs in the order of its target
-  list, the four `test-top-meta-*` runs (89 to 169 s each) started only
-  after 553 s, and the last of them ended the step. Starting the longest
-  runs first is the next step, and it was not tried on this tree.
+- Mutant M030 (reset value of `fmn_latch_bcid_r` set to 1) survives
+  `test-link` since the PRBS checker made `LNK_BCID` read 0 until its latch
+  is valid. The register is loaded in the cycle that sets the valid flag and
+  is not visible before, so the mutant is equivalent by reasoning, but no
+  equivalence proof was written for it. The `make ci` run recorded below
+  failed its mutant step on this row alone (46 killed, 6 proved, 2 waived,
+  1 survived), before the row was listed.
+
+- CI misses its ten-minute aim for lint, test and elab: 1,080 s (18 min)
+  on a clean clone of this tree with an empty HOME and an empty compiler
+  cache, on 8 cores shared with the layouts of `l1` and `regs` (two threads
+  each) and the synthesis of the large build (load average 13 to 18). Lint
+  and elab ended after 127 s and 121 s beside the test step. `make test` now
+  starts the longest runs first across the fragments (`TEST_LONGEST` in the
+  Makefile, in the order of their run times), and the slowest runs were
+  `test-top-meta-sweep` 265 s, `test-top-l1-ecc-inj-large` 224 s,
+  `test-top-cfg-meet-large` 213 s, `test-top-recal-large` 204 s and
+  `test-top-l1-ecc-sat` 180 s. The ten new test targets of this tree add
+  855 s of runs. The release 1.0 tree took 722 s under a lighter
+  load. The whole run took 2,407 s (40 min 8 s) under the same load, past
+  the half hour, with the mutant step (1,327 s, 55 rows) last. The test step
+  and the whole run were not measured on an idle machine.
 - The eqy proof of mutant M038 (`make formal-calib-eqv`) is not in CI. Its
   `abc pdr` run ended in 224 to 627 s in eight runs on the same miter and was
   stopped unfinished after 942 s and 1,715 s in two others. CI proves the same
@@ -388,10 +420,23 @@ it. None of the lines below is data corruption or a hang.
   checked by the testbench where the test fixes them, not against the model.
 - The restore of a recalibrated link reads its four `LNK_CFG` fields through
   one multiplexer of 20 bits over the links, 104 ways in the large build.
+  With the restore states it grew `calib` from 1,074 to 1,462 um2 in the
+  unit synthesis of the large build (`synth-units-large`) and from 446 to
+  583 um2 in the small build's layout (`make pnr-calib`). A copy taken over
+  several cycles, or read through the register file's own per-link
+  multiplexer, was not tried.
+- The PRBS checker adds no flip-flop to a link but adds logic: 19 um2 per
+  endcap link and 16 um2 per barrel link in the unit synthesis of the large
+  build, 1,919 um2 over the 104 links.
 - The top-level model takes the restore copy of a recalibrated link at
   `START`, not at take-up, and leaves its outcome open where a write of the
   link's `LNK_CFG` or of `TRIG_AGE` falls inside the run. The DR-14 cases run
   at one link phase per case and build.
+- `make pnr-l1`, `make pnr-regs` and the timing step of `make synth` were
+  not finished on this tree. The copy path of `l1` (pipeline macro, copy
+  register, decoder, derandomizer macro) and the PRBS time base and commands
+  in `regs` are therefore timed only by the unit synthesis of `l1` before
+  placement (+1.2 ns on the decode path) and not at all for `regs`.
 - `make gls` is not in CI (about 16 minutes with `-j3` once the netlist
   exists, and a changed RTL file first reruns the synthesis of the small
   build).
