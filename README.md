@@ -123,11 +123,10 @@ measured it (`ID` reads `0x534D0100`). This tree adds SEC-DED on the
 pipeline memory, the PRBS checker and recalibration in operation to release
 1.0. On this tree we ran `make ci` on a clean clone, and in working copies
 the flop count and unit steps of `make synth`, `make pnr-calib`,
-`make pnr-link_barrel` and `make pnr-link_endcap`. `make pnr-l1`,
-`make pnr-regs` and the timing step of `make synth` (`synth-timing`) were
+`make pnr-link_barrel`, `make pnr-link_endcap` and `make pnr-regs`.
+`make pnr-l1` and the timing step of `make synth` (`synth-timing`) were
 started on this tree but had not finished at the time of writing, so the
-timing of the large build and the layouts of `l1` and `regs` are those of
-release 1.0. `sweep-recal-large` ran on the recalibration work before the
+timing of the large build and the layout of `l1` are those of release 1.0. `sweep-recal-large` ran on the recalibration work before the
 merge of the other two features. `make synth-small`, `make gls`,
 `make sweep`, `make sweep-cal`, the rest of `make sweep-cal-large` and the
 layouts of the six units that this tree does not change were not run on
@@ -159,7 +158,7 @@ this tree. Rows of release 1.0 are marked "release 1.0".
 | Large build, ASAP7 synthesis | 720,060 cells, 107,727 um2 (two fakeram7_256x256 and two fakeram7_64x256) | least area | `make synth` (release 1.0) |
 | Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) on the pulse path (0.30 ns max delay), +308 ps slot to system (1.77 ns max delay), +690 ps in `clk_sys`, +858 ps in the sorter, +776 ps into the register file (the overlap-table read-back included), +2,070 ps in the link domain | no negative slack at 440 and 320 MHz | `make synth` (release 1.0) |
 | Small build, ASAP7 synthesis | 178,912 cells, 29,071 um2 (one fakeram7_256x256 and one fakeram7_64x256) | least area | `make synth-small` (release 1.0) |
-| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 11 of 11 units (`calib`, `link_barrel` and `link_endcap` on this tree, the other eight of release 1.0) | every unit | `make pnr-<unit>`, `make pnr` (release 1.0) |
+| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 10 of 11 units (`calib`, `link_barrel` and `link_endcap` clean on this tree, `regs` missed by 3.4 ps WC setup on this tree, the other seven of release 1.0) | every unit | `make pnr-<unit>`, `make pnr` (release 1.0) |
 | Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (178,912 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) (release 1.0) |
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) (release 1.0) |
 | CI run (`bash .ci/run`) | on a clean clone of this tree, before M030 was listed as a known issue, with an empty HOME and an empty compiler cache: lint 127 s and elab 121 s beside the test step, which built and ran all 72 tests with coverage in 1,080 s (all passed); coverage 100% of lines and branches; formal 12 of 12 proofs in 743 s; mutants 46 killed, 6 proved, 2 waived and M030 survived (failed the run), 1,327 s; all steps 2,407 s (40 min 8 s), user CPU 186 min, on 8 cores shared with two layouts and the synthesis of the large build (load average 13 to 18) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
@@ -181,10 +180,11 @@ after layout by the port budgets in `doc/design.rst`.
 
 Layout of each unit (`make pnr`, slack in ps as worst and total negative,
 after detailed routing with parasitics extracted by OpenRCX). Of the five
-units that this tree changes, `link_endcap`, `link_barrel` and `calib` were
-laid out on it with `make pnr-<unit>`. The layouts of `l1` and `regs` on
-this tree had not finished, and their rows, like those of the six unchanged
-units, are those of release 1.0.
+units that this tree changes, `link_endcap`, `link_barrel`, `calib` and
+`regs` were laid out on it with `make pnr-<unit>`, and `regs` misses its WC
+setup by 3.4 ps (see the known issues). The layout of `l1` on this tree had
+not finished, and its row, like those of the six unchanged units, is that of
+release 1.0.
 
 | Unit | Cells | Area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
@@ -192,7 +192,7 @@ units, are those of release 1.0.
 | overlap | 20,294 | 2,641 | 41% | +41 / 0 | +47 / 0 | +173 / 0 | +28 / 0 | 0 | 0 |
 | link_endcap | 5,461 | 755 | 52% | +29 / 0 | +35 / 0 | +53 / 0 | +18 / 0 | 0 | 0 |
 | link_barrel | 3,983 | 545 | 52% | +29 / 0 | +31 / 0 | +53 / 0 | +19 / 0 | 0 | 0 |
-| regs | 10,775 | 1,136 | 30% | +11 / 0 | +35 / 0 | +214 / 0 | +6 / 0 | 0 | 0 |
+| regs | 12,013 | 1,283 | 30% | -3.4 / -3.4 | +39 / 0 | +210 / 0 | +6 / 0 | 0 | 0 |
 | calib | 5,618 | 583 | 47% | +49 / 0 | +37 / 0 | +132 / 0 | +21 / 0 | 0 | 0 |
 | l1 | 7,244 | 5,368 | 36% | +20 / 0 | +40 / 0 | +130 / 0 | +14 / 0 | 0 | 0 |
 | mult | 3,259 | 386 | 50% | +265 / 0 | +36 / 0 | +340 / 0 | +20 / 0 | 0 | 0 |
@@ -432,11 +432,21 @@ it. None of the lines below is data corruption or a hang.
   `START`, not at take-up, and leaves its outcome open where a write of the
   link's `LNK_CFG` or of `TRIG_AGE` falls inside the run. The DR-14 cases run
   at one link phase per case and build.
-- `make pnr-l1`, `make pnr-regs` and the timing step of `make synth` were
-  not finished on this tree. The copy path of `l1` (pipeline macro, copy
-  register, decoder, derandomizer macro) and the PRBS time base and commands
-  in `regs` are therefore timed only by the unit synthesis of `l1` before
-  placement (+1.2 ns on the decode path) and not at all for `regs`.
+- The layout of `regs` (`make pnr-regs`, first attempt on this tree) misses
+  WC setup by 3.4 ps (total -3.4 ps, one endpoint): the path from the
+  register-bus address to the `cfg_admit[18]` output, through the decode of
+  a `BCID_OFS` write that holds admission low, against the output budget of
+  the default 25% group of `syn/unit/unit.sdc`. Release 1.0 met it by 11 ps
+  on this path. The PRBS time base and commands grew the unit from 10,775 to
+  12,013 cells. All other figures of the layout are clean (hold +39 ps, BC
+  +210 and +6 ps, no DRC, nothing unrouted). A registered admission term, or
+  the 45% group for `cfg_admit` (it is decoded in the access cycle), was not
+  tried.
+- `make pnr-l1` and the timing step of `make synth` were not finished on this
+  tree. The copy path of `l1` (pipeline macro, copy register, decoder,
+  derandomizer macro) is therefore timed only by the unit synthesis of `l1`
+  before placement (+1.2 ns on the decode path), and the whole large build
+  is not timed with the new features.
 - `make gls` is not in CI (about 16 minutes with `-j3` once the netlist
   exists, and a changed RTL file first reruns the synthesis of the small
   build).
