@@ -423,7 +423,10 @@ in the small build and 680 to 701 in the large build.
   104-way multiplexer of 20 bits, which ``make synth`` has not timed yet.
 - ``cfg_admit`` is the register file's admission, which is also low in the
   completing cycle of a ``BCID_OFS`` write. The engine therefore never
-  restores a value that software was overwriting at take-up.
+  restores a value that software was overwriting at take-up. The link and
+  byte lanes of that write are decoded into one register per link in the
+  first access cycle, so ``cfg_admit`` leaves the register file two gates
+  after its registers, as a 25% signal of the port budgets below.
 - Every failure goes to ``ST_RESTORE`` instead of ``ST_LINK_END`` when the
   link was in use. ``ST_RESTORE`` writes all four fields and requests a
   pulse in one cycle, like a step. ``ST_RESTORE_WAIT`` then waits for

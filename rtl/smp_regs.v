@@ -538,7 +538,15 @@ module smp_regs #(
       // A BCID_OFS stored at the end of cycle 9 or 10 reaches the frame check
       // of the next crossing but not its admission, so the link sits out
       // that crossing.
-      wire ofs_write = apb_cfg && (apb_strb_r[2] || apb_strb_r[3]);  // BCID_OFS is 27:16
+      // The link and byte lanes of the write are decoded into a register in
+      // the first access cycle, so that cfg_admit leaves this unit two gates
+      // after a register. They are unchanged in the completing cycle.
+      reg ofs_sel_r;
+      always @(posedge clk_sys or negedge rst_sys_n) begin
+        if (!rst_sys_n) ofs_sel_r <= 1'b0;
+        else ofs_sel_r <= hit && (apb_strb_r[2] || apb_strb_r[3]);  // BCID_OFS is 27:16
+      end
+      wire ofs_write = cfg_write_r && ofs_sel_r;
       // An APB write of the same link in the same cycle wins over the engine.
       wire cal_hit = cal_cfg_wr && (cal_cfg_link == l) && !apb_cfg;
 
