@@ -1074,9 +1074,10 @@ Global registers
    * - ``0x0000``
      - ``ID``
      - RO
-     - ``0x534D0100``
+     - ``0x534D0101``
      - ``SIGNATURE`` 31:16 (``0x534D``), release number ``MAJOR`` 15:8 and
-       ``MINOR`` 7:0; release 1.0 reads ``0x534D0100``
+       ``MINOR`` 7:0; release 1.1 reads ``0x534D0101`` (release 1.0 read
+       ``0x534D0100``)
    * - ``0x0004``
      - ``BUILD``
      - RO

@@ -2372,7 +2372,7 @@ falling edge of ``clk_sys`` and must be 0 or 1. ``tx0_data`` and
 ``tx1_data`` must be known in the 11 words from each ``tx0_sof``,
 ``ro_tdata`` in every cycle with ``ro_tvalid`` high, and ``apb_prdata`` at
 the end of every read. Every unknown sample is printed with the output and
-the cycle and fails the run, as do an ``ID`` other than ``0x534D0100``, a
+the cycle and fails the run, as do an ``ID`` other than ``0x534D0101``, a
 link not locked at the end, no link up and admitted, fewer than 325 TX
 frames, no frame with candidates, no readout event, a hung transfer and the
 watchdog. The run ends 330 crossings after the first BCR.

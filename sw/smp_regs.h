@@ -23,11 +23,11 @@
 #define SMP_LINK_WORD(base, l) ((base) + 4u * ((unsigned)(l) / 32u))
 #define SMP_LINK_BIT(l) (1u << ((unsigned)(l) % 32u))
 
-/* ID: signature "SM" and release number; release 1.0 reads 0x534D0100 */
-#define SMP_ID_VALUE 0x534D0100u
+/* ID: signature "SM" and release number; release 1.1 reads 0x534D0101 */
+#define SMP_ID_VALUE 0x534D0101u
 #define SMP_ID_SIGNATURE 0x534Du
 #define SMP_RELEASE_MAJOR 1u
-#define SMP_RELEASE_MINOR 0u
+#define SMP_RELEASE_MINOR 1u
 #define SMP_ID_SIGNATURE_SHIFT 16
 #define SMP_ID_SIGNATURE_MASK 0xFFFF0000u
 #define SMP_ID_MAJOR_SHIFT 8

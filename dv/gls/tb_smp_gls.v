@@ -334,7 +334,7 @@ module tb_smp_gls;
 
     // stopped timing unit, idle links
     reg_read(SMP_REG_ID, data);
-    if (data !== SMP_ID_VALUE) begin
+    if (data !== 32'h534D_0101) begin  // release 1.1, from the register table
       tb_errors = tb_errors + 1;
       $display("ERROR: ID reads %08h", data);
     end

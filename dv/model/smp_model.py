@@ -22,7 +22,7 @@ TX_WORDS = 11
 OVL_PAIRS = 2
 ORBIT_DEFAULT = 3564
 ORBIT_MIN = 16
-ID_VALUE = 0x534D0100  # release 1.0
+ID_VALUE = 0x534D0101  # release 1.1
 TX_START_LIMIT = 22
 
 # Output-frame start cycle per build (NUM_BARREL, NUM_ENDCAP)

@@ -19,12 +19,12 @@ localparam [15:0] SMP_REG_LINK_FLAGGED = 16'h0050;  // four words
 localparam [15:0] SMP_REG_PRBS_TIME_LO = 16'h0060;
 localparam [15:0] SMP_REG_PRBS_TIME_HI = 16'h0064;
 
-// ID: signature "SM", then the release number, major and minor. Release 1.0
-// reads 32'h534D_0100.
-localparam [31:0] SMP_ID_VALUE = 32'h534D_0100;
+// ID: signature "SM", then the release number, major and minor. Release 1.1
+// reads 32'h534D_0101.
+localparam [31:0] SMP_ID_VALUE = 32'h534D_0101;
 localparam [15:0] SMP_ID_SIGNATURE = 16'h534D;
 localparam [7:0] SMP_RELEASE_MAJOR = 8'd1;
-localparam [7:0] SMP_RELEASE_MINOR = 8'd0;
+localparam [7:0] SMP_RELEASE_MINOR = 8'd1;
 localparam integer SMP_ID_SIGNATURE_LSB = 16;
 localparam integer SMP_ID_MAJOR_LSB = 8;
 localparam integer SMP_ID_MINOR_LSB = 0;

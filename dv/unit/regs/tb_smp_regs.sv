@@ -17,7 +17,7 @@ module tb_smp_regs #(
   localparam longint MAX_CYCLES = 2000000;
 
   // MAP, as listed in the register tables
-  localparam logic [31:0] ID_VALUE = 32'h534D_0100;  // release 1.0: "SM", major 1, minor 0
+  localparam logic [31:0] ID_VALUE = 32'h534D_0101;  // release 1.1: "SM", major 1, minor 1
   localparam logic [15:0] R_ID = 16'h0000;
   localparam logic [15:0] R_BUILD = 16'h0004;
   localparam logic [15:0] R_BUILD2 = 16'h0008;
@@ -778,8 +778,8 @@ module tb_smp_regs #(
 
   task automatic sc_reset_values();
     // Values from the register tables, with the link inputs at zero
-    // ID: signature "SM", release 1.0
-    rd_expect(R_ID, {16'h534D, 8'd1, 8'd0});
+    // ID: signature "SM", release 1.1
+    rd_expect(R_ID, {16'h534D, 8'd1, 8'd1});
     rd_expect(R_BUILD, {8'd0, 8'(OVL_PAIRS), 8'(NUM_ENDCAP), 8'(NUM_BARREL)});
     rd_expect(R_BUILD2, {11'd0, 5'(TX_START), 6'd0, 10'(NBOUND)});
     rd_expect(R_TIM_CFG, 32'd0);
