@@ -2193,6 +2193,13 @@ Mutant proofs
   the endcap receiver with the mutated copy from a reset of both domains in
   the first cycle, for any later input and reset sequence, in one partition
   with ``abc pdr``.
+- M030 (reset value of ``fmn_latch_bcid_r`` set to 1) is proved equivalent
+  to the design by ``formal-frame-mon-m030``, with an eqy set-up like that of
+  M023 for both monitor types (``formal/frame_mon_eqv``): a reset in the
+  first cycle, any later input sequence, one partition with ``abc pdr``. The
+  latch is loaded in the cycle that sets ``fmn_latch_valid_r``, and
+  ``LNK_BCID`` reads 0 until then. A copy that also sets the valid flag at
+  reset fails the proof.
 - M038 (reset value of ``cal_broken_r`` set to 1) is proved equivalent to the
   design by ``formal-calib-m038``. Its harness
   (``formal/calib_m038/smp_calib_m038_fv.sv``) holds a two-link engine and

@@ -264,21 +264,14 @@ Proofs (`make formal`):
 | Surviving mutant M038 is equivalent to the design (`formal-calib-m038`) | unbounded, k-induction on a miter of both copies with an invariant relating their registers (the eqy proof `make formal-calib-eqv` runs outside CI) |
 | Surviving mutants M042, M056 and M057 are equivalent to the design (`formal-l1-m042`, `formal-calib-m056`, `formal-calib-m057`) | unbounded, k-induction on a miter of both copies with an invariant relating their registers |
 | Surviving mutant M051 is equivalent to the design (`formal-link-rx-m051`) | unbounded eqy proof from reset, both receiver types |
+| Surviving mutant M030 is equivalent to the design (`formal-frame-mon-m030`) | unbounded eqy proof from reset, both monitor types |
 | SEC-DED codec: any single flip of a codeword corrected and flagged, any two flagged uncorrectable with the data as read, the encoder equal to the code of the specification (`formal-secded`) | combinational, every data word and flip position: at 247 data bits (every coded column of both builds) by BDDs in `yosys-abc`, at 11 and 8 data bits by BDDs and by SymbiYosys |
 
 ## Known issues
 
-Mutant M030 is listed in `dv/known_issues.txt` on this tree. A test or
+`dv/known_issues.txt` lists no test and no mutant on this tree. A test or
 mutant listed there runs in every CI run and is reported without failing
 it. None of the lines below is data corruption or a hang.
-
-- Mutant M030 (reset value of `fmn_latch_bcid_r` set to 1) survives
-  `test-link` since the PRBS checker made `LNK_BCID` read 0 until its latch
-  is valid. The register is loaded in the cycle that sets the valid flag and
-  is not visible before, so the mutant is equivalent by reasoning, but no
-  equivalence proof was written for it. The `make ci` run recorded below
-  failed its mutant step on this row alone (46 killed, 6 proved, 2 waived,
-  1 survived), before the row was listed.
 
 - CI misses its ten-minute aim for lint, test and elab: 1,080 s (18 min)
   on a clean clone of this tree with an empty HOME and an empty compiler
