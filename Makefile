@@ -134,6 +134,34 @@ $(1): $(1)-build
 	$(BUILD)/$(1)/V$(2) $(VLT_RUN_FLAGS) $(5) $(call COVER_FILE,$(1))
 endef
 
+# An eqy proof that a surviving mutant is equivalent to the design, run at
+# NUM_CAND 2 and 4 on the script and wrapper of one folder under formal/. The
+# mutant is applied to a copy from its row of the mutant table, and a row that
+# no longer applies fails. $(1) target, $(2) mutant, $(3) folder under
+# formal/, $(4) eqy script without .eqy, $(5) mutated file under rtl/
+EQY ?= eqy
+define EQY_MUTANT
+.PHONY: $(1)
+$(1):
+	@rm -rf $(BUILD)/formal/$(1)
+	@mkdir -p $(BUILD)/formal/$(1)/mutant
+	@ln -s $(CURDIR)/rtl $(BUILD)/formal/$(1)/rtl
+	@ln -s $(CURDIR)/formal/$(3) $(BUILD)/formal/$(1)/eqv
+	@$(PYTHON) scripts/mutants.py apply --id $(2) --out $(BUILD)/formal/$(1)/mutant/$(5)
+	@cd $(BUILD)/formal/$(1) && for cand in 2 4; do \
+	  start=$$$$(date +%s); \
+	  sed "s/@NUM_CAND@/$$$$cand/" eqv/$(4).eqy > $(4)_$$$$cand.eqy; \
+	  $(EQY) -f $(4)_$$$$cand.eqy > eqy_$$$$cand.log 2>&1; \
+	  if grep -q "DONE (PASS, rc=0)" eqy_$$$$cand.log; then \
+	    echo "$(1): NUM_CAND $$$$cand equivalent ($$$$(( $$$$(date +%s) - start )) s)"; \
+	  else \
+	    tail -n 5 eqy_$$$$cand.log; echo "FAIL: $(1) (NUM_CAND $$$$cand)"; exit 1; \
+	  fi; \
+	done; echo "PASS: $(1)"
+
+FORMAL_TARGETS += $(1)
+endef
+
 include $(sort $(wildcard mk/*.mk))
 
 .PHONY: help lint test elab formal mutants coverage coverage-report synth synth-flops synth-timing synth-small \

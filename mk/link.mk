@@ -61,27 +61,8 @@ formal-sync-buf:
 	  echo "FAIL: formal-sync-buf $$tasks of 4 tasks passed"; exit 1; \
 	fi
 
-# Mutant M023 against the design, with eqy. The mutant is applied to a copy
-# from its row of the mutant table, and a row that no longer applies fails.
-LINK_EQY ?= eqy
-LINK_PYTHON ?= python3
-LINK_EQV_OUT := $(LINK_OUT)/formal-link-rx-eqv
-
-formal-link-rx-eqv:
-	@rm -rf $(LINK_EQV_OUT)
-	@mkdir -p $(LINK_EQV_OUT)/mutant
-	@ln -s $(CURDIR)/rtl $(LINK_EQV_OUT)/rtl
-	@ln -s $(CURDIR)/formal/link_rx_eqv $(LINK_EQV_OUT)/eqv
-	@$(LINK_PYTHON) scripts/mutants.py apply --id M023 --out $(LINK_EQV_OUT)/mutant/smp_link_rx.v
-	@cd $(LINK_EQV_OUT) && for cand in 2 4; do \
-	  sed "s/@NUM_CAND@/$$cand/" eqv/link_rx.eqy > link_rx_$$cand.eqy; \
-	  $(LINK_EQY) -f link_rx_$$cand.eqy > eqy_$$cand.log 2>&1; \
-	  if grep -q "DONE (PASS, rc=0)" eqy_$$cand.log; then \
-	    echo "formal-link-rx-eqv: NUM_CAND $$cand equivalent"; \
-	  else \
-	    tail -n 5 eqy_$$cand.log; echo "FAIL: formal-link-rx-eqv (NUM_CAND $$cand)"; exit 1; \
-	  fi; \
-	done; echo "PASS: formal-link-rx-eqv"
+# Mutant M023 against the design, with eqy (EQY_MUTANT in the Makefile).
+$(eval $(call EQY_MUTANT,formal-link-rx-eqv,M023,link_rx_eqv,link_rx,smp_link_rx.v))
 
 TEST_TARGETS += test-link test-sync-buf
-FORMAL_TARGETS += formal-sync-buf formal-link-rx-eqv
+FORMAL_TARGETS += formal-sync-buf
