@@ -32,12 +32,13 @@ function int count_links(linkset_t links);
   return n;
 endfunction
 
+// Time bound of a run in crossings, from the Time bound section of the
+// specification: N * (17 * (R + 1) * S + 17) + 2, the last 17 crossings of a
+// link for the restore pulse.
 function longint eng_bound_xings(linkset_t links);
-  longint retries;
   longint step;
-  retries = longint'(eng_retries);
   step = longint'(reg_orbit) + longint'(eng_observe) + 20;
-  return longint'(count_links(links)) * 17 * (retries + 1) * step + 2;
+  return longint'(count_links(links)) * (17 * (longint'(eng_retries) + 1) * step + 17) + 2;
 endfunction
 
 function logic [31:0] eng_cfg_word(int mode);

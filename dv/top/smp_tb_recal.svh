@@ -12,13 +12,6 @@ int recal_runs;
 longint recal_worst_xings;
 bit recal_held;  // the link is held in reset through the run, so every step is invalid
 
-// Time bound of a run with the restore wait, from the Time bound section.
-function longint recal_bound_xings(linkset_t links);
-  longint step;
-  step = longint'(reg_orbit) + longint'(eng_observe) + 20;
-  return longint'(count_links(links)) * (17 * (longint'(eng_retries) + 1) * step + 17) + 2;
-endfunction
-
 // PLACEMENT OF THE ONE-WORD CASES
 // Frame age of the slot read at the settings of a link on a phase, and whether the next frame
 // of that slot starts before the last slice has taken its keys (cycle 4).
@@ -158,7 +151,7 @@ task recal_watch(input int link, input string where);
   recal_polls = 0;
   recal_out = 0;
   recal_misses = 0;
-  bound = recal_bound_xings(single(link));
+  bound = eng_bound_xings(single(link));
   limit = eng_start_edge + (bound + 50) * CYC;
   forever begin
     reg_read(REG_CAL_STATUS, status);
@@ -379,7 +372,7 @@ task test_recal();
   l1_drain(120);
   log_check(1'b0);
   $display("recal: %0d runs, longest %0d crossings, bound %0d", recal_runs, recal_worst_xings,
-           recal_bound_xings(single(0)));
+           eng_bound_xings(single(0)));
 endtask
 
 // A link held in reset is admitted by its registers but not up when the engine takes it up, so it
@@ -417,5 +410,5 @@ task test_recal_sweep();
   l1_drain(120);
   log_check(1'b0);
   $display("recal: %0d runs from link %0d, longest %0d crossings, bound %0d", recal_runs, first, recal_worst_xings,
-           recal_bound_xings(single(0)));
+           eng_bound_xings(single(0)));
 endtask
