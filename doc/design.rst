@@ -420,7 +420,8 @@ in the small build and 680 to 701 in the large build.
   in the seek cycle that takes the link up. That cycle comes before
   ``cal_active`` rises, so the admission is not yet held low by the
   calibration. The path is one cycle long. In the large build it is a
-  104-way multiplexer of 20 bits, which ``make synth`` has not timed yet.
+  104-way multiplexer of 20 bits, which ``make synth`` times inside the
+  +717 ps worst setup slack of ``clk_sys`` before placement.
 - ``cfg_admit`` is the register file's admission, which is also low in the
   completing cycle of a ``BCID_OFS`` write. The engine therefore never
   restores a value that software was overwriting at take-up. The link and
@@ -591,7 +592,8 @@ over 256, the position compare that fans out to 247 bits, one XOR and the
 macro setup. We register the macro output once and decode in the following
 cycle, so the specification moves the copy schedule and the readout bound by
 one cycle. The timing of this path is reported with the unit in
-``make synth`` and ``make pnr``.
+``make synth`` and ``make pnr``. On release 1.1 the layout of ``l1`` meets
+WC setup by 11 ps, on the ``rbus_l1_refuse`` output, not on this path.
 
 Every read of a written record yields error reports three cycles after the
 read, one bit per column for corrected and uncorrectable. ``smp_l1`` turns
@@ -773,7 +775,7 @@ monitors of the large build (7,800 in ``smp_link_rx``, 69,912 in
 ``smp_sync_buf`` and 2,288 in ``smp_frame_mon``), which is exactly the limit
 of the requirements, with the PRBS checker in.
 
-The small build synthesizes to about 180,000 ASAP7 cells
+The small build synthesizes to about 190,000 ASAP7 cells
 (``make synth-small``), far past the 40,000 cells up to
 which a block is laid out whole, so ``make pnr`` lays it out unit by unit.
 Every module that ``smp_top`` instantiates is one ORFS run from

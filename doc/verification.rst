@@ -1085,9 +1085,10 @@ present testbench and model. ``test-top-recal-down`` fails on its cover list alo
 listed in ``dv/known_issues.txt``: ``mk/cal_top.mk`` still requires
 ``restore_predicted``, ``done_admitted_at_takeup`` and
 ``restored_link_used``, which a link that is not up at take-up cannot hit.
-The figures of ``test-top-recal-large`` and ``sweep-recal-large`` come from
-an earlier run of this tree with a model that took ``ADMITTED`` alone as in
-use, and were not repeated with the present model.
+The figures of ``test-top-recal-large`` come from an earlier run with a
+model that took ``ADMITTED`` alone as in use, and were not repeated with the
+present model. Those of ``sweep-recal-large`` come from ``make
+sweep-cal-large`` on release 1.1.
 
 .. list-table::
    :header-rows: 1
@@ -1150,11 +1151,13 @@ use, and were not repeated with the present model.
      - not timed
    * - ``sweep-recal-large``
      - 104 runs, every one ``DONE`` with the predicted settings and the
-       link back in the map, at most 278 crossings each (bound 2,603),
-       32,538 crossings and 35,753 TX frames by the model, 10,582 events
-       (19,804 records compared, 782 L1As refused while the derandomizer
-       was full), 27,991 crossings of a run with every other link used
-     - 27 min (23 min simulation on a shared machine)
+       link back in the map, at most 279 crossings each (bound 2,603), no
+       other link missing from the map in any poll, 32,747 crossings and
+       35,962 TX frames by the model, 10,651 events (19,942 records
+       compared, 788 L1As refused while the derandomizer was full), 28,164
+       crossings of a run with every other link used
+     - not timed (under 50 min beside the other sweeps, layouts and
+       synthesis)
 
 Synchronizer resolution
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1874,17 +1877,16 @@ alone, with the testbench already built.
 Results
 -------
 
-The counts below come from the test step of one ``make ci`` on a clean clone
-of release 1.0, each target on its fixed seed. The rows of ``sweep``,
-``sweep-cal`` and ``sweep-cal-large`` come from those make targets run on the
-same tree, and ``sweep-cal-meta`` and ``sweep-cal-large-phyreset`` ran as part
-of ``sweep-cal`` and ``sweep-cal-large``. Every target below passed, and none
-is on the known-issues list. On the tree that adds error protection, the
-PRBS checker and recalibration in operation, every test target passed again
-in ``make ci``, and the counts of these rows were not read again from that
-run. The results of the new tests are in the sections of their features
-(Error protection, PRBS checker, Recalibration in operation), and the sweeps
-were not run again except ``sweep-recal-large``.
+The counts of the test targets below come from the test step of one
+``make ci`` on a clean clone of release 1.0, each target on its fixed seed.
+On release 1.1 every test target passed again in ``make ci``, and these
+counts were not read again from that run. The results of the tests of the
+features of release 1.1 are in the sections of their features (Error
+protection, PRBS checker, Recalibration in operation). The rows of
+``sweep``, ``sweep-cal``, ``sweep-cal-meta``, ``sweep-cal-large`` and
+``sweep-cal-large-phyreset`` come from ``make sweep``, ``make sweep-cal``
+and ``make sweep-cal-large`` run on release 1.1. Every target below passed,
+and none is on the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -2051,11 +2053,12 @@ were not run again except ``sweep-recal-large``.
        per mode, and the PHY reset and corner runs on other seeds
    * - ``sweep-cal-large``
      - pass
-     - 79 crossings, 104 calibration points per mode
+     - 79 crossings, 104 calibration points per mode, engine runs of
+       26,632 and 26,623 crossings over 104 links
    * - ``sweep-cal-large-phyreset``
      - pass
-     - 1,331 crossings, 20 PHY resets per link in each mode (4,160 in
-       all), engine runs of 26,620 and 26,632 crossings over 104 links
+     - 1,335 crossings, 20 PHY resets per link in each mode (4,160 in
+       all), engine runs of 26,624 and 26,628 crossings over 104 links
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -2105,12 +2108,15 @@ were not run again except ``sweep-recal-large``.
      - identical
      - ``sweep-cal-large-phyreset``
    * - calibration run time
-     - 6,143 to 6,154 crossings for 24 links at ``ORBIT_LEN`` 16, bound 62,018
+     - 6,140 to 6,154 crossings in 84 runs of 24 links at ``ORBIT_LEN`` 16,
+       bound 62,426 (the runs checked 62,018, the bound without the
+       restore wait)
      - within the bound
-     - ``test-top-cal-sweep``
+     - ``sweep-cal``
    * - calibration run time, large build
      - 1,292 and 1,318 crossings for 5 links at ``ORBIT_LEN`` 16, bound
-       12,922. 26,623 and 26,632 crossings for 104 links, bound 268,738
+       12,922 (release 1.0). 26,623 to 26,632 crossings in four runs of 104
+       links, bound 270,506 (the runs checked 268,738)
      - within the bound
      - ``test-top-cal-large``, ``sweep-cal-large``
    * - readout with ``ro_tready`` held high
@@ -2284,7 +2290,7 @@ Not covered
 Layout
 ------
 
-``make pnr`` lays out the small build unit by unit, because its 178,912 cells
+``make pnr`` lays out the small build unit by unit, because its 188,356 cells
 (``make synth-small``) are far past the 40,000 cells up to
 which a block is laid out whole. Every module that ``smp_top`` instantiates is
 one run of the stock ORFS flow on ASAP7, from ``syn/unit/config.mk`` and
@@ -2300,7 +2306,7 @@ endpoint is unconstrained. ``scripts/pnr_table.py`` collects the results of
 all units into one table and fails on a missing report or a line it cannot
 parse.
 
-Every unit was laid out on the RTL and constraints of this tree and passes.
+Every unit was laid out on the RTL and constraints of release 1.1 and passes.
 The table of the README gives the figures of every unit.
 
 It does not cover:
@@ -2408,8 +2414,8 @@ event, exactly as in ``test-top-l1``.
 Results
 ~~~~~~~
 
-Runs of ``make gls`` on the RTL of this tree, whose X check compares ``ID``
-with ``0x534D0100``.
+Runs of ``make gls`` on release 1.1, whose X check compares ``ID`` with
+``0x534D0101``.
 
 .. list-table::
    :header-rows: 1
@@ -2434,10 +2440,11 @@ with ``0x534D0100``.
        refused), the same figures as ``test-top-l1`` on the RTL
      - build 10 to 16 min (3.4 GB), run 6 s
 
-The netlist had 178,912 cells (29,071 um2) with the two macros, among them
-22,410 ``DFFHQx4`` and 5,894 ``DFFASRHQNx1`` flops. An earlier
-``make -j3 gls`` took 999 s with the netlist already synthesized, beside
-other runs.
+The netlist had 188,356 cells (30,270 um2) with the two macros, among them
+22,697 ``DFFHQx4`` and 6,213 ``DFFASRHQNx1`` flops (release 1.0: 178,912
+cells, 22,410 and 5,894 flops). ``make -j3 gls`` took 1,271 s with the
+netlist already synthesized by ``make synth-small``, beside layouts and the
+synthesis of the large build.
 
 No control register of the RTL was found to rely on an initial value.
 

@@ -78,7 +78,7 @@ pipeline that is read out over AXI4-Stream.
   it up gets its previous settings back, with one more pulse, when its
   recalibration fails, and `CAL_LAST.RESTORED` shows it.
 - APB4 register file with one wait state per transfer, an `ID` register
-  with the release number (release 1.0 reads `0x534D0100`), and a C header
+  with the release number (release 1.1 reads `0x534D0101`), and a C header
   (`sw/smp_regs.h`). Trigger age, orbit length and link offsets can be
   written in traffic without a crossing being labelled with another
   crossing's BCID. Every output of the block leaves from a register.
@@ -119,31 +119,29 @@ packages a new machine may lack and fails if an EDA tool is missing.
 ## Measured results
 
 Each figure names the target of the requirements and the make target that
-measured it (`ID` reads `0x534D0100`). This tree adds SEC-DED on the
+measured it. Release 1.1 (`ID` reads `0x534D0101`) adds SEC-DED on the
 pipeline memory, the PRBS checker and recalibration in operation to release
-1.0. On this tree we ran `make ci` on a clean clone, and in working copies
-the flop count and unit steps of `make synth`, `make pnr-calib`,
-`make pnr-link_barrel`, `make pnr-link_endcap` and `make pnr-regs`.
-`make pnr-l1` and the timing step of `make synth` (`synth-timing`) were
-started on this tree but had not finished at the time of writing, so the
-timing of the large build and the layout of `l1` are those of release 1.0. `sweep-recal-large` ran on the recalibration work before the
-merge of the other two features. `make synth-small`, `make gls`,
-`make sweep`, `make sweep-cal`, the rest of `make sweep-cal-large` and the
-layouts of the six units that this tree does not change were not run on
-this tree. Rows of release 1.0 are marked "release 1.0".
+1.0. `make synth`, `make synth-small`, the layout of every unit
+(`make pnr-<unit>`, see the known issues for how the queue ran), `make gls`,
+`make sweep`, `make sweep-cal` and `make sweep-cal-large` (with
+`sweep-recal-large`) ran on the commit that sets the release number.
+`make ci` ran on a clean clone of release 1.1 before its README and result
+pages were refreshed; the commits after the release number change the
+mutant proofs, one mutant row, a testbench bound check and documents, not
+`rtl/` or `syn/`. Rows that give a figure of release 1.0 say so.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
 | Flip-flops of receivers, buffers and monitors, large build | 80,000 (592 per barrel link, 848 per endcap link) | at most 80,000 | `make synth` (flop count step) |
-| Synchronization latency, minimum-latency setting, calibration phase over the whole crossing, running phase within one word | 2.273 to 33.366 ns (software procedure and engine) | at most 35 ns | `make sweep`, `make sweep-cal` (release 1.0) |
+| Synchronization latency, minimum-latency setting, calibration phase over the whole crossing, running phase within one word | 2.273 to 33.366 ns (software procedure and engine, also on the synchronizer resolution model) | at most 35 ns | `make sweep`, `make sweep-cal` |
 | Same, reduced sweeps | at most 33.21 ns (software procedure), 32.74 ns (engine) | at most 35 ns | `make test` (`test-top-sweep`, `test-top-cal-sweep`) |
-| BCID and CRC errors after engine calibration, calibration phase over the whole crossing, running phase within one word, both modes | 0 at 480 calibration points per mode and 5 running offsets each (9,600 points), also on the synchronizer resolution model (`sweep-cal-meta`) | 0 | `make sweep-cal` (release 1.0) |
-| Running offsets free of errors at every calibration phase (software procedure, minimum latency) | -60 to +32 UI (one word is 20 UI) | one word either way | `make sweep` (release 1.0) |
+| BCID and CRC errors after engine calibration, calibration phase over the whole crossing, running phase within one word, both modes | 0 at 480 calibration points per mode and 5 running offsets each (9,600 points), also on the synchronizer resolution model (`sweep-cal-meta`); 1,598 crossings and 275,507 TX frames against the model in each | 0 | `make sweep-cal` |
+| Running offsets free of errors at every calibration phase (software procedure, minimum latency) | -60 to +32 UI (one word is 20 UI) over 480 calibration phases, 2,558 crossings and 91,281 TX frames against the model | one word either way | `make sweep` |
 | Trigger-path latency, strobe to first TX0 word, every crossing | 22 cycles (50.0 ns) large, 17 cycles small | at most 22 cycles, a new set every crossing | `make test` (`test-top-e2e-large`, `test-top-e2e`) |
 | Output BCID and frame age over 20 PHY resets per link, small build | unchanged (software alignment in target mode, engine in both modes, engine on the synchronizer resolution model) | identical | `make test` (`test-top-phyreset`, `test-top-cal-phyreset`, `test-top-meta-phyreset`) |
-| Output BCID and frame age over 20 PHY resets per link, large build, all 104 links after engine calibration, both modes | unchanged over 4,160 PHY resets (latency moved one word both ways on every link), every link in the used-link map after every round, no CRC or BCID flag, 0 model mismatches over 1,331 checked crossings, trigger-path latency 22 cycles on all 54,913 TX frames | identical | `make sweep-cal-large` (`sweep-cal-large-phyreset`) (release 1.0) |
-| BCID and CRC errors after engine calibration, large build, all 104 links, running phase within one word, both modes | 0 at 104 calibration points per mode and 5 running offsets each (1,040 points), latency 2.273 to 33.210 ns | 0, at most 35 ns | `make sweep-cal-large` (release 1.0) |
-| Calibration run time against the bound of the specification | 6,143 to 6,154 crossings for 24 links at `ORBIT_LEN` 16 (bound 62,426 with the restore wait, 62,018 before); 26,620 to 26,632 crossings for 104 links (bound 270,506, 268,738 before) | within the bound | `make sweep-cal`, `make sweep-cal-large` (release 1.0) |
+| Output BCID and frame age over 20 PHY resets per link, large build, all 104 links after engine calibration, both modes | unchanged over 4,160 PHY resets (latency moved one word both ways on every link), every link in the used-link map after every round, no CRC or BCID flag, 0 model mismatches over 1,335 checked crossings, trigger-path latency 22 cycles on all 54,945 TX frames | identical | `make sweep-cal-large` (`sweep-cal-large-phyreset`) |
+| BCID and CRC errors after engine calibration, large build, all 104 links, running phase within one word, both modes | 0 at 104 calibration points per mode and 5 running offsets each (1,040 points), latency 2.273 to 33.210 ns, 57,260 TX frames against the model | 0, at most 35 ns | `make sweep-cal-large` |
+| Calibration run time against the bound of the specification | 6,140 to 6,154 crossings in 84 runs of 24 links at `ORBIT_LEN` 16 (bound 62,426); 26,623 to 26,632 crossings in 4 runs of 104 links (bound 270,506). These runs checked the tighter bound without the restore wait (62,018 and 268,738) | within the bound | `make sweep-cal`, `make sweep-cal-large` |
 | Configuration writes in traffic: every TX frame against the frames the links sent, with `TRIG_AGE`, `BCID_OFS` and `ORBIT_LEN` writes completing in each of the 11 cycles | 0 errors over 2,175 TX frames of the small build and 4,479 of the large; the admission and labelling of the previous register file fail the small-build test on a copy with 1,409 errors | every frame BCID equal to the BCID of every frame used | `make test` (`test-top-cfg-meet`, `test-top-cfg-meet-large`) |
 | Readout with `ro_tready` held high | a beat in every cycle in which one was due, record beats held only in copy cycles; 0.875, 0.857 and 0.851 beats per cycle for windows 1, 2 and 3, lowest event 0.463 at window 3 with an L1A in every crossing | one beat per cycle except in copy cycles | `make test` (`test-top-l1-rate`) |
 | Synchronization latency with the pulse taken one edge late (model window 0.30 ns), end-of-frame word written inside the pulse budget after the strobe edge | 2.116 ns, captured at the end of cycle 0, no BCID or CRC error | at most 35 ns, no error | `make test` (`test-top-meta-pulse-path`) |
@@ -153,19 +151,19 @@ this tree. Rows of release 1.0 are marked "release 1.0".
 | Upsets of the pipeline macro model | 219 upsets, 91 read by a later L1A (85 corrected, 6 uncorrectable, each counted once per copy read), the rest never read and never counted; `L1_ECC_CNT` held at 65,535 after 66,587 corrected reads and cleared by a write | as specified | `make test` (`test-top-l1-ecc-upset`, `test-top-l1-ecc-sat`) |
 | PRBS errored-word counts against the words the sender made | equal on every link in PRBS mode while locked (24 of 24 on each small-build link, 12 of 12 large), every unlocked word counted on a lock loss, time base equal to eight words per crossing run, other links used in every crossing with their counts kept | every single line error counted once | `make test` (`test-top-prbs`, `test-top-prbs-large`) |
 | Recalibration of one link in operation | `DONE` at the running `TRIG_AGE` on both builds, and after a one-word PHY move each way `TARGET_OUTSIDE` with the previous `LNK_CFG` restored and the link back in the trigger; no other link missing from the used-link map in any poll, every TX frame and level-1 record against the model | other links undisturbed | `make test` (`test-top-recal`, `test-top-recal-large`, `test-top-recal-down`) |
-| Recalibration of each of the 104 links in turn in operation, large build | all 104 `DONE`, longest run 278 crossings (bound 2,603), 32,538 crossings and 35,753 TX frames checked, 19,804 records compared | within the bound, other links undisturbed | `make sweep-cal-large` (`sweep-recal-large`, on the recalibration work before the merge) |
+| Recalibration of each of the 104 links in turn in operation, large build | all 104 `DONE`, longest run 279 crossings (bound 2,603), no other link missing from the used-link map in any poll, 32,747 crossings and 35,962 TX frames checked, 10,651 events with 19,942 records compared (788 L1As refused while the derandomizer was full) | within the bound, other links undisturbed | `make sweep-cal-large` (`sweep-recal-large`) |
 | Line and branch coverage of `rtl/` | 100% of lines (290 of 290), 100% of branches (476 of 476), seven exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make ci` (coverage step) |
-| Large build, ASAP7 synthesis | 720,060 cells, 107,727 um2 (two fakeram7_256x256 and two fakeram7_64x256) | least area | `make synth` (release 1.0) |
-| Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) on the pulse path (0.30 ns max delay), +308 ps slot to system (1.77 ns max delay), +690 ps in `clk_sys`, +858 ps in the sorter, +776 ps into the register file (the overlap-table read-back included), +2,070 ps in the link domain | no negative slack at 440 and 320 MHz | `make synth` (release 1.0) |
-| Small build, ASAP7 synthesis | 178,912 cells, 29,071 um2 (one fakeram7_256x256 and one fakeram7_64x256) | least area | `make synth-small` (release 1.0) |
-| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 10 of 11 units (`calib`, `link_barrel` and `link_endcap` clean on this tree, `regs` missed by 3.4 ps WC setup on this tree, the other seven of release 1.0) | every unit | `make pnr-<unit>`, `make pnr` (release 1.0) |
-| Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (178,912 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) (release 1.0) |
-| Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) (release 1.0) |
-| CI run (`bash .ci/run`) | on a clean clone of this tree, before M030 was listed as a known issue, with an empty HOME and an empty compiler cache: lint 127 s and elab 121 s beside the test step, which built and ran all 72 tests with coverage in 1,080 s (all passed); coverage 100% of lines and branches; formal 12 of 12 proofs in 743 s; mutants 46 killed, 6 proved, 2 waived and M030 survived (failed the run), 1,327 s; all steps 2,407 s (40 min 8 s), user CPU 186 min, on 8 cores shared with two layouts and the synthesis of the large build (load average 13 to 18) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
+| Large build, ASAP7 synthesis | 751,124 cells, 111,436 um2 (two fakeram7_256x256 and two fakeram7_64x256; release 1.0 720,060 cells, 107,727 um2) | least area | `make synth` |
+| Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) in the group of the crossing limits, on the pulse path (0.30 ns max delay; the slot path, 1.77 ns, is in the same group and was not read alone), +717 ps (+1,265 ps) in `clk_sys`, at least +1,376 ps in the link domains; no unconstrained endpoint (release 1.0: +154, +690 and +2,070 ps) | no negative slack at 440 and 320 MHz | `make synth` |
+| Small build, ASAP7 synthesis | 188,356 cells, 30,270 um2 (one fakeram7_256x256 and one fakeram7_64x256; release 1.0 178,912 cells, 29,071 um2) | least area | `make synth-small` |
+| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 11 of 11 units, worst WC setup +11 ps (`l1`), worst hold +8 ps (`regs`, BC) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
+| Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (188,356 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
+| Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
+| CI run (`bash .ci/run`) | on a clean clone of release 1.1 before its README and result pages were refreshed, with an empty HOME and an empty compiler cache: lint 131 s and elab 114 s beside the test step, which built and ran all 72 tests with coverage in 1,276 s (all passed); coverage 100% of lines (291) and branches (478); formal 13 of 13 proofs in 608 s; mutants 47 killed, 7 proved, 2 waived, 1,105 s; all steps 2,381 s (39 min 42 s), user CPU 165 min, on 8 cores shared with two layouts, the synthesis of the small and the large build and the sweeps (load average 13 to 20) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 ## Layout and area per unit
 
-The small build is laid out unit by unit (`make pnr`), because its 178,900
+The small build is laid out unit by unit (`make pnr`), because its 188,400
 cells are far past the 40,000 cells up to which a block is laid out whole.
 Every module that `smp_top` instantiates is laid out alone from
 `syn/unit/config.mk` and `syn/unit/unit.sdc` at the small build's
@@ -178,23 +176,22 @@ largest at 34,706), so none is split further. The reset synchronizer of
 Paths between units are timed by `make synth` before placement only, and
 after layout by the port budgets in `doc/design.rst`.
 
-Layout of each unit (`make pnr`, slack in ps as worst and total negative,
-after detailed routing with parasitics extracted by OpenRCX). Of the five
-units that this tree changes, `link_endcap`, `link_barrel`, `calib` and
-`regs` were laid out on it with `make pnr-<unit>`, and `regs` misses its WC
-setup by 3.4 ps (see the known issues). The layout of `l1` on this tree had
-not finished, and its row, like those of the six unchanged units, is that of
-release 1.0.
+Layout of each unit (`make pnr-<unit>` on release 1.1, slack in ps as worst
+and total negative, after detailed routing with parasitics extracted by
+OpenRCX, table by `scripts/pnr_table.py` as `make pnr` writes it). Every unit
+is routed with no DRC violation and no negative slack at either corner. The
+register file meets WC setup by 78 ps where the tree before it missed by
+3.4 ps, since `cfg_admit` now leaves from registers.
 
 | Unit | Cells | Area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
 | sort | 34,557 | 4,959 | 41% | +266 / 0 | +42 / 0 | +340 / 0 | +19 / 0 | 0 | 0 |
 | overlap | 20,294 | 2,641 | 41% | +41 / 0 | +47 / 0 | +173 / 0 | +28 / 0 | 0 | 0 |
 | link_endcap | 5,461 | 755 | 52% | +29 / 0 | +35 / 0 | +53 / 0 | +18 / 0 | 0 | 0 |
-| link_barrel | 3,983 | 545 | 52% | +29 / 0 | +31 / 0 | +53 / 0 | +19 / 0 | 0 | 0 |
-| regs | 12,013 | 1,283 | 30% | -3.4 / -3.4 | +39 / 0 | +210 / 0 | +6 / 0 | 0 | 0 |
+| link_barrel | 3,983 | 545 | 52% | +29 / 0 | +31 / 0 | +53 / 0 | +18 / 0 | 0 | 0 |
+| regs | 11,981 | 1,284 | 30% | +78 / 0 | +44 / 0 | +253 / 0 | +8 / 0 | 0 | 0 |
 | calib | 5,618 | 583 | 47% | +49 / 0 | +37 / 0 | +132 / 0 | +21 / 0 | 0 | 0 |
-| l1 | 7,244 | 5,368 | 36% | +20 / 0 | +40 / 0 | +130 / 0 | +14 / 0 | 0 | 0 |
+| l1 | 11,321 | 5,985 | 36% | +11 / 0 | +43 / 0 | +99 / 0 | +13 / 0 | 0 | 0 |
 | mult | 3,259 | 386 | 50% | +265 / 0 | +36 / 0 | +340 / 0 | +20 / 0 | 0 | 0 |
 | cand_dec | 3,907 | 478 | 15% | +162 / 0 | +36 / 0 | +300 / 0 | +20 / 0 | 0 | 0 |
 | out_fmt | 2,395 | 278 | 66% | +762 / 0 | +28 / 0 | +1,255 / 0 | +10 / 0 | 0 | 0 |
@@ -206,50 +203,52 @@ own core and says nothing about the block's area (the cores of `regs` and
 
 Each unit of `smp_top` is synthesized alone at the parameters of a build
 (`syn/unit/config.mk`), and the links are multiplied by their count. The sums
-are larger than the whole-build synthesis (720,060 and 178,912 cells) because
+are larger than the whole-build synthesis (751,124 and 188,356 cells) because
 a unit synthesized alone keeps logic that the whole build removes across unit
 boundaries (constant and unused ports). Areas include the macros of `l1`.
 The large table was measured by the unit step of `make synth`
-(`synth-units-large`) on the RTL of this tree, and the small table by that of
-`make synth-small` (`synth-units-small`) on release 1.0. The features of this
-tree add 3,649 um2 to the large table (3.2%): 1,919 um2 to the links, where
-the PRBS checker adds logic but no flip-flop, 1,101 um2 to `l1` for the
-codec, the copy stage and the parity, 388 um2 to `calib` for the 104-way
-multiplexer of the restore copy and 242 um2 to `regs`.
+(`synth-units-large`) and the small table by that of `make synth-small`
+(`synth-units-small`), both on release 1.1. Against release 1.0 the large
+table grows by 3,731 um2 (3.3%): 1,919 um2 to the links, where the PRBS
+checker adds logic but no flip-flop, 1,101 um2 to `l1` for the codec, the
+copy stage and the parity, 388 um2 to `calib` for the 104-way multiplexer of
+the restore copy, and 324 um2 to `regs`, of which 82 um2 are the 104
+registers that decode a `BCID_OFS` write one cycle early so that `cfg_admit`
+leaves from registers. The small table grows by 1,310 um2 (4.3%).
 
 Large build (`make synth`):
 
 | Unit | Instances | Cells each | Area each (um2) | Cells | Area (um2) | Share of area |
 |---|---|---|---|---|---|---|
-| link_endcap | 72 | 5,335 | 736 | 384,120 | 52,976 | 44.8% |
+| link_endcap | 72 | 5,335 | 736 | 384,120 | 52,976 | 44.7% |
 | sort | 1 | 133,679 | 17,991 | 133,679 | 17,991 | 15.2% |
 | link_barrel | 32 | 3,822 | 527 | 122,304 | 16,878 | 14.3% |
 | overlap | 1 | 85,672 | 11,288 | 85,672 | 11,288 | 9.5% |
 | l1 | 1 | 13,710 | 10,501 | 13,710 | 10,501 | 8.9% |
-| regs | 1 | 33,233 | 3,773 | 33,233 | 3,773 | 3.2% |
+| regs | 1 | 34,133 | 3,855 | 34,133 | 3,855 | 3.3% |
 | cand_dec | 1 | 9,354 | 1,527 | 9,354 | 1,527 | 1.3% |
-| mult | 1 | 13,022 | 1,480 | 13,022 | 1,480 | 1.3% |
+| mult | 1 | 13,022 | 1,480 | 13,022 | 1,480 | 1.2% |
 | calib | 1 | 14,447 | 1,462 | 14,447 | 1,462 | 1.2% |
 | out_fmt | 1 | 1,994 | 299 | 1,994 | 299 | 0.3% |
 | timing | 1 | 1,207 | 173 | 1,207 | 173 | 0.1% |
-| all units | | | | 812,742 | 118,348 | 100% |
+| all units | | | | 813,642 | 118,430 | 100% |
 
-Small build (`make synth-small`, release 1.0):
+Small build (`make synth-small`):
 
 | Unit | Instances | Cells each | Area each (um2) | Cells | Area (um2) | Share of area |
 |---|---|---|---|---|---|---|
-| link_endcap | 16 | 5,106 | 717 | 81,696 | 11,466 | 37.6% |
-| l1 | 1 | 6,528 | 5,201 | 6,528 | 5,201 | 17.0% |
-| sort | 1 | 34,706 | 4,821 | 34,706 | 4,821 | 15.8% |
-| link_barrel | 8 | 3,661 | 511 | 29,288 | 4,084 | 13.4% |
-| overlap | 1 | 19,756 | 2,594 | 19,756 | 2,594 | 8.5% |
-| regs | 1 | 8,255 | 947 | 8,255 | 947 | 3.1% |
-| calib | 1 | 3,353 | 393 | 3,353 | 393 | 1.3% |
-| mult | 1 | 3,290 | 388 | 3,290 | 388 | 1.3% |
-| cand_dec | 1 | 2,006 | 330 | 2,006 | 330 | 1.1% |
+| link_endcap | 16 | 5,335 | 736 | 85,360 | 11,772 | 37.0% |
+| l1 | 1 | 10,829 | 5,829 | 10,829 | 5,829 | 18.3% |
+| sort | 1 | 34,706 | 4,821 | 34,706 | 4,821 | 15.2% |
+| link_barrel | 8 | 3,822 | 527 | 30,576 | 4,220 | 13.3% |
+| overlap | 1 | 19,756 | 2,594 | 19,756 | 2,594 | 8.2% |
+| regs | 1 | 9,265 | 1,083 | 9,265 | 1,083 | 3.4% |
+| calib | 1 | 4,415 | 497 | 4,415 | 497 | 1.6% |
+| mult | 1 | 3,290 | 388 | 3,290 | 388 | 1.2% |
+| cand_dec | 1 | 2,006 | 330 | 2,006 | 330 | 1.0% |
 | out_fmt | 1 | 1,478 | 213 | 1,478 | 213 | 0.7% |
 | timing | 1 | 510 | 70 | 510 | 70 | 0.2% |
-| all units | | | | 190,866 | 30,507 | 100% |
+| all units | | | | 202,191 | 31,817 | 100% |
 
 Proofs (`make formal`):
 
@@ -273,20 +272,21 @@ Proofs (`make formal`):
 mutant listed there runs in every CI run and is reported without failing
 it. None of the lines below is data corruption or a hang.
 
-- CI misses its ten-minute aim for lint, test and elab: 1,080 s (18 min)
-  on a clean clone of this tree with an empty HOME and an empty compiler
-  cache, on 8 cores shared with the layouts of `l1` and `regs` (two threads
-  each) and the synthesis of the large build (load average 13 to 18). Lint
-  and elab ended after 127 s and 121 s beside the test step. `make test` now
-  starts the longest runs first across the fragments (`TEST_LONGEST` in the
-  Makefile, in the order of their run times), and the slowest runs were
-  `test-top-meta-sweep` 265 s, `test-top-l1-ecc-inj-large` 224 s,
-  `test-top-cfg-meet-large` 213 s, `test-top-recal-large` 204 s and
-  `test-top-l1-ecc-sat` 180 s. The ten new test targets of this tree add
-  855 s of runs. The release 1.0 tree took 722 s under a lighter
-  load. The whole run took 2,407 s (40 min 8 s) under the same load, past
-  the half hour, with the mutant step (1,327 s, 55 rows) last. The test step
-  and the whole run were not measured on an idle machine.
+- CI misses its ten-minute aim for lint, test and elab: 1,276 s (21 min)
+  on a clean clone of release 1.1 with an empty HOME and an empty compiler
+  cache, on 8 cores shared with the layouts of `sort` and `overlap` (two
+  threads each), the synthesis of both builds and the sweeps (load average
+  13 to 20). Lint and elab ended after 131 s and 114 s beside the test step.
+  `make test` starts the longest runs first across the fragments
+  (`TEST_LONGEST` in the Makefile, in the order of their run times), and the
+  slowest runs were `test-top-meta-sweep` 362 s, `test-top-recal-large`
+  271 s, `test-top-l1-ecc-inj-large` 262 s, `test-top-cfg-meet-large` 233 s
+  and `test-top-meta-phyreset` 207 s. The ten test targets that release 1.1
+  adds took 855 s of runs in an earlier measurement; release 1.0 took 722 s
+  under a lighter load. The whole run took 2,381 s (39 min 42 s) under the
+  same load, past the half hour, with the mutant step (1,105 s, 56 rows)
+  last. The test step and the whole run were not measured on an idle
+  machine.
 - The eqy proof of mutant M038 (`make formal-calib-eqv`) is not in CI. Its
   `abc pdr` run ended in 224 to 627 s in eight runs on the same miter and was
   stopped unfinished after 942 s and 1,715 s in two others. CI proves the same
@@ -297,12 +297,16 @@ it. None of the lines below is data corruption or a hang.
   the limit, so any further per-link flop must be paid for inside the link
   path.
 - `make pnr`: a sorter layout needs about half the memory of a machine of
-  this kind (11.4 GB peak in detailed routing on this tree, 12.1 GB in an
-  earlier layout, at 40% utilization and a density of 0.55). Run beside
-  other large jobs, it can push smaller layouts out of memory, as it did
-  with `l1` and `link_barrel` in the run recorded above. The first sorter
-  layout, at 50% and 0.60, was killed for memory and left 8,876 violations
-  after the router's first pass.
+  this kind (11.0 GB peak in detailed routing on release 1.1, 1 h 53 min of
+  routing with two threads; 11.4 and 12.1 GB in earlier layouts, at 40%
+  utilization and a density of 0.55). Run beside other large jobs, it can
+  push smaller layouts out of memory, as it did with `l1` and `link_barrel`
+  in a release 1.0 run. On release 1.1 the layouts ran as `make pnr-<unit>`
+  in three queues beside the sorter, with the queued `make pnr` stopped
+  after its first two units, and `scripts/sta.sh` was run by hand on
+  `sort`, `overlap` and `link_endcap`, whose queue had been stopped. The
+  first sorter layout, at 50% and 0.60, was killed for memory and left
+  8,876 violations after the router's first pass.
 - `make pnr` times each unit alone. Paths between units are checked only by
   the port budgets of `doc/design.rst` after layout and by `make synth`
   before placement.
@@ -425,24 +429,9 @@ it. None of the lines below is data corruption or a hang.
   `START`, not at take-up, and leaves its outcome open where a write of the
   link's `LNK_CFG` or of `TRIG_AGE` falls inside the run. The DR-14 cases run
   at one link phase per case and build.
-- The layout of `regs` (`make pnr-regs`, first attempt on this tree) misses
-  WC setup by 3.4 ps (total -3.4 ps, one endpoint): the path from the
-  register-bus address to the `cfg_admit[18]` output, through the decode of
-  a `BCID_OFS` write that holds admission low, against the output budget of
-  the default 25% group of `syn/unit/unit.sdc`. Release 1.0 met it by 11 ps
-  on this path. The PRBS time base and commands grew the unit from 10,775 to
-  12,013 cells. All other figures of the layout are clean (hold +39 ps, BC
-  +210 and +6 ps, no DRC, nothing unrouted). A registered admission term, or
-  the 45% group for `cfg_admit` (it is decoded in the access cycle), was not
-  tried.
-- `make pnr-l1` and the timing step of `make synth` were not finished on this
-  tree. The copy path of `l1` (pipeline macro, copy register, decoder,
-  derandomizer macro) is therefore timed only by the unit synthesis of `l1`
-  before placement (+1.2 ns on the decode path), and the whole large build
-  is not timed with the new features.
-- `make gls` is not in CI (about 16 minutes with `-j3` once the netlist
-  exists, and a changed RTL file first reruns the synthesis of the small
-  build).
+- `make gls` is not in CI (21 minutes with `-j3` once the netlist exists,
+  beside other runs, and a changed RTL file first reruns the synthesis of
+  the small build).
 - The gate-level runs use the synthesis netlist with zero delay, before
   placement, clock tree, reset buffering and hold repair, and without SDF.
   The layout netlist of `make pnr` is not simulated. `gls-top` starts from
