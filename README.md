@@ -128,7 +128,9 @@ pipeline memory, the PRBS checker and recalibration in operation to release
 `make ci` ran on a clean clone of release 1.1 before its README and result
 pages were refreshed; the commits after the release number change the
 mutant proofs, one mutant row, a testbench bound check and documents, not
-`rtl/` or `syn/`. Rows that give a figure of release 1.0 say so.
+`rtl/` or `syn/`. `make l1-ecc-sat-both` and `make formal-calib-eqv`,
+which are outside CI and outside the release runs, were not run on release
+1.1. Rows that give a figure of release 1.0 say so.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
