@@ -609,3 +609,33 @@ notes. Every finding changed the plan before design work on it started.
        ``PRBS_CLEAR`` and ``PRBS_SNAP`` act only on links in PRBS mode.
      - ``test-top-prbs``, ``test-top-prbs-large`` (rejoin with and without
        ``AUTO``, counts of the other links kept)
+
+Later work, review of the RTL
+-----------------------------
+
+The RTL and tests of SEC-DED, the PRBS checker and recalibration in
+operation were read on main after they landed. The same review asked for a
+proof of the surviving mutant M030, which is in the table of mutant proofs
+of ``doc/verification.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-19
+     - The ``RUN`` bit of the link status synchronizer is the OR of the run
+       flag and the PRBS lock, logic on the source side of a crossing. It
+       is safe only while the two never change at the same link edge, and
+       only a comment said so.
+     - medium
+     - The rule is stated in the clock-domain crossing table of the
+       specification and carried as two assertions on the link clock in
+       ``smp_sync_buf_chk``, with a cover of each change alone. A register
+       for the OR would cost 104 flops over the limit of 80,000.
+     - ``test-link`` (PRBS mode left while locked and entered again before
+       frame lock), ``test-top-prbs``, ``test-top-prbs-large``

@@ -620,6 +620,16 @@ Clock-domain crossings
      - max delay 0.30 ns, data path only
      - The minimum-latency table assumes the pulse reaches every link within
        this delay of the strobe edge.
+   * - ``RUN`` bit of the link status to its synchronizer
+     - false path into a two-register synchronizer
+     - The only synchronizer input with logic on the link side: the OR of
+       the write side's run flag and the receiver's PRBS lock, both
+       registers of the link clock. The run flag is low from the second
+       link edge of PRBS mode until a pulse starts the write side after
+       frame lock has returned, and the PRBS lock is high only when locked
+       in PRBS mode. The two are never high together and never change at
+       the same link edge, so the OR changes at most once per edge and
+       cannot glitch.
    * - every other synchronizer input (status, toggles, reset)
      - false path into a two-register synchronizer
      - Single bits or toggles, resolved by the synchronizer.

@@ -1825,6 +1825,33 @@ Cover points
    * - ``record_compared``, ``event_checked``
      - as for the level-1 tests
      - ``test-top-prbs``, ``test-top-prbs-large``
+   * - ``status_run_change_alone``, ``status_prbs_lock_change_alone``
+     - the run flag of a write side changes at a link edge at which the
+       PRBS lock of its receiver does not, and the other way round; printed
+       by the buffer checker of each link whose PRBS lock changed
+     - ``test-link``, ``test-top-prbs``, ``test-top-prbs-large``
+   * - ``prbs_reentry_before_frame_lock``
+     - PRBS mode left while the receiver's PRBS lock is high and entered
+       again before frame lock returned
+     - ``test-link``
+
+Status bit of the run flag
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``RUN`` input of the status synchronizer is the OR of the run flag of
+the write side and the PRBS lock of the receiver (see the clock-domain
+crossing table of ``doc/interface.rst``). ``smp_sync_buf_chk`` asserts on
+the link clock that the two never change at the same edge
+(``a_status_run_one_change``) and are never high together
+(``a_status_run_exclusive``), so every test that binds the checker and
+enters or leaves PRBS mode checks the rule: ``test-link`` and
+``test-top-prbs`` on both builds. ``test-link`` has a directed case on both
+link types and both patterns: PRBS mode is left while the checker is locked,
+frames run for one crossing, less than the four frame periods that frame
+lock takes, and PRBS mode is entered again. The testbench fails unless the
+receiver was locked at the edge of the exit and had not regained frame lock
+at the edge of the entry, and it then checks the count of a clean interval
+against its bit-serial reference.
 
 Open points
 ~~~~~~~~~~~

@@ -202,8 +202,8 @@ module smp_sync_buf #(
 
   // LINK STATUS
   // The write side never runs in PRBS mode, so the PRBS lock crosses on the
-  // bit of RUN. The two never change at the same link edge, so their OR
-  // cannot glitch into the synchronizer.
+  // bit of RUN. The two never change at one link edge, so their OR cannot
+  // glitch into the synchronizer (asserted in smp_sync_buf_chk).
   wire sbf_live_s;
   wire sbf_lock_s;
   wire sbf_run_s;

@@ -1,4 +1,4 @@
-// Checker of smp_sync_buf: pointers, arm window, snapshot request and reads that meet a write.
+// Checker of smp_sync_buf: pointers, arm window, status RUN bit, snapshot request and reads that meet a write.
 // The properties sample the resets as data, and checker state starts from
 // its declared value.
 /* verilator lint_off SYNCASYNCNET */
@@ -22,6 +22,7 @@ module smp_sync_buf_chk #(
     input logic sbf_window,
     input logic sbf_start,
     input logic sbf_run_r,
+    input logic lrx_prbs_lock,
     input logic [2:0] sbf_wr_ptr_r,
     input logic [16*NUM_CAND+24:0] sbf_wr_bit_en,
     input logic [2:0] sbf_rd_ptr_r,
@@ -90,6 +91,42 @@ module smp_sync_buf_chk #(
 
   a_start_eof :
   assert property (@(posedge lnk_clk) disable iff (!lrx_rst_n) sbf_start |-> lrx_eof_ok);
+
+  // STATUS RUN BIT
+  // The RUN input of the status synchronizer is the OR of the run flag and
+  // the PRBS lock of the link, logic on the source side of the crossing. The
+  // OR changes at most once per link edge, and so cannot glitch, only while
+  // the two never change at the same edge. They are never high together
+  // either, so the asynchronous link reset clears at most one of them.
+  a_status_run_one_change :
+  assert property (@(posedge lnk_clk) disable iff (!lrx_rst_n)
+      !($changed(sbf_run_r) && $changed(lrx_prbs_lock)));
+
+  a_status_run_exclusive :
+  assert property (@(posedge lnk_clk) disable iff (!lrx_rst_n) !(sbf_run_r && lrx_prbs_lock));
+
+  // Each change alone, counted with the values the properties sample, so
+  // that a test can show that both were reached. Printed as cover lines by
+  // the checkers of links whose PRBS lock changed.
+  logic run_d = 1'b0;
+  logic prbs_lock_d = 1'b0;
+  int run_alone = 0;
+  int prbs_lock_alone = 0;
+
+  always @(posedge lnk_clk) begin
+    run_d <= sbf_run_r;
+    prbs_lock_d <= lrx_prbs_lock;
+    if (lrx_rst_n && sbf_run_r != run_d && lrx_prbs_lock == prbs_lock_d)
+      run_alone <= run_alone + 1;
+    if (lrx_rst_n && lrx_prbs_lock != prbs_lock_d && sbf_run_r == run_d)
+      prbs_lock_alone <= prbs_lock_alone + 1;
+  end
+
+  final
+    if (prbs_lock_alone != 0) begin
+      $display("cover: status_run_change_alone %0d", run_alone);
+      $display("cover: status_prbs_lock_change_alone %0d", prbs_lock_alone);
+    end
 
   // READ POINTER
   a_rd_ptr_step :

@@ -432,3 +432,37 @@ module tb_timing #(
   end
 
 endmodule
+
+// Mode changes of a receiver, bound into smp_link_rx. It takes the values
+// before each link edge: the PRBS lock at the edge that leaves PRBS mode, and
+// whether frame lock was seen between that exit and the edge that enters
+// PRBS mode again. It samples the reset as data.
+/* verilator lint_off SYNCASYNCNET */
+module tb_prbs_mode_mon (
+    input logic lnk_clk,
+    input logic rst_n,
+    input logic lrx_mode_change,
+    input logic lrx_prbs_r,
+    input logic lrx_prbs_lock,
+    input logic lrx_locked
+);
+  int exits = 0;
+  int entries = 0;
+  logic exit_locked = 1'b0;  // PRBS lock before the edge of the last exit
+  logic frame_lock_seen = 1'b0;  // frame lock since the last exit
+  logic entry_unlocked = 1'b0;  // last entry came before frame lock returned
+
+  always @(posedge lnk_clk) begin
+    if (rst_n && lrx_mode_change && lrx_prbs_r) begin
+      exits <= exits + 1;
+      exit_locked <= lrx_prbs_lock;
+      frame_lock_seen <= 1'b0;
+    end else if (rst_n && lrx_mode_change) begin
+      entries <= entries + 1;
+      entry_unlocked <= !frame_lock_seen && !lrx_locked;
+    end else if (lrx_locked) begin
+      frame_lock_seen <= 1'b1;
+    end
+  end
+endmodule
+/* verilator lint_on SYNCASYNCNET */

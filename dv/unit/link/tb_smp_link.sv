@@ -242,6 +242,7 @@ module tb_smp_link;
       .sbf_window     (sbf_window),
       .sbf_start      (sbf_start),
       .sbf_run_r      (sbf_run_r),
+      .lrx_prbs_lock  (lrx_prbs_lock),
       .sbf_wr_ptr_r   (sbf_wr_ptr_r),
       .sbf_wr_bit_en  (sbf_wr_bit_en),
       .sbf_rd_ptr_r   (sbf_rd_ptr_r),
@@ -278,12 +279,22 @@ module tb_smp_link;
       .lrx_prbs_event (lrx_prbs_event)
   );
 
+  bind smp_link_rx tb_prbs_mode_mon u_mode_mon (
+      .lnk_clk        (lnk_clk),
+      .rst_n          (rst_n),
+      .lrx_mode_change(lrx_mode_change),
+      .lrx_prbs_r     (lrx_prbs_r),
+      .lrx_prbs_lock  (lrx_prbs_lock),
+      .lrx_locked     (lrx_locked)
+  );
+
   // BOOKKEEPING
   int errors = 0;
   longint sys_cycles = 0;
   longint age[NLINK];  // crossing less the frame read, measured once after alignment
   int expect_code[NLINK];  // model of CODE_ERR and FRAME_ERR
   int expect_frame[NLINK];
+  int reentries = 0;  // PRBS mode left while locked and entered before frame lock
 
   task automatic fail(input string reason);
     $display("FAIL: test-link %s", reason);
@@ -1057,6 +1068,38 @@ module tb_smp_link;
     end
   endtask
 
+  // Mode changes seen by the receiver of a link (tb_prbs_mode_mon)
+  function automatic int mode_exits(int l);
+    return (l == 0) ? u_dut_b.u_rx.u_mode_mon.exits : u_dut_e.u_rx.u_mode_mon.exits;
+  endfunction
+
+  function automatic int mode_entries(int l);
+    return (l == 0) ? u_dut_b.u_rx.u_mode_mon.entries : u_dut_e.u_rx.u_mode_mon.entries;
+  endfunction
+
+  function automatic logic exit_was_locked(int l);
+    return (l == 0) ? u_dut_b.u_rx.u_mode_mon.exit_locked : u_dut_e.u_rx.u_mode_mon.exit_locked;
+  endfunction
+
+  function automatic logic entry_was_unlocked(int l);
+    return (l == 0) ? u_dut_b.u_rx.u_mode_mon.entry_unlocked :
+        u_dut_e.u_rx.u_mode_mon.entry_unlocked;
+  endfunction
+
+  // Sets LNK_CFG.PRBS and waits for the link edge at which the receiver
+  // changes mode.
+  task automatic set_prbs_mode(int l, bit v, string what);
+    int n = 0;
+    int changes = v ? mode_entries(l) : mode_exits(l);
+    @(posedge clk_sys);
+    #300;
+    cfg_prbs[l] = v;
+    while ((v ? mode_entries(l) : mode_exits(l)) == changes) begin
+      @(posedge clk_sys);
+      if (++n > 44) fail($sformatf("link %0d %s: receiver never changed mode", l, what));
+    end
+  endtask
+
   // Clear on a clean locked line, then the snapshot once the line is clean
   // and locked again, so the exact clear and snapshot words do not matter.
   // Returns the first edge after the clear has reached the link.
@@ -1181,6 +1224,32 @@ module tb_smp_link;
     wait_until(edge_time(l, k_clear + 40));
     prbs_check(l, k_clear, len, k_clear, len, 0, 1'b0, "after link reset");
 
+    // Exit while the checker is locked and entry again before frame lock
+    // returns. The PRBS lock falls at the exit edge, and the run flag of the
+    // write side must not move at it or at the entry. The sender follows
+    // each change once the receiver has made it, so the words in between
+    // are never checked against the other mode, and frames run for one
+    // crossing, less than the four frame periods that frame lock takes.
+    wait_prbs_lock(l, 4);
+    set_prbs_mode(l, 1'b0, "exit while locked");
+    if (!exit_was_locked(l))
+      error($sformatf("link %0d: PRBS checker not locked at the exit from PRBS mode", l));
+    set_prbs_tx(l, 0);
+    wait_sys(11);
+    if (lnk_prbs_status[l][PRBS_ST_LOCK])
+      error($sformatf("link %0d: PRBS_LOCK set after the exit from PRBS mode", l));
+    set_prbs_mode(l, 1'b1, "entry before frame lock");
+    if (!entry_was_unlocked(l))
+      error($sformatf("link %0d: frame lock returned before PRBS mode was entered again", l));
+    else reentries++;
+    set_prbs_tx(l, len);
+    wait_prbs_lock(l, 4);
+    if (lnk_status[l][ST_LOCK] || lnk_status[l][ST_RUN] || lnk_up[l])
+      error($sformatf("link %0d: LNK_STATUS %h after PRBS mode was entered again", l, lnk_status[l]));
+    prbs_start(l, "entered again", k_clear);
+    wait_until(edge_time(l, k_clear + 40));
+    prbs_check(l, k_clear, len, k_clear, len, 0, 1'b0, "entered again before frame lock");
+
     // Exit: frames again, counters cleared, back by a software pulse.
     @(posedge clk_sys);
     #300;
@@ -1263,6 +1332,7 @@ module tb_smp_link;
       test_reset_values(l);
     end
 
+    $display("cover: prbs_reentry_before_frame_lock %0d", reentries);
     if (errors != 0) fail($sformatf("%0d errors", errors));
     $display("PASS: test-link");
     $finish;

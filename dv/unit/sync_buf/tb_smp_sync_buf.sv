@@ -224,6 +224,7 @@ module tb_smp_sync_buf;
       .sbf_window     (sbf_window),
       .sbf_start      (sbf_start),
       .sbf_run_r      (sbf_run_r),
+      .lrx_prbs_lock  (lrx_prbs_lock),
       .sbf_wr_ptr_r   (sbf_wr_ptr_r),
       .sbf_wr_bit_en  (sbf_wr_bit_en),
       .sbf_rd_ptr_r   (sbf_rd_ptr_r),
