@@ -2180,21 +2180,21 @@ bound checkers, so every simulation that binds ``smp_sort_chk`` or
    * - ``formal-sort``
      - k-induction, ``smtbmc`` with bitwuzla, depth 14
      - proof, and a cover of a full output list in crossing 1
-     - 208 s in the ``make ci`` of this tree, beside ``make mutants``
+     - 202 s in the ``make ci`` of this tree, beside ``make mutants``
      - ``test-sort-large``, ``test-sort-small``, top-level tests
    * - ``formal-sync-buf``
      - k-induction, ``smtbmc`` with yices, depth 1
      - proofs of a barrel and an endcap link, and covers of the window
        edges to depth 320
-     - 463 s in the ``make ci`` of this tree, beside ``make mutants``. The
+     - 428 s in the ``make ci`` of this tree, beside ``make mutants``. The
        proofs take a few seconds and the covers, which run from reset to
        the first write, the rest
      - ``test-sync-buf``, ``test-link``, top-level tests
 
 In the same run ``formal-l1`` (Readout proof in ``doc/design.rst``) took
-267 s, ``formal-calib`` 106 s, ``formal-link-rx-eqv`` 73 s,
-``formal-out-timing`` 28 s and ``formal-calib-m038`` 14 s, and the whole
-``make formal`` step ended 463 s after the early steps.
+319 s, ``formal-calib`` 136 s, ``formal-link-rx-eqv`` 45 s,
+``formal-out-timing`` 29 s and ``formal-calib-m038`` 27 s, and the whole
+``make formal`` step ended 437 s after the early steps.
 
 We checked that the buffer proof is not vacuous by widening its
 assumptions one step at a time: one crossing more at either end of the

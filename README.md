@@ -125,12 +125,15 @@ pipeline memory, the PRBS checker and recalibration in operation to release
 (`make pnr-<unit>`, see the known issues for how the queue ran), `make gls`,
 `make sweep`, `make sweep-cal` and `make sweep-cal-large` (with
 `sweep-recal-large`) ran on the commit that sets the release number.
-`make ci` ran on a clean clone of release 1.1 before its README and result
-pages were refreshed; the commits after the release number change the
-mutant proofs, one mutant row, a testbench bound check and documents, not
-`rtl/` or `syn/`. `make l1-ecc-sat-both` and `make formal-calib-eqv`,
-which are outside CI and outside the release runs, were not run on release
-1.1. Rows that give a figure of release 1.0 say so.
+`make ci` ran on a clean clone of this tree before its README and result
+pages were last refreshed, on an idle machine. The commits after the
+release number change the mutant proofs, one mutant row, testbenches,
+checkers and documents, and `rtl/` only in comments, not `syn/`. On this
+tree the flip-flop count step of `make synth` (`make synth-flops`) ran again
+and gave 80,000; the other release runs were not repeated.
+`make l1-ecc-sat-both` and `make formal-calib-eqv`, which are outside CI and
+outside the release runs, were not run on release 1.1. Rows that give a
+figure of release 1.0 say so.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -154,14 +157,14 @@ which are outside CI and outside the release runs, were not run on release
 | PRBS errored-word counts against the words the sender made | equal on every link in PRBS mode while locked (24 of 24 on each small-build link, 12 of 12 large), every unlocked word counted on a lock loss, time base equal to eight words per crossing run, other links used in every crossing with their counts kept | every single line error counted once | `make test` (`test-top-prbs`, `test-top-prbs-large`) |
 | Recalibration of one link in operation | `DONE` at the running `TRIG_AGE` on both builds, and after a one-word PHY move each way `TARGET_OUTSIDE` with the previous `LNK_CFG` restored and the link back in the trigger; no other link missing from the used-link map in any poll, every TX frame and level-1 record against the model | other links undisturbed | `make test` (`test-top-recal`, `test-top-recal-large`, `test-top-recal-down`) |
 | Recalibration of each of the 104 links in turn in operation, large build | all 104 `DONE`, longest run 279 crossings (bound 2,603), no other link missing from the used-link map in any poll, 32,747 crossings and 35,962 TX frames checked, 10,651 events with 19,942 records compared (788 L1As refused while the derandomizer was full) | within the bound, other links undisturbed | `make sweep-cal-large` (`sweep-recal-large`) |
-| Line and branch coverage of `rtl/` | 100% of lines (290 of 290), 100% of branches (476 of 476), seven exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make ci` (coverage step) |
+| Line and branch coverage of `rtl/` | 100% of lines (291 of 291), 100% of branches (478 of 478), seven exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make ci` (coverage step) |
 | Large build, ASAP7 synthesis | 751,124 cells, 111,436 um2 (two fakeram7_256x256 and two fakeram7_64x256; release 1.0 720,060 cells, 107,727 um2) | least area | `make synth` |
 | Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) in the group of the crossing limits, on the pulse path (0.30 ns max delay; the slot path, 1.77 ns, is in the same group and was not read alone), +717 ps (+1,265 ps) in `clk_sys`, at least +1,376 ps in the link domains; no unconstrained endpoint (release 1.0: +154, +690 and +2,070 ps) | no negative slack at 440 and 320 MHz | `make synth` |
 | Small build, ASAP7 synthesis | 188,356 cells, 30,270 um2 (one fakeram7_256x256 and one fakeram7_64x256; release 1.0 178,912 cells, 29,071 um2) | least area | `make synth-small` |
 | Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 11 of 11 units, worst WC setup +11 ps (`l1`), worst hold +8 ps (`regs`, BC) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
 | Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (188,356 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
-| CI run (`bash .ci/run`) | on a clean clone of release 1.1 before its README and result pages were refreshed, with an empty HOME and an empty compiler cache: lint 131 s and elab 114 s beside the test step, which built and ran all 72 tests with coverage in 1,276 s (all passed); coverage 100% of lines (291) and branches (478); formal 13 of 13 proofs in 608 s; mutants 47 killed, 7 proved, 2 waived, 1,105 s; all steps 2,381 s (39 min 42 s), user CPU 165 min, on 8 cores shared with two layouts, the synthesis of the small and the large build and the sweeps (load average 13 to 20) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
+| CI run (`bash .ci/run`) | on a clean clone of this tree before its README and result pages were last refreshed, with an empty HOME and an empty compiler cache, on 8 otherwise idle cores: lint 74 s and elab 72 s beside the test step, which built and ran all 72 tests with coverage in 680 s (all passed); coverage 100% of lines (291) and branches (478), every required cover point hit; formal 13 of 13 proofs in 437 s; mutants 47 killed, 7 proved, 2 waived, 873 s; all steps 1,553 s (25 min 53 s) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 ## Layout and area per unit
 
@@ -274,21 +277,19 @@ Proofs (`make formal`):
 mutant listed there runs in every CI run and is reported without failing
 it. None of the lines below is data corruption or a hang.
 
-- CI misses its ten-minute aim for lint, test and elab: 1,276 s (21 min)
-  on a clean clone of release 1.1 with an empty HOME and an empty compiler
-  cache, on 8 cores shared with the layouts of `sort` and `overlap` (two
-  threads each), the synthesis of both builds and the sweeps (load average
-  13 to 20). Lint and elab ended after 131 s and 114 s beside the test step.
-  `make test` starts the longest runs first across the fragments
-  (`TEST_LONGEST` in the Makefile, in the order of their run times), and the
-  slowest runs were `test-top-meta-sweep` 362 s, `test-top-recal-large`
-  271 s, `test-top-l1-ecc-inj-large` 262 s, `test-top-cfg-meet-large` 233 s
-  and `test-top-meta-phyreset` 207 s. The ten test targets that release 1.1
-  adds took 855 s of runs in an earlier measurement; release 1.0 took 722 s
-  under a lighter load. The whole run took 2,381 s (39 min 42 s) under the
-  same load, past the half hour, with the mutant step (1,105 s, 56 rows)
-  last. The test step and the whole run were not measured on an idle
-  machine.
+- CI misses its ten-minute aim for lint, test and elab: 680 s (11 min 20 s)
+  on a clean clone of this tree with an empty HOME and an empty compiler
+  cache, on 8 otherwise idle cores. Lint and elab ended after 74 s and 72 s
+  beside the test step. The testbenches of the large build (353 s, of which
+  238 s C++ compile), the small build (243 s) and the small build with the
+  synchronizer model (243 s) are built side by side with the unit
+  testbenches, and the longest runs start only after them:
+  `test-top-meta-sweep` 207 s, `test-top-recal-large` 170 s,
+  `test-top-l1-ecc-inj-large` 158 s and `test-top-cfg-meet-large` 144 s.
+  A second run with `TEST_LONGEST` reordered by these run times took 738 s,
+  so the order was kept. The whole run took 1,553 s (25 min 53 s), inside
+  the half hour; under the load of the release runs (load average 13 to 20)
+  it took 2,381 s, with 1,276 s for the test step.
 - The eqy proof of mutant M038 (`make formal-calib-eqv`) is not in CI. Its
   `abc pdr` run ended in 224 to 627 s in eight runs on the same miter and was
   stopped unfinished after 942 s and 1,715 s in two others. CI proves the same
