@@ -288,7 +288,12 @@ Notes on the checker:
   counts as a match. A line stuck at zero would otherwise lock the checker
   and read error-free.
 - The lock state crosses on the synchronizer bit of ``RUN``, because the
-  write side never runs in PRBS mode. The system side takes a link in PRBS
+  write side never runs in PRBS mode. ``LOCK`` and ``RUN`` are gates of the
+  shared lock flag and the mode register, so a locked receiver clears its
+  lock one cycle before the mode register takes the new mode. Were both to
+  change at one edge, a static hazard could reach the synchronizer, and a
+  captured ``LOCK`` pulse at the end of a PRBS test would start
+  auto-realign before frame lock. The extra cycle costs no flip-flop. The system side takes a link in PRBS
   mode out of the trigger at once, gates its auto-realign and keeps
   ``LINK_DOWN`` clear. Frame lock is reported as 0 in PRBS mode, so a link
   that leaves PRBS mode asks for a pulse only after frame lock has been

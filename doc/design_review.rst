@@ -628,14 +628,24 @@ of ``doc/verification.rst``.
      - Fix
      - Covered by
    * - DR-19
-     - The ``RUN`` bit of the link status synchronizer is the OR of the run
-       flag and the PRBS lock, logic on the source side of a crossing. It
-       is safe only while the two never change at the same link edge, and
-       only a comment said so.
-     - medium
-     - The rule is stated in the clock-domain crossing table of the
-       specification and carried as two assertions on the link clock in
-       ``smp_sync_buf_chk``, with a cover of each change alone. A register
-       for the OR would cost 104 flops over the limit of 80,000.
-     - ``test-link`` (PRBS mode left while locked and entered again before
-       frame lock), ``test-top-prbs``, ``test-top-prbs-large``
+     - The ``LOCK`` and ``RUN`` bits of the link status synchronizer are
+       gates on the source side of the crossing. ``LOCK`` is the lock flag
+       gated by frame mode and the PRBS lock inside ``RUN`` the lock flag
+       gated by PRBS mode, and a mode change of a locked receiver moved both
+       registers at one edge. Leaving PRBS mode while locked could thus put a pulse on
+       ``LOCK``, and with ``AUTO`` set a captured pulse asks for an
+       alignment before frame lock, which misses its start and sets
+       ``LINK_DOWN`` and ``irq``. Only a comment spoke of the rule, and it
+       named the wrong pair.
+     - high
+     - A locked receiver drops its lock one cycle before it changes mode,
+       which costs no flip-flop. ``smp_link_rx_chk`` asserts that the lock
+       flag and the mode never change at one link edge, and
+       ``smp_sync_buf_chk`` that the run flag and the PRBS lock never do and
+       are never high together, with a cover of each change alone. The rule
+       is stated in the clock-domain crossing table of the specification. A
+       register behind each gate would cost 104 flip-flops per bit over the
+       limit of 80,000.
+     - ``test-link`` (PRBS mode entered while frame-locked, left while
+       locked and entered again before frame lock), ``test-top-prbs``,
+       ``test-top-prbs-large``

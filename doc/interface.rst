@@ -620,16 +620,19 @@ Clock-domain crossings
      - max delay 0.30 ns, data path only
      - The minimum-latency table assumes the pulse reaches every link within
        this delay of the strobe edge.
-   * - ``RUN`` bit of the link status to its synchronizer
+   * - ``LOCK`` and ``RUN`` bits of the link status to their synchronizer
      - false path into a two-register synchronizer
-     - The only synchronizer input with logic on the link side: the OR of
-       the write side's run flag and the receiver's PRBS lock, both
-       registers of the link clock. The run flag is low from the second
-       link edge of PRBS mode until a pulse starts the write side after
-       frame lock has returned, and the PRBS lock is high only when locked
-       in PRBS mode. The two are never high together and never change at
-       the same link edge, so the OR changes at most once per edge and
-       cannot glitch.
+     - The only synchronizer inputs with logic on the link side. ``LOCK`` is
+       the receiver's lock flag in frame mode, and ``RUN`` is the write
+       side's run flag or the lock flag in PRBS mode. The lock flag and the
+       mode register never change at the same link edge, because a locked
+       receiver drops its lock one cycle before it changes mode (see PRBS
+       test). The run flag is low from the second link edge of PRBS mode
+       until a pulse starts the write side after frame lock has returned, so
+       it is never high together with the PRBS lock and never changes at the
+       same edge. Each input thus changes at most once per edge and cannot
+       glitch, except at a link reset, which clears the lock flag and the
+       mode at once.
    * - every other synchronizer input (status, toggles, reset)
      - false path into a two-register synchronizer
      - Single bits or toggles, resolved by the synchronizer.
@@ -643,7 +646,7 @@ Clock-domain crossings
    * - ``LNK_CFG.PRBS`` to the link domain
      - false path into a two-register synchronizer
      - A level, resolved by the synchronizer. The link acts on the change
-       one cycle after the synchronizer output (see PRBS test).
+       one or two cycles after the synchronizer output (see PRBS test).
    * - ``LNK_CFG.PRBS15`` to the link domain
      - false path
      - Quasi-static. A change is used from the next word on, and the word
@@ -780,13 +783,17 @@ Entering and leaving PRBS mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``LNK_CFG.PRBS`` reaches the link domain through a two-register
-synchronizer. The link changes mode in the link cycle after the
+synchronizer. An unlocked link changes mode in the link cycle after the
 synchronizer output changes, which is at most five link cycles after the
-``LNK_CFG`` write reaches the link configuration. In that cycle the checker
-and frame lock are set to unlocked with their run counts at zero, and both
-event counters, which hold the count in PRBS mode, are cleared. The word
-received in that cycle is not checked. It enters the history, and the next
-word is the first one checked.
+``LNK_CFG`` write reaches the link configuration. A locked link (frame lock
+in frame mode, checker lock in PRBS mode) takes one cycle more. Its first
+cycle only drops the lock, and the mode changes in the next, so that the
+lock flag and the mode never change in one cycle (see Clock-domain
+crossings). In each of these cycles the checker and frame lock are set to
+unlocked with their run counts at zero, and both event counters, which hold
+the count in PRBS mode, are cleared. The words received in these cycles are
+not checked. The word of the cycle in which the mode changes enters the
+history, and the next word is the first one checked.
 
 In the system domain the link leaves the trigger as soon as ``PRBS`` is
 set. It stops being up, its write pointer stops once the link domain
@@ -825,8 +832,9 @@ and the other links are not affected, and ``LINK_DOWN`` is not set.
 
 ``rst_sys_n`` clears ``LNK_CFG.PRBS`` of every link, the time base,
 ``PRBS_TIME``, the flags and the hold registers. Each link domain leaves
-PRBS mode at most five link cycles after the reset is asserted, which clears
-its counters, and the link rejoins as after any system reset.
+PRBS mode at most five link cycles after the reset is asserted (six with
+the checker locked), which clears its counters, and the link rejoins as
+after any system reset.
 
 Timing unit
 -----------

@@ -1760,8 +1760,9 @@ checked the TX frames and the readout of the same run.
 - Times that the specification gives only as a range are tried over that
   range, so a count is predicted as a range: a command reaches the link
   domain within the six link edges from the start of its first access cycle,
-  a mode change within six link edges from the cycle after the ``LNK_CFG``
-  write (nine after a link reset), and a ``PRBS15`` change within three. A
+  a mode change within seven link edges from the cycle after the ``LNK_CFG``
+  write, which includes the extra cycle of a locked link, nine after a link
+  reset, and a ``PRBS15`` change within three. A
   clear wins over the word of its edge, and a snapshot takes the count before
   the word of its edge.
 - ``PRBS_TIME_LO`` and ``PRBS_TIME_HI`` are compared exactly: 8 per strobe
@@ -1834,24 +1835,35 @@ Cover points
      - PRBS mode left while the receiver's PRBS lock is high and entered
        again before frame lock returned
      - ``test-link``
+   * - ``mode_change_while_locked``
+     - a mode change that starts while the receiver is locked; printed by
+       the receiver checker of each link that had one
+     - ``test-link``, ``test-top-prbs``, ``test-top-prbs-large``
 
-Status bit of the run flag
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Status bits with gates
+~~~~~~~~~~~~~~~~~~~~~~
 
-The ``RUN`` input of the status synchronizer is the OR of the run flag of
-the write side and the PRBS lock of the receiver (see the clock-domain
-crossing table of ``doc/interface.rst``). ``smp_sync_buf_chk`` asserts on
-the link clock that the two never change at the same edge
-(``a_status_run_one_change``) and are never high together
-(``a_status_run_exclusive``), so every test that binds the checker and
-enters or leaves PRBS mode checks the rule: ``test-link`` and
-``test-top-prbs`` on both builds. ``test-link`` has a directed case on both
-link types and both patterns: PRBS mode is left while the checker is locked,
-frames run for one crossing, less than the four frame periods that frame
-lock takes, and PRBS mode is entered again. The testbench fails unless the
-receiver was locked at the edge of the exit and had not regained frame lock
-at the edge of the entry, and it then checks the count of a clean interval
-against its bit-serial reference.
+The ``LOCK`` and ``RUN`` inputs of the status synchronizer are gates of the
+receiver's lock flag, its mode register and the write side's run flag (see
+the clock-domain crossing table of ``doc/interface.rst``). The checkers
+assert on the link clock that no two of them that meet in a gate change at
+the same edge: ``a_mode_lock_apart`` in ``smp_link_rx_chk`` for the lock
+flag and the mode, and ``a_status_run_one_change`` and
+``a_status_run_exclusive`` in ``smp_sync_buf_chk`` for the run flag and the
+PRBS lock, which are also never high together. Every test that binds the
+checkers and enters or leaves PRBS mode checks the rule: ``test-link`` and
+``test-top-prbs`` on both builds. On the receiver of release 1.1, whose mode
+and lock flag changed together, ``test-link`` fails on
+``a_mode_lock_apart`` at its first entry into PRBS mode.
+
+``test-link`` enters PRBS mode from frame lock and has a directed case on
+both link types and both patterns: PRBS mode is left while the checker is
+locked, frames run for 11 system cycles and the way into the link domain,
+less than the four frame periods that frame lock takes, and PRBS mode is
+entered again. The testbench fails unless the receiver was locked at the
+edge of the exit and had not regained frame lock at the edge of the entry,
+and it then checks the count of a clean interval against its bit-serial
+reference.
 
 Open points
 ~~~~~~~~~~~

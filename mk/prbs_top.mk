@@ -3,8 +3,8 @@
 # fragment, so the rules are queued in TOP_LATE_RULES. Each run is checked twice:
 # smp_check.py takes the TX frames and the readout, and smp_prbs_model.py the
 # errored-word counts and the time base against the sender record. The second
-# prints the final line. The cover lines of the buffer checkers go to the
-# log of the target.
+# prints the final line. The cover lines of the receiver and buffer
+# checkers go to the log of the target.
 PRBS_TOP_PYTHON ?= python3
 PRBS_COVER := record_compared,event_checked,prbs_link_left_out,prbs_change_crossing
 
@@ -19,7 +19,7 @@ $(1): $(1)-build $$(TOP_MODEL_DEPS)
 	@$$(TOP_OUT)/$(2)/Vtb_smp_top +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
 	  +test=$(4) +watchdog=$(5) +logdir=$$(TOP_OUT)/$(1) +ro_rate $$(call COVER_FILE,$(1)) \
 	  > $$(TOP_OUT)/$(1)/sim.log 2>&1 || true
-	@grep -E '^(ERROR|SIM-|prbs:|cover: status_|%Error|%Warning)' $$(TOP_OUT)/$(1)/sim.log || true
+	@grep -E '^(ERROR|SIM-|prbs:|cover: (status_|mode_change_)|%Error|%Warning)' $$(TOP_OUT)/$(1)/sim.log || true
 	@$$(PRBS_TOP_PYTHON) dv/model/smp_check.py $$(TOP_OUT)/$(1) --name $(1)-frames --constant-age --readout \
 	  --require $$(PRBS_COVER)
 	@$$(PRBS_TOP_PYTHON) dv/model/smp_prbs_model.py $$(TOP_OUT)/$(1) --name $(1)

@@ -118,8 +118,12 @@ module smp_link_rx #(
   // PRBS MODE
   // The link changes mode one cycle after the synchronizer output. That
   // cycle restarts lock and clears the counters, and its word is not checked.
+  // A locked receiver drops its lock first and changes mode one cycle later.
+  // The lock flag and the mode reach the status synchronizer through gates,
+  // so the two must never change at one edge.
   wire lrx_prbs_s;
   reg  lrx_prbs_r;
+  reg  lrx_locked_r;  // frame or PRBS lock, by mode
 
   smp_sync u_prbs_sync (
       .clk   (lnk_clk),
@@ -131,7 +135,7 @@ module smp_link_rx #(
   always @(posedge lnk_clk or negedge rst_n) begin
     if (!rst_n) begin
       lrx_prbs_r <= 1'b0;
-    end else begin
+    end else if (!lrx_locked_r) begin
       lrx_prbs_r <= lrx_prbs_s;
     end
   end
@@ -185,7 +189,6 @@ module smp_link_rx #(
   // it holds the matching words in a row while unlocked and the errored
   // words in a row while locked.
   localparam [3:0] PRBS_LOCK_LAST = 4'd7;  // eighth matching word locks
-  reg lrx_locked_r;
   reg [3:0] lrx_count_r;
   wire [4:0] lrx_loss_next = {1'b0, lrx_count_r} + 5'd1;
   wire lrx_frame_locked = lrx_locked_r && !lrx_prbs_r;

@@ -110,6 +110,23 @@ module smp_link_rx_chk #(
   assert property (@(posedge lnk_clk) disable iff (!rst_n)
       lrx_prbs_r |-> !(|lrx_field_en) && !lrx_eof_pos);
 
+  // The frame lock and the PRBS lock are gates of the lock flag and the
+  // mode, and both go to the status synchronizer, so the two registers never
+  // change at one edge. The mode changes of a locked receiver are counted.
+  a_mode_lock_apart :
+  assert property (@(posedge lnk_clk) disable iff (!rst_n)
+      !($changed(lrx_locked_r) && $changed(lrx_prbs_r)));
+
+  int locked_mode_changes = 0;
+
+  always @(posedge lnk_clk) begin
+    if (rst_n && lrx_mode_change && lrx_locked_r) locked_mode_changes <= locked_mode_changes + 1;
+  end
+
+  final
+    if (locked_mode_changes != 0)
+      $display("cover: mode_change_while_locked %0d", locked_mode_changes);
+
   // FIELD POSITIONS
   a_fields_onehot :
   assert property (@(posedge lnk_clk) disable iff (!rst_n) $onehot0({lrx_field_en, lrx_eof_pos}));

@@ -30,8 +30,9 @@ TIME_MAX = (1 << 48) - 8
 # every link edge from the start of that cycle to five word periods after its end.
 CMD_EDGES = 6
 # The mode changes at most five link cycles after the LNK_CFG write reaches the link
-# configuration, one system cycle after the write is applied.
-MODE_EDGES = 6
+# configuration, one system cycle after the write is applied, and one cycle later when the
+# link is locked.
+MODE_EDGES = 7
 # After a link reset the mode crosses again from the release on.
 RESET_MODE_EDGES = 9
 # A PRBS15 change is used from the next word on, and that word may see a mix of patterns.

@@ -433,10 +433,10 @@ module tb_timing #(
 
 endmodule
 
-// Mode changes of a receiver, bound into smp_link_rx. It takes the values
-// before each link edge: the PRBS lock at the edge that leaves PRBS mode, and
-// whether frame lock was seen between that exit and the edge that enters
-// PRBS mode again. It samples the reset as data.
+// Mode changes of a receiver, bound into smp_link_rx. A change is taken at
+// the edge after the mode register moved, with the PRBS lock from before the
+// change began, and with whether frame lock was seen since the last exit.
+// It samples the reset as data.
 /* verilator lint_off SYNCASYNCNET */
 module tb_prbs_mode_mon (
     input logic lnk_clk,
@@ -448,18 +448,24 @@ module tb_prbs_mode_mon (
 );
   int exits = 0;
   int entries = 0;
-  logic exit_locked = 1'b0;  // PRBS lock before the edge of the last exit
+  logic prbs_d = 1'b0;
+  logic lock_before = 1'b0;  // PRBS lock before the current change began
+  logic exit_locked = 1'b0;  // PRBS lock before the last exit
   logic frame_lock_seen = 1'b0;  // frame lock since the last exit
   logic entry_unlocked = 1'b0;  // last entry came before frame lock returned
 
   always @(posedge lnk_clk) begin
-    if (rst_n && lrx_mode_change && lrx_prbs_r) begin
-      exits <= exits + 1;
-      exit_locked <= lrx_prbs_lock;
-      frame_lock_seen <= 1'b0;
-    end else if (rst_n && lrx_mode_change) begin
-      entries <= entries + 1;
-      entry_unlocked <= !frame_lock_seen && !lrx_locked;
+    prbs_d <= lrx_prbs_r;
+    if (!lrx_mode_change) lock_before <= lrx_prbs_lock;
+    if (rst_n && lrx_prbs_r != prbs_d) begin
+      if (prbs_d) begin
+        exits <= exits + 1;
+        exit_locked <= lock_before;
+        frame_lock_seen <= 1'b0;
+      end else begin
+        entries <= entries + 1;
+        entry_unlocked <= !frame_lock_seen;
+      end
     end else if (lrx_locked) begin
       frame_lock_seen <= 1'b1;
     end

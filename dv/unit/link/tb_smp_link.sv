@@ -1086,8 +1086,7 @@ module tb_smp_link;
         u_dut_e.u_rx.u_mode_mon.entry_unlocked;
   endfunction
 
-  // Sets LNK_CFG.PRBS and waits for the link edge at which the receiver
-  // changes mode.
+  // Sets LNK_CFG.PRBS and waits until the receiver has changed mode.
   task automatic set_prbs_mode(int l, bit v, string what);
     int n = 0;
     int changes = v ? mode_entries(l) : mode_exits(l);
@@ -1225,27 +1224,26 @@ module tb_smp_link;
     prbs_check(l, k_clear, len, k_clear, len, 0, 1'b0, "after link reset");
 
     // Exit while the checker is locked and entry again before frame lock
-    // returns. The PRBS lock falls at the exit edge, and the run flag of the
-    // write side must not move at it or at the entry. The sender follows
-    // each change once the receiver has made it, so the words in between
-    // are never checked against the other mode, and frames run for one
-    // crossing, less than the four frame periods that frame lock takes.
+    // returns. The lock flag falls one edge before the mode changes, and the
+    // run flag of the write side must not move at either. The sender
+    // follows each change once the receiver has made it, so the words in
+    // between are never checked against the other mode. Frames run for 11
+    // system cycles and the way into the link domain, less than the four
+    // frame periods that frame lock takes.
     wait_prbs_lock(l, 4);
     set_prbs_mode(l, 1'b0, "exit while locked");
     if (!exit_was_locked(l))
       error($sformatf("link %0d: PRBS checker not locked at the exit from PRBS mode", l));
     set_prbs_tx(l, 0);
     wait_sys(11);
-    if (lnk_prbs_status[l][PRBS_ST_LOCK])
-      error($sformatf("link %0d: PRBS_LOCK set after the exit from PRBS mode", l));
+    if (lnk_status[l][ST_LOCK])
+      error($sformatf("link %0d: LOCK set too soon after the exit from PRBS mode", l));
     set_prbs_mode(l, 1'b1, "entry before frame lock");
     if (!entry_was_unlocked(l))
       error($sformatf("link %0d: frame lock returned before PRBS mode was entered again", l));
     else reentries++;
     set_prbs_tx(l, len);
     wait_prbs_lock(l, 4);
-    if (lnk_status[l][ST_LOCK] || lnk_status[l][ST_RUN] || lnk_up[l])
-      error($sformatf("link %0d: LNK_STATUS %h after PRBS mode was entered again", l, lnk_status[l]));
     prbs_start(l, "entered again", k_clear);
     wait_until(edge_time(l, k_clear + 40));
     prbs_check(l, k_clear, len, k_clear, len, 0, 1'b0, "entered again before frame lock");

@@ -406,6 +406,14 @@ it. None of the lines below is data corruption or a hang.
   of both patterns and is counted as errored or not. `PRBS_LOCK` crosses on
   the synchronizer bit of `RUN`, so the two can show each other's old value
   for a few cycles after a mode change.
+- A link reset clears the receiver's lock flag and its mode register at
+  once. One that comes while the checker is locked, in the few link cycles
+  after `LNK_CFG.PRBS` is cleared, can put a pulse on the `LOCK` input of
+  the status synchronizer, and with `AUTO` set a captured pulse asks for an
+  alignment that misses its start and sets `LINK_DOWN`. This was found by
+  reasoning, and no test reaches it. Every other change of the gated `LOCK`
+  and `RUN` inputs moves one register at a time, which the receiver and
+  buffer checkers assert.
 - A pulse request still pending when PRBS mode ends misses its start and the
   link gets `LINK_DOWN`. A link whose clock stops in PRBS mode adds nothing to
   its count, which only `SNAP_PEND` shows. `LINK_CFG.LOCK_LOSS` is shared by
