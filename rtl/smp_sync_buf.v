@@ -291,13 +291,16 @@ module smp_sync_buf #(
   // failure clears the issued pulse, so it is reported once. An issued link
   // whose pointer stays quiet goes down even if it never became alive, so a
   // clock that comes back later cannot bring back the old pointer sequence.
-  // PRBS mode drops the link at once, without a down event.
+  // PRBS mode drops the link at once, without a down event. Up leaves out
+  // the terms of the drop condition that its own terms rule out, so that the
+  // busy and tick inputs reach the port through one gate tree.
   reg sbf_issued_r;
   wire sbf_running = sbf_run_s && !sbf_missed_s && sbf_acked_r;
   wire sbf_down = sbf_in_reset || (sbf_quiet && (sbf_alive_r || sbf_issued_r)) ||
                   (sbf_issued_r && !sbf_busy && !sbf_running);
   wire sbf_drop = sbf_down || cfg_prbs;
-  wire sbf_up_now = sbf_issued_r && sbf_running && sbf_alive_r && !sbf_busy && !sbf_drop;
+  wire sbf_up_now = sbf_issued_r && sbf_running && sbf_alive_r && !sbf_busy && !sbf_in_reset &&
+                    !sbf_quiet && !cfg_prbs;
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
