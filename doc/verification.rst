@@ -2192,21 +2192,22 @@ bound checkers, so every simulation that binds ``smp_sort_chk`` or
    * - ``formal-sort``
      - k-induction, ``smtbmc`` with bitwuzla, depth 14
      - proof, and a cover of a full output list in crossing 1
-     - 202 s in the ``make ci`` of this tree, beside ``make mutants``
+     - 214 s in the ``make ci`` of this tree, beside ``make mutants``
      - ``test-sort-large``, ``test-sort-small``, top-level tests
    * - ``formal-sync-buf``
      - k-induction, ``smtbmc`` with yices, depth 1
      - proofs of a barrel and an endcap link, and covers of the window
        edges to depth 320
-     - 428 s in the ``make ci`` of this tree, beside ``make mutants``. The
+     - 469 s in the ``make ci`` of this tree, beside ``make mutants``. The
        proofs take a few seconds and the covers, which run from reset to
        the first write, the rest
      - ``test-sync-buf``, ``test-link``, top-level tests
 
 In the same run ``formal-l1`` (Readout proof in ``doc/design.rst``) took
-319 s, ``formal-calib`` 136 s, ``formal-link-rx-eqv`` 45 s,
-``formal-out-timing`` 29 s and ``formal-calib-m038`` 27 s, and the whole
-``make formal`` step ended 437 s after the early steps.
+358 s, ``formal-calib`` 139 s, ``formal-link-rx-eqv`` 41 s,
+``formal-out-timing`` 34 s and ``formal-calib-m038`` 33 s, and the whole
+``make formal`` step ended 479 s after the early steps. The run shared the
+machine with the synthesis of the large build.
 
 We checked that the buffer proof is not vacuous by widening its
 assumptions one step at a time: one crossing more at either end of the
@@ -2574,9 +2575,9 @@ Results
 
 Measured by the coverage step of ``make ci`` on a clean clone of this tree,
 from the test step's own run, with every test on its fixed seed and every
-test passing. Files
-without a row have no points (``smp_top`` and ``smp_link`` only connect
-instances).
+test passing. Files without a row have no points (``smp_top`` and
+``smp_link`` only connect instances, and ``smp_secded_enc`` holds only
+continuous assignments).
 
 .. list-table::
    :header-rows: 1
@@ -2612,7 +2613,7 @@ instances).
      - 13 of 13
      - 42 of 42
    * - ``rtl/smp_link_rx.v``
-     - 40 of 40
+     - 41 of 41
      - 28 of 28
    * - ``rtl/smp_mult.v``
      - 9 of 9
@@ -2630,10 +2631,13 @@ instances).
      - 1 of 1
      - 4 of 4
    * - ``rtl/smp_regs.v``
-     - 46 of 46
-     - 54 of 54
+     - 47 of 47
+     - 56 of 56
    * - ``rtl/smp_rst_sync.v``
      - 1 of 1
+     - 2 of 2
+   * - ``rtl/smp_secded_dec.v``
+     - none
      - 2 of 2
    * - ``rtl/smp_sort.v``
      - 4 of 4
@@ -2651,8 +2655,8 @@ instances).
      - 12 of 12
      - 24 of 24
    * - total
-     - 290 of 290 (100%)
-     - 476 of 476 (100%)
+     - 292 of 292 (100%)
+     - 478 of 478 (100%)
 
 
 No point is left. The clearing arm of the second view register of the

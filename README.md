@@ -121,16 +121,17 @@ packages a new machine may lack and fails if an EDA tool is missing.
 Each figure names the target of the requirements and the make target that
 measured it. Release 1.1 (`ID` reads `0x534D0101`) adds SEC-DED on the
 pipeline memory, the PRBS checker and recalibration in operation to release
-1.0. `make synth`, `make synth-small`, the layout of every unit
-(`make pnr-<unit>`, see the known issues for how the queue ran), `make gls`,
-`make sweep`, `make sweep-cal` and `make sweep-cal-large` (with
-`sweep-recal-large`) ran on the commit that sets the release number.
-`make ci` ran on a clean clone of this tree before its README and result
-pages were last refreshed, on an idle machine. The commits after the
-release number change the mutant proofs, one mutant row, testbenches,
-checkers and documents, and `rtl/` only in comments, not `syn/`. On this
-tree the flip-flop count step of `make synth` (`make synth-flops`) ran again
-and gave 80,000; the other release runs were not repeated.
+1.0. `make synth-small`, the layout of every unit (`make pnr-<unit>`, see
+the known issues for how the queue ran), `make gls`, `make sweep`,
+`make sweep-cal` and `make sweep-cal-large` (with `sweep-recal-large`) ran
+on the commit that sets the release number. Two changes reached `rtl/`
+after it: a locked receiver drops its lock one link cycle before it changes
+mode (`smp_link_rx`), and the link's up flag is formed without the down
+logic (`smp_sync_buf`, equal in function). On this tree `make synth`,
+`make pnr-link_endcap`, `make pnr-link_barrel` and `make ci` ran again, the
+last on a clean clone before the README and result pages were last
+refreshed. `make synth-small`, the other units' layouts, `make gls` and the
+sweeps were not run again, and their rows give the release commit's figures.
 `make l1-ecc-sat-both` and `make formal-calib-eqv`, which are outside CI and
 outside the release runs, were not run on release 1.1. Rows that give a
 figure of release 1.0 say so.
@@ -157,14 +158,14 @@ figure of release 1.0 say so.
 | PRBS errored-word counts against the words the sender made | equal on every link in PRBS mode while locked (24 of 24 on each small-build link, 12 of 12 large), every unlocked word counted on a lock loss, time base equal to eight words per crossing run, other links used in every crossing with their counts kept | every single line error counted once | `make test` (`test-top-prbs`, `test-top-prbs-large`) |
 | Recalibration of one link in operation | `DONE` at the running `TRIG_AGE` on both builds, and after a one-word PHY move each way `TARGET_OUTSIDE` with the previous `LNK_CFG` restored and the link back in the trigger; no other link missing from the used-link map in any poll, every TX frame and level-1 record against the model | other links undisturbed | `make test` (`test-top-recal`, `test-top-recal-large`, `test-top-recal-down`) |
 | Recalibration of each of the 104 links in turn in operation, large build | all 104 `DONE`, longest run 279 crossings (bound 2,603), no other link missing from the used-link map in any poll, 32,747 crossings and 35,962 TX frames checked, 10,651 events with 19,942 records compared (788 L1As refused while the derandomizer was full) | within the bound, other links undisturbed | `make sweep-cal-large` (`sweep-recal-large`) |
-| Line and branch coverage of `rtl/` | 100% of lines (291 of 291), 100% of branches (478 of 478), seven exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make ci` (coverage step) |
+| Line and branch coverage of `rtl/` | 100% of lines (292 of 292), 100% of branches (478 of 478), seven exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make ci` (coverage step) |
 | Large build, ASAP7 synthesis | 751,124 cells, 111,436 um2 (two fakeram7_256x256 and two fakeram7_64x256; release 1.0 720,060 cells, 107,727 um2) | least area | `make synth` |
 | Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) in the group of the crossing limits, on the pulse path (0.30 ns max delay; the slot path, 1.77 ns, is in the same group and was not read alone), +717 ps (+1,265 ps) in `clk_sys`, at least +1,376 ps in the link domains; no unconstrained endpoint (release 1.0: +154, +690 and +2,070 ps) | no negative slack at 440 and 320 MHz | `make synth` |
 | Small build, ASAP7 synthesis | 188,356 cells, 30,270 um2 (one fakeram7_256x256 and one fakeram7_64x256; release 1.0 178,912 cells, 29,071 um2) | least area | `make synth-small` |
 | Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 11 of 11 units, worst WC setup +11 ps (`l1`), worst hold +8 ps (`regs`, BC) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
 | Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (188,356 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
-| CI run (`bash .ci/run`) | on a clean clone of this tree before its README and result pages were last refreshed, with an empty HOME and an empty compiler cache, on 8 otherwise idle cores: lint 74 s and elab 72 s beside the test step, which built and ran all 72 tests with coverage in 680 s (all passed); coverage 100% of lines (291) and branches (478), every required cover point hit; formal 13 of 13 proofs in 437 s; mutants 47 killed, 7 proved, 2 waived, 873 s; all steps 1,553 s (25 min 53 s) | ten minutes for lint, test and elab, half an hour in all | `make ci` |
+| CI run (`bash .ci/run`) | on a clean clone of this tree before its README and result pages were last refreshed, with an empty HOME and an empty compiler cache, on 8 cores shared with the synthesis of the large build: lint 96 s and elab 82 s beside the test step, which built and ran all 72 tests with coverage in 778 s (all passed); coverage 100% of lines (292) and branches (478), every required cover point hit; formal 13 of 13 proofs in 479 s; mutants 48 killed, 7 proved, 2 waived (57 rows), 923 s; all steps 1,701 s (28 min 21 s). An earlier tree, before the receiver waited for its lock to drop and before mutant row M059, took 680 s for lint, test and elab and 1,553 s in all on 8 idle cores | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 ## Layout and area per unit
 
@@ -181,19 +182,24 @@ largest at 34,706), so none is split further. The reset synchronizer of
 Paths between units are timed by `make synth` before placement only, and
 after layout by the port budgets in `doc/design.rst`.
 
-Layout of each unit (`make pnr-<unit>` on release 1.1, slack in ps as worst
-and total negative, after detailed routing with parasitics extracted by
-OpenRCX, table by `scripts/pnr_table.py` as `make pnr` writes it). Every unit
-is routed with no DRC violation and no negative slack at either corner. The
-register file meets WC setup by 78 ps where the tree before it missed by
-3.4 ps, since `cfg_admit` now leaves from registers.
+Layout of each unit (`make pnr-<unit>`, slack in ps as worst and total
+negative, after detailed routing with parasitics extracted by OpenRCX, table
+by `scripts/pnr_table.py` as `make pnr` writes it). The two link units were
+laid out on this tree and the others on release 1.1. Every unit is routed
+with no DRC violation and no negative slack at either corner. The register
+file meets WC setup by 78 ps where the tree before it missed by 3.4 ps,
+since `cfg_admit` now leaves from registers. The link units first missed WC
+setup by 17 ps (barrel) and 5 ps (endcap) on the `lnk_up` output once the
+receiver's mode waited for its lock to drop. The path ran from
+`tim_align_pend` through the down logic, and with the up flag formed
+without it both meet by 29 ps as in release 1.1, for 18 and 11 more cells.
 
 | Unit | Cells | Area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
 | sort | 34,557 | 4,959 | 41% | +266 / 0 | +42 / 0 | +340 / 0 | +19 / 0 | 0 | 0 |
 | overlap | 20,294 | 2,641 | 41% | +41 / 0 | +47 / 0 | +173 / 0 | +28 / 0 | 0 | 0 |
-| link_endcap | 5,461 | 755 | 52% | +29 / 0 | +35 / 0 | +53 / 0 | +18 / 0 | 0 | 0 |
-| link_barrel | 3,983 | 545 | 52% | +29 / 0 | +31 / 0 | +53 / 0 | +18 / 0 | 0 | 0 |
+| link_endcap | 5,479 | 758 | 52% | +29 / 0 | +33 / 0 | +53 / 0 | +18 / 0 | 0 | 0 |
+| link_barrel | 3,994 | 546 | 52% | +29 / 0 | +34 / 0 | +53 / 0 | +19 / 0 | 0 | 0 |
 | regs | 11,981 | 1,284 | 30% | +78 / 0 | +44 / 0 | +253 / 0 | +8 / 0 | 0 | 0 |
 | calib | 5,618 | 583 | 47% | +49 / 0 | +37 / 0 | +132 / 0 | +21 / 0 | 0 | 0 |
 | l1 | 11,321 | 5,985 | 36% | +11 / 0 | +43 / 0 | +99 / 0 | +13 / 0 | 0 | 0 |
@@ -277,19 +283,21 @@ Proofs (`make formal`):
 mutant listed there runs in every CI run and is reported without failing
 it. None of the lines below is data corruption or a hang.
 
-- CI misses its ten-minute aim for lint, test and elab: 680 s (11 min 20 s)
-  on a clean clone of this tree with an empty HOME and an empty compiler
-  cache, on 8 otherwise idle cores. Lint and elab ended after 74 s and 72 s
-  beside the test step. The testbenches of the large build (353 s, of which
-  238 s C++ compile), the small build (243 s) and the small build with the
-  synchronizer model (243 s) are built side by side with the unit
-  testbenches, and the longest runs start only after them:
-  `test-top-meta-sweep` 207 s, `test-top-recal-large` 170 s,
-  `test-top-l1-ecc-inj-large` 158 s and `test-top-cfg-meet-large` 144 s.
-  A second run with `TEST_LONGEST` reordered by these run times took 738 s,
-  so the order was kept. The whole run took 1,553 s (25 min 53 s), inside
-  the half hour; under the load of the release runs (load average 13 to 20)
-  it took 2,381 s, with 1,276 s for the test step.
+- CI misses its ten-minute aim for lint, test and elab. On 8 otherwise idle
+  cores, with an empty HOME and an empty compiler cache, the step took 680 s
+  (11 min 20 s) on an earlier tree, before the receiver waited for its lock
+  to drop and before mutant row M059, and 778 s on this tree beside the
+  synthesis of the large build. Lint and elab end after 70 to 100 s beside the test
+  step. The testbenches of the large build (353 s idle, of which 238 s C++
+  compile), the small build and the small build with the synchronizer model
+  (243 s each) are built side by side with the unit testbenches, and the
+  longest runs start only after them: `test-top-meta-sweep` 207 s,
+  `test-top-recal-large` 170 s, `test-top-l1-ecc-inj-large` 158 s and
+  `test-top-cfg-meet-large` 144 s on the idle machine. A second idle run
+  with `TEST_LONGEST` reordered by these run times took 738 s, so the order
+  was kept. The whole run stays inside the half hour (1,553 s idle, 1,701 s
+  beside the synthesis); under the load of the release runs (load average 13
+  to 20) it took 2,381 s, with 1,276 s for the test step.
 - The eqy proof of mutant M038 (`make formal-calib-eqv`) is not in CI. Its
   `abc pdr` run ended in 224 to 627 s in eight runs on the same miter and was
   stopped unfinished after 942 s and 1,715 s in two others. CI proves the same
