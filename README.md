@@ -127,11 +127,13 @@ the known issues for how the queue ran), `make gls`, `make sweep`,
 on the commit that sets the release number. Two changes reached `rtl/`
 after it: a locked receiver drops its lock one link cycle before it changes
 mode (`smp_link_rx`), and the link's up flag is formed without the down
-logic (`smp_sync_buf`, equal in function). On this tree `make synth`,
-`make pnr-link_endcap`, `make pnr-link_barrel` and `make ci` ran again, the
-last on a clean clone before the README and result pages were last
-refreshed. `make synth-small`, the other units' layouts, `make gls` and the
-sweeps were not run again, and their rows give the release commit's figures.
+logic (`smp_sync_buf`, equal in function). On this tree the flip-flop count
+step of `make synth`, `make pnr-link_endcap`, `make pnr-link_barrel` and
+`make ci` ran again, the last on a clean clone before the README and result
+pages were last refreshed. The synthesis, timing and unit steps of
+`make synth`, `make synth-small`, the other units' layouts, `make gls` and
+the sweeps were not run again, and their rows give the release commit's
+figures.
 `make l1-ecc-sat-both` and `make formal-calib-eqv`, which are outside CI and
 outside the release runs, were not run on release 1.1. Rows that give a
 figure of release 1.0 say so.
