@@ -426,7 +426,7 @@ in the small build and 680 to 701 in the large build.
   ``cal_active`` rises, so the admission is not yet held low by the
   calibration. The path is one cycle long. In the large build it is a
   104-way multiplexer of 20 bits, which ``make synth`` times inside the
-  +717 ps worst setup slack of ``clk_sys`` before placement.
+  +661 ps worst setup slack of ``clk_sys`` before placement.
 - ``cfg_admit`` is the register file's admission, which is also low in the
   completing cycle of a ``BCID_OFS`` write. The engine therefore never
   restores a value that software was overwriting at take-up. The link and

@@ -127,13 +127,11 @@ the known issues for how the queue ran), `make gls`, `make sweep`,
 on the commit that sets the release number. Two changes reached `rtl/`
 after it: a locked receiver drops its lock one link cycle before it changes
 mode (`smp_link_rx`), and the link's up flag is formed without the down
-logic (`smp_sync_buf`, equal in function). On this tree the flip-flop count
-step of `make synth`, `make pnr-link_endcap`, `make pnr-link_barrel` and
-`make ci` ran again, the last on a clean clone before the README and result
-pages were last refreshed. The synthesis, timing and unit steps of
-`make synth`, `make synth-small`, the other units' layouts, `make gls` and
-the sweeps were not run again, and their rows give the release commit's
-figures.
+logic (`smp_sync_buf`, equal in function). On this tree `make synth`,
+`make pnr-link_endcap`, `make pnr-link_barrel` and `make ci` ran again, the
+last on a clean clone before the README and result pages were last
+refreshed. `make synth-small`, the other units' layouts, `make gls` and the
+sweeps were not run again, and their rows give the release commit's figures.
 `make l1-ecc-sat-both` and `make formal-calib-eqv`, which are outside CI and
 outside the release runs, were not run on release 1.1. Rows that give a
 figure of release 1.0 say so.
@@ -161,8 +159,8 @@ figure of release 1.0 say so.
 | Recalibration of one link in operation | `DONE` at the running `TRIG_AGE` on both builds, and after a one-word PHY move each way `TARGET_OUTSIDE` with the previous `LNK_CFG` restored and the link back in the trigger; no other link missing from the used-link map in any poll, every TX frame and level-1 record against the model | other links undisturbed | `make test` (`test-top-recal`, `test-top-recal-large`, `test-top-recal-down`) |
 | Recalibration of each of the 104 links in turn in operation, large build | all 104 `DONE`, longest run 279 crossings (bound 2,603), no other link missing from the used-link map in any poll, 32,747 crossings and 35,962 TX frames checked, 10,651 events with 19,942 records compared (788 L1As refused while the derandomizer was full) | within the bound, other links undisturbed | `make sweep-cal-large` (`sweep-recal-large`) |
 | Line and branch coverage of `rtl/` | 100% of lines (292 of 292), 100% of branches (478 of 478), seven exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make ci` (coverage step) |
-| Large build, ASAP7 synthesis | 751,124 cells, 111,436 um2 (two fakeram7_256x256 and two fakeram7_64x256; release 1.0 720,060 cells, 107,727 um2) | least area | `make synth` |
-| Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) in the group of the crossing limits, on the pulse path (0.30 ns max delay; the slot path, 1.77 ns, is in the same group and was not read alone), +717 ps (+1,265 ps) in `clk_sys`, at least +1,376 ps in the link domains; no unconstrained endpoint (release 1.0: +154, +690 and +2,070 ps) | no negative slack at 440 and 320 MHz | `make synth` |
+| Large build, ASAP7 synthesis | 752,125 cells, 111,458 um2 (two fakeram7_256x256 and two fakeram7_64x256; release 1.1 751,124 cells, 111,436 um2; release 1.0 720,060 cells, 107,727 um2) | least area | `make synth` |
+| Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) in the group of the crossing limits, on the pulse path (0.30 ns max delay; the slot path, 1.77 ns, is in the same group and was not read alone), +661 ps (+1,253 ps) in `clk_sys`, at least +1,382 ps in the link domains; no unconstrained endpoint (release 1.1: +154, +717 and +1,376 ps; release 1.0: +154, +690 and +2,070 ps) | no negative slack at 440 and 320 MHz | `make synth` |
 | Small build, ASAP7 synthesis | 188,356 cells, 30,270 um2 (one fakeram7_256x256 and one fakeram7_64x256; release 1.0 178,912 cells, 29,071 um2) | least area | `make synth-small` |
 | Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 11 of 11 units, worst WC setup +11 ps (`l1`), worst hold +8 ps (`regs`, BC) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
 | Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (188,356 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
@@ -216,13 +214,16 @@ own core and says nothing about the block's area (the cores of `regs` and
 
 Each unit of `smp_top` is synthesized alone at the parameters of a build
 (`syn/unit/config.mk`), and the links are multiplied by their count. The sums
-are larger than the whole-build synthesis (751,124 and 188,356 cells) because
+are larger than the whole-build synthesis (752,125 and 188,356 cells) because
 a unit synthesized alone keeps logic that the whole build removes across unit
 boundaries (constant and unused ports). Areas include the macros of `l1`.
 The large table was measured by the unit step of `make synth`
-(`synth-units-large`) and the small table by that of `make synth-small`
-(`synth-units-small`), both on release 1.1. Against release 1.0 the large
-table grows by 3,731 um2 (3.3%): 1,919 um2 to the links, where the PRBS
+(`synth-units-large`, run as its own target) on this tree and the small table by that of
+`make synth-small` (`synth-units-small`) on release 1.1. On this tree the
+links grow by 7 cells and 2 um2 (endcap) and 12 cells and 1 um2 (barrel)
+against release 1.1, 188 um2 over the 104 links, for the receiver's mode
+change and the up flag. Against release 1.0 the large
+table of release 1.1 grew by 3,731 um2 (3.3%): 1,919 um2 to the links, where the PRBS
 checker adds logic but no flip-flop, 1,101 um2 to `l1` for the codec, the
 copy stage and the parity, 388 um2 to `calib` for the 104-way multiplexer of
 the restore copy, and 324 um2 to `regs`, of which 82 um2 are the 104
@@ -233,18 +234,18 @@ Large build (`make synth`):
 
 | Unit | Instances | Cells each | Area each (um2) | Cells | Area (um2) | Share of area |
 |---|---|---|---|---|---|---|
-| link_endcap | 72 | 5,335 | 736 | 384,120 | 52,976 | 44.7% |
+| link_endcap | 72 | 5,342 | 738 | 384,624 | 53,132 | 44.8% |
 | sort | 1 | 133,679 | 17,991 | 133,679 | 17,991 | 15.2% |
-| link_barrel | 32 | 3,822 | 527 | 122,304 | 16,878 | 14.3% |
+| link_barrel | 32 | 3,834 | 528 | 122,688 | 16,910 | 14.3% |
 | overlap | 1 | 85,672 | 11,288 | 85,672 | 11,288 | 9.5% |
 | l1 | 1 | 13,710 | 10,501 | 13,710 | 10,501 | 8.9% |
-| regs | 1 | 34,133 | 3,855 | 34,133 | 3,855 | 3.3% |
+| regs | 1 | 34,133 | 3,855 | 34,133 | 3,855 | 3.2% |
 | cand_dec | 1 | 9,354 | 1,527 | 9,354 | 1,527 | 1.3% |
 | mult | 1 | 13,022 | 1,480 | 13,022 | 1,480 | 1.2% |
 | calib | 1 | 14,447 | 1,462 | 14,447 | 1,462 | 1.2% |
 | out_fmt | 1 | 1,994 | 299 | 1,994 | 299 | 0.3% |
 | timing | 1 | 1,207 | 173 | 1,207 | 173 | 0.1% |
-| all units | | | | 813,642 | 118,430 | 100% |
+| all units | | | | 814,530 | 118,616 | 100% |
 
 Small build (`make synth-small`):
 
@@ -300,6 +301,13 @@ it. None of the lines below is data corruption or a hang.
   was kept. The whole run stays inside the half hour (1,553 s idle, 1,701 s
   beside the synthesis); under the load of the release runs (load average 13
   to 20) it took 2,381 s, with 1,276 s for the test step.
+- The worst setup slack of `clk_sys` in the large build before placement
+  fell from +717 ps (release 1.1) to +661 ps at the slow corner, and from
+  +1,265 to +1,253 ps at the fast corner (`make synth`). The worst path ends
+  at `fmn_frame_good` of an endcap link monitor, which the two `rtl/` changes
+  of this tree do not touch, so we take it as a different mapping of the
+  same logic. It was not traced further, and the link units' layouts meet
+  WC setup by 29 ps as in release 1.1.
 - The eqy proof of mutant M038 (`make formal-calib-eqv`) is not in CI. Its
   `abc pdr` run ended in 224 to 627 s in eight runs on the same miter and was
   stopped unfinished after 942 s and 1,715 s in two others. CI proves the same
