@@ -46,8 +46,9 @@ Units
    * - Overlap removal
      - ``smp_overlap``
      - sys
-     - region-pair table per boundary with byte-masked entry writes, pair
-       matching in cycle 0, veto
+     - region-pair tables (overlap and isolation per boundary, isolation
+       per link type) with byte-masked entry writes, pair matching in cycle
+       0, veto and isolation marks
    * - Candidate decoder
      - ``smp_cand_dec``
      - sys
@@ -103,8 +104,8 @@ Trigger path schedule
    * - Cycle
      - Step
    * - 0
-     - read pointer selects the slot, CRC and BCID checks, overlap matching
-       and pT compare for every boundary
+     - read pointer selects the slot, CRC and BCID checks, overlap and
+       isolation matching and pT compares for every boundary and link
    * - 1
      - ``frame_good`` and pair hits registered, slice 0 records formed
    * - 2 to 5
@@ -123,6 +124,29 @@ Trigger path schedule
 
 The small build has a 12-level slice network, so its first output word
 leaves in cycle 17.
+
+Isolation marks
+~~~~~~~~~~~~~~~
+
+The isolation lookup sits in ``smp_overlap`` beside the overlap matching and
+works on the same slot reads in cycle 0. Each boundary block compares the
+RoIs of both links with its ``ISO_PAIRS`` isolation entries as it does with
+its overlap entries, and a block per link compares its candidates with the
+``ISO_SELF`` entries of its link type. Whether a candidate can serve as a
+partner (``pt`` not zero and at least ``ISO_PT_MIN``) is one 4-bit compare
+per candidate, shared by every pair it is part of. The marks are registered
+at the end of cycle 0 with the overlap hits. A boundary mark is then gated by
+the partner link's admission and ``frame_good`` exactly like the veto, while
+a same-link mark needs no gate because its partner sits on the candidate's
+own link. The decoder puts the mark into bit 12 of the candidate record, below
+the key, so the networks carry it as data and the order does not change.
+
+All three tables share the entry format, the byte-lane registers and the
+read-back copy of ``PADDR`` of the overlap table. The register file decodes
+region ``0x5000`` into one more select and the unit tells the boundary and
+same-link tables apart by ``PADDR[11]``. The large build adds 5,984 table
+flops for the boundary entries, 68 for the same-link entries, and one
+registered mark per hit bit and candidate (1,136 and 352).
 
 Sorter proof
 ~~~~~~~~~~~~
@@ -518,10 +542,11 @@ readout rebuilds each TX word from them with a multiplexer.
 
 Each 256-bit column that holds data carries at most 247 data bits and the
 nine check bits of an extended Hamming code in bits 247 to 255, so no macro
-grows. In the large build word 0 has 457 data bits, and the bits from 247 up
+grows. In the large build word 0 has 473 data bits, and the bits from 247 up
 continue in column 1. The unit chooses the word width and the pairs in word 0
-against 247 bits per column rather than 256, which gives the same layout as
-before in both builds.
+against 247 bits per column rather than 256. The used-link map goes into
+word 0 when word 1 cannot take it beside the other pairs, which is the case
+in the small build since the isolation bit made a pair 48 bits wide.
 
 .. list-table::
    :header-rows: 1
@@ -530,12 +555,12 @@ before in both builds.
      - Small build (256 bits)
      - Large build (512 bits)
    * - 0
-     - candidates 0 to 7, multiplicities and frame BCID (241 data bits, one
-       codeword)
-     - candidates 0 to 15, multiplicities and frame BCID (457 data bits, two
+     - candidates 0 to 5, multiplicities, frame BCID and used-link map (225
+       data bits, one codeword)
+     - candidates 0 to 15, multiplicities and frame BCID (473 data bits, two
        codewords)
    * - 1
-     - candidates 8 to 15, used-link map (208 data bits, one codeword)
+     - candidates 6 to 15 (240 data bits, one codeword)
      - used-link map (104 data bits, one codeword, column 1 written zero)
 
 The TTC pulses reach the unit one cycle after the port sample, and the unit

@@ -649,3 +649,53 @@ of ``doc/verification.rst``.
      - ``test-link`` (PRBS mode entered while frame-locked, left while
        locked and entered again before frame lock), ``test-top-prbs``,
        ``test-top-prbs-large``
+
+Later work, second round
+------------------------
+
+A reviewer who saw only the requirements, the plan and the released
+specification and design notes worked cases through the plan of the
+isolation flags and of the candidate exchange with neighbouring ASICs. The
+rows below are the findings that concern the isolation flags inside one
+chip. The findings on the exchange across the chip boundary belong to that
+feature and are not yet built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-21
+     - A muon at one sector's edge and a different muon in the adjacent
+       region of the neighbouring sector are both flagged isolated, where
+       the lookup is meant to flag both as not isolated. Inside one chip
+       this needs the isolation lookup on every boundary, not only within a
+       sector (the part across the chip boundary comes with the exchange).
+     - high
+     - The isolation table has ``ISO_PAIRS`` entries on every boundary of
+       the boundary list, beside the same-link table of each link type. A
+       pair marks both of its candidates, each when the other is valid with
+       ``pt`` at least ``ISO_PT_MIN``, and the partner's admission and
+       ``frame_good`` qualify the mark as they qualify the veto.
+     - ``test-top-iso``, ``test-top-iso-large`` (a near, different muon
+       across a boundary of every kind, both flagged, every TX0 frame against
+       the model), ``test-overlap``
+   * - DR-23
+     - Moving the BCID to record word 1 in the small build to make room for
+       the wider candidates splits readout beat 8 (BCID and multiplicities)
+       across two record words, which the readout reads once from one word.
+       The beat carries a wrong BCID or the readout bound breaks.
+     - medium
+     - The small build's word 0 holds candidate pairs 0 to 2, the
+       multiplicities, the BCID and the used-link map (225 bits), and word 1
+       holds pairs 3 to 7 (240 bits). Every beat still comes from one word,
+       and the used-link map goes into word 0 only when word 1 cannot take
+       it. The large build keeps its layout with 473 data bits in word 0.
+     - ``test-l1`` (both builds, every column bit of every codeword),
+       ``test-top-l1``, ``test-top-l1-large``, ``test-top-l1-rate``,
+       ``test-top-l1-ecc-inj``, ``test-top-l1-ecc-inj-large``,
+       ``formal-l1`` (order, loss, busy and the readout bound)

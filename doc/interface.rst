@@ -47,6 +47,14 @@ Builds and parameters
      - 176
      - 40
      - overlap boundaries
+   * - ``ISO_PAIRS``
+     - 2
+     - 2
+     - region-pair entries per boundary in the isolation table
+   * - ``ISO_SELF``
+     - 2
+     - 2
+     - region-pair entries per link type in the same-link isolation table
    * - ``TX_START``
      - 22
      - 17
@@ -954,6 +962,32 @@ Overlap removal
    neither sorted nor counted. A table write is used from the first cycle 0
    at or after its completing cycle.
 
+Isolation
+   A candidate is *not isolated* when an enabled isolation entry pairs it
+   with another candidate that is valid and has ``pt >= ISO_PT_MIN``. Such a
+   candidate has its ``NOT_ISO`` flag set in TX0 and in the level-1 record.
+   Pairs are evaluated independently, so a vetoed partner still counts. The
+   flag of a vetoed candidate is never sent. ``NOT_ISO`` is not part of the
+   key, so the selection and the multiplicities do not depend on it.
+   ``ISO_PT_MIN`` 0 counts every valid partner, the same as 1, because a
+   valid candidate has a ``pt`` above zero.
+
+   Two tables give the pairs. The boundary table has ``ISO_PAIRS`` entries
+   ``(ROI_A, ROI_B, EN)`` for every boundary ``b`` of the boundary list. An
+   enabled entry pairs every candidate of link A with ``roi == ROI_A`` with
+   every candidate of link B with ``roi == ROI_B``. The same-link table has
+   ``ISO_SELF`` entries ``(ROI_1, ROI_2, EN)`` for the barrel links and as
+   many for the endcap links. An enabled entry pairs two different candidate
+   slots of one link of its type when one has ``roi == ROI_1`` and the other
+   ``roi == ROI_2``. With ``ROI_1 == ROI_2`` it pairs two candidates that
+   both have that ``roi``.
+
+   Software leaves the pairs of the overlap table out of the isolation
+   tables. Otherwise the duplicate that the overlap removal takes away marks
+   its survivor as not isolated. The block does not check this. A table
+   write or an ``ISO_PT_MIN`` write is used from the first cycle 0 at or
+   after its completing cycle.
+
 Boundary list
    With ``HB = NUM_BARREL/2`` and ``HE = NUM_ENDCAP/2`` sectors per side,
    barrel link ``l`` is sector ``l mod HB`` of side ``l / HB``, and endcap link
@@ -978,8 +1012,9 @@ Multiplicity
    with ``pt >= k``, saturated at 7.
 
 Cycles
-   Cycle 0: slots read, CRC and BCID checks, overlap matching. Cycle 1:
-   ``frame_good`` and pair hits registered, slice 0 keys formed. Cycles 2 to
+   Cycle 0: slots read, CRC and BCID checks, overlap and isolation
+   matching. Cycle 1: ``frame_good`` and pair hits registered, slice 0 keys
+   formed. Cycles 2 to
    5: slices 0 to 3 enter the selection network. The first output word leaves
    in cycle ``TX_START``. A new crossing is accepted every 11 cycles.
 
@@ -1007,8 +1042,8 @@ when ``TRIG_AGE``, ``ORBIT_LEN`` or a ``BCID_OFS`` is written in traffic. The
 level-1 record of the crossing carries the same BCID.
 
 A sorted-candidate field has 32 bits: ``roi`` in 7:0, ``pt`` in 11:8,
-``flags`` in 15:12, the candidate index in 24:16 and zero in 31:25. An empty
-position is all zero.
+``flags`` in 15:12, the candidate index in 24:16, ``NOT_ISO`` in 25 and zero
+in 31:26. An empty position is all zero.
 
 .. list-table:: TX0
    :header-rows: 1
@@ -1100,7 +1135,8 @@ Global registers
      - ``BUILD``
      - RO
      - build
-     - ``NUM_BARREL`` 7:0, ``NUM_ENDCAP`` 15:8, ``OVL_PAIRS`` 23:16
+     - ``NUM_BARREL`` 7:0, ``NUM_ENDCAP`` 15:8, ``OVL_PAIRS`` 23:16,
+       ``ISO_PAIRS`` 27:24, ``ISO_SELF`` 31:28
    * - ``0x0008``
      - ``BUILD2``
      - RO
@@ -1183,6 +1219,12 @@ Global registers
      - RO
      - 0
      - bits 47:32 of the same value in 15:0
+   * - ``0x0068``
+     - ``ISO_PT_MIN``
+     - RW
+     - 0
+     - 3:0, lowest ``pt`` of a partner that makes a candidate not isolated
+       (see Trigger path)
 
 Per-link registers
 ~~~~~~~~~~~~~~~~~~
@@ -1263,6 +1305,16 @@ Overlap table
 
 Entry ``e`` of boundary ``b`` is at ``0x4000 + 4 * (b * OVL_PAIRS + e)``,
 RW, reset 0: ``ROI_A`` 7:0, ``ROI_B`` 15:8, ``EN`` 16.
+
+Isolation tables
+~~~~~~~~~~~~~~~~
+
+Entry ``e`` of boundary ``b`` of the boundary table is at
+``0x5000 + 4 * (b * ISO_PAIRS + e)``, RW, reset 0: ``ROI_A`` 7:0,
+``ROI_B`` 15:8, ``EN`` 16. Entry ``e`` of the same-link table of link type
+``t`` (0 barrel, 1 endcap) is at ``0x5800 + 4 * (t * ISO_SELF + e)``, RW,
+reset 0: ``ROI_1`` 7:0, ``ROI_2`` 15:8, ``EN`` 16. Both tables are read back
+as written.
 
 Calibration registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1458,6 +1510,11 @@ Requests that meet
    * - Overlap table write and its use in cycle 0
      - The write is used from the first cycle 0 at or after its completing
        cycle.
+   * - Isolation table or ``ISO_PT_MIN`` write and its use in cycle 0
+     - The write is used from the first cycle 0 at or after its completing
+       cycle. A write completing in cycle 0 is used by that crossing, and one
+       completing in cycles 1 to 10 by the next. The marks of a crossing come
+       from one set of values, those held in its cycle 0.
    * - APB write of ``LNK_CFG`` and a calibration engine write of the same
        link in the same cycle
      - The cycle is the completing cycle of the APB write. The APB write
@@ -1960,12 +2017,12 @@ column 1 in bits 511:256.
      - 7
      - bits of a candidate index
    * - ``REC_W``
-     - 25
-     - 23
-     - bits of a candidate record, ``16 + IDX_W``
+     - 26
+     - 24
+     - bits of a candidate record, ``17 + IDX_W``
    * - ``PAIRS0``
      - 8
-     - 4
+     - 3
      - candidate pairs in word 0
 
 The data bits of a record word are packed from bit 0 up as follows.
@@ -1979,24 +2036,25 @@ The data bits of a record word are packed from bit 0 up as follows.
      - Data bits (small)
    * - 0
      - candidate pairs 0 to ``PAIRS0 - 1``, the multiplicities (45 bits, laid
-       out as TX1 word 0 bits 44:0), the frame BCID (12 bits)
-     - 457
-     - 241
+       out as TX1 word 0 bits 44:0), the frame BCID (12 bits), in the small
+       build the used-link map (``NL`` bits, link ``l`` at bit ``l`` of the
+       map)
+     - 473
+     - 225
    * - 1
-     - candidate pairs ``PAIRS0`` to 7, the used-link map (``NL`` bits, link
-       ``l`` at bit ``l`` of the map)
+     - candidate pairs ``PAIRS0`` to 7, in the large build the used-link map
      - 104
-     - 208
+     - 240
 
 Pair ``p`` holds sorted candidate ``2p`` in its low ``REC_W`` bits and
 sorted candidate ``2p + 1`` above it. A candidate record is ``roi`` in bits
-7:0, ``flags`` in 11:8, the inverted candidate index in
-``12 + IDX_W - 1 : 12`` and ``pt`` in the top four bits. An empty position is
+7:0, ``flags`` in 11:8, ``NOT_ISO`` in 12, the inverted candidate index in
+``13 + IDX_W - 1 : 13`` and ``pt`` in the top four bits. An empty position is
 all zero.
 
 Data bits 0 to 246 of a word are placed in column 0 bits 0 to 246, and data
 bits 247 and up in column 1 from bit 0 up. Only word 0 of the large build
-has such bits (210 of them). Column bits 0 to 246 beyond the data of the word
+has such bits (226 of them). Column bits 0 to 246 beyond the data of the word
 are written zero. Column bits 247 to 255 hold the check bits of the code.
 
 Window
@@ -2146,8 +2204,8 @@ cycles large.
 
 An unwritten record is sent as ``RB`` zero beats. A beat of a written record
 is taken from the record word that holds its data: in the small build beats
-0 to 3 and 8 from word 0 and beats 4 to 7 and 9 from word 1, in the large
-build beats 0 to 8 from word 0 and beats 9 and 10 from word 1.
+0 to 2, 8 and 9 from word 0 and beats 3 to 7 from word 1, in the large build
+beats 0 to 8 from word 0 and beats 9 and 10 from word 1.
 
 Error protection
 ~~~~~~~~~~~~~~~~
@@ -2206,7 +2264,7 @@ gives the 256 bits of the column even parity. Column 1 of word 1 in the large
 build is written zero and has no parity.
 
 The readout checks the parity of each record word of a written record once
-per event, at the first beat of that word (beat 0 for word 0, and beat 4
+per event, at the first beat of that word (beat 0 for word 0, and beat 3
 small or beat 9 large for word 1). Every column that holds data is checked,
 and a column with odd parity is one parity error. The check is made on the
 memory read, so a beat held by ``ro_tready`` is not checked again. The beat
