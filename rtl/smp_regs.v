@@ -3,6 +3,8 @@ module smp_regs #(
     parameter integer NUM_BARREL = 8,
     parameter integer NUM_ENDCAP = 16,
     parameter integer OVL_PAIRS = 2,
+    parameter integer ISO_PAIRS = 2,
+    parameter integer ISO_SELF = 2,
     parameter integer NBOUND = NUM_BARREL + 2 * NUM_ENDCAP
 ) (
     input clk_sys,
@@ -37,6 +39,7 @@ module smp_regs #(
     output [3*(NUM_BARREL+NUM_ENDCAP)-1:0] cfg_wr_delay,
     output [3*(NUM_BARREL+NUM_ENDCAP)-1:0] cfg_rd_offset,
     output [12*(NUM_BARREL+NUM_ENDCAP)-1:0] cfg_bcid_ofs,
+    output [3:0] cfg_iso_pt_min,
 
     // Commands
     output [NUM_BARREL+NUM_ENDCAP-1:0] reg_align_req,
@@ -58,12 +61,14 @@ module smp_regs #(
     input [16*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_count,
     input [14*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_bcid,
 
-    // Overlap table bus
+    // Overlap and isolation table bus
     output rbus_ovl_wr,
+    output rbus_iso_wr,
     output [9:0] rbus_ovl_addr,
     output [16:0] rbus_ovl_wdata,
     output [2:0] rbus_ovl_wstrb,
     input [16:0] rbus_ovl_rdata,
+    input [16:0] rbus_iso_rdata,
 
     // Unit register bus, shared address, data and byte mask
     output [9:0] rbus_addr,
@@ -100,20 +105,29 @@ module smp_regs #(
   localparam integer COUNT_W = 16;
   localparam integer BCID_W = 14;
   localparam integer OVL_ENTRIES = NBOUND * OVL_PAIRS;
+  localparam integer ISO_ENTRIES = NBOUND * ISO_PAIRS;
+  localparam integer SELF_ENTRIES = 2 * ISO_SELF;  // barrel entries, then endcap
   localparam [3:0] MAX_PHASE_ADJ = SMP_PHASE_LAST[3:0];
   localparam [7:0] LINK_LIMIT = SMP_NL[7:0];
   localparam [10:0] OVL_LIMIT = OVL_ENTRIES[10:0];
+  localparam [10:0] ISO_LIMIT = ISO_ENTRIES[10:0];
+  localparam [15:0] SELF_OFFSET = SMP_ISO_SELF_BASE - SMP_ISO_BASE;
+  localparam [10:0] SELF_FIRST = {1'b0, SELF_OFFSET[11:2]};  // word address in the region
+  localparam [10:0] SELF_LIMIT = SELF_FIRST + SELF_ENTRIES[10:0];
 
   // BUILD and BUILD2 fields
   localparam integer BUILD_NB_LSB = 0;
   localparam integer BUILD_NE_LSB = 8;
   localparam integer BUILD_PAIRS_LSB = 16;
+  localparam integer BUILD_ISO_PAIRS_LSB = 24;
+  localparam integer BUILD_ISO_SELF_LSB = 28;
   localparam integer BUILD2_NBOUND_LSB = 0;
   localparam integer BUILD2_TX_START_LSB = 16;
 
   // Address regions, from the upper address bits
   localparam [3:0] REGION_LINK = SMP_LINK_BASE[15:12];
   localparam [3:0] REGION_OVL = SMP_OVL_BASE[15:12];
+  localparam [3:0] REGION_ISO = SMP_ISO_BASE[15:12];
   localparam [3:0] REGION_CAL = SMP_CAL_BASE[15:12];
   localparam [3:0] REGION_L1 = SMP_L1_BASE[15:12];
 
@@ -139,6 +153,7 @@ module smp_regs #(
   localparam [4:0] A_IRQ_STATUS = SMP_REG_IRQ_STATUS[6:2];
   localparam [4:0] A_PRBS_TIME_LO = SMP_REG_PRBS_TIME_LO[6:2];
   localparam [4:0] A_PRBS_TIME_HI = SMP_REG_PRBS_TIME_HI[6:2];
+  localparam [4:0] A_ISO_PT_MIN = SMP_REG_ISO_PT_MIN[6:2];
   localparam [2:0] A_LINK_UP = SMP_REG_LINK_UP[6:4];  // four words each
   localparam [2:0] A_LINK_FLAGGED = SMP_REG_LINK_FLAGGED[6:4];
   localparam [2:0] A_LNK_CFG = SMP_LNK_CFG[4:2];
@@ -165,6 +180,7 @@ module smp_regs #(
   reg sel_glb_r;
   reg sel_lnk_r;
   reg sel_ovl_r;
+  reg sel_iso_r;
   reg sel_cal_r;
   reg sel_l1_r;
   reg [31:0] apb_prdata_r;
@@ -172,6 +188,8 @@ module smp_regs #(
   wire addr_glb = apb_paddr[15:7] == 9'd0;
   wire addr_lnk = apb_paddr[15:12] == REGION_LINK && {1'b0, apb_paddr[11:5]} < LINK_LIMIT;
   wire addr_ovl = apb_paddr[15:12] == REGION_OVL && {1'b0, apb_paddr[11:2]} < OVL_LIMIT;
+  wire addr_iso = apb_paddr[15:12] == REGION_ISO && ({1'b0, apb_paddr[11:2]} < ISO_LIMIT ||
+      ({1'b0, apb_paddr[11:2]} >= SELF_FIRST && {1'b0, apb_paddr[11:2]} < SELF_LIMIT));
   wire addr_cal = apb_paddr[15:12] == REGION_CAL;
   wire addr_l1 = apb_paddr[15:12] == REGION_L1;
 
@@ -192,6 +210,7 @@ module smp_regs #(
       sel_glb_r <= 1'b0;
       sel_lnk_r <= 1'b0;
       sel_ovl_r <= 1'b0;
+      sel_iso_r <= 1'b0;
       sel_cal_r <= 1'b0;
       sel_l1_r <= 1'b0;
     end else begin
@@ -205,6 +224,7 @@ module smp_regs #(
         sel_glb_r   <= addr_glb;
         sel_lnk_r   <= addr_lnk;
         sel_ovl_r   <= addr_ovl;
+        sel_iso_r   <= addr_iso;
         sel_cal_r   <= addr_cal;
         sel_l1_r    <= addr_l1;
       end
@@ -224,6 +244,7 @@ module smp_regs #(
   reg [11:0] bc_load_r;
   reg [11:0] trig_age_r;
   reg [3:0] lock_loss_r;
+  reg [3:0] iso_pt_min_r;
   reg [SMP_IRQ_W-1:0] irq_mask_r;
   reg [47:0] prbs_time_snap_r;  // PRBS_TIME_HI and PRBS_TIME_LO
   reg [1:0] sticky_r;  // BCR_PHASE, BCR_ORBIT
@@ -318,6 +339,8 @@ module smp_regs #(
         glb_word[BUILD_NB_LSB+:8] = NUM_BARREL[7:0];
         glb_word[BUILD_NE_LSB+:8] = NUM_ENDCAP[7:0];
         glb_word[BUILD_PAIRS_LSB+:8] = OVL_PAIRS[7:0];
+        glb_word[BUILD_ISO_PAIRS_LSB+:4] = ISO_PAIRS[3:0];
+        glb_word[BUILD_ISO_SELF_LSB+:4] = ISO_SELF[3:0];
       end
       A_BUILD2: begin
         glb_word[BUILD2_NBOUND_LSB+:10]  = NBOUND[9:0];
@@ -337,6 +360,7 @@ module smp_regs #(
       A_IRQ_STATUS: glb_word[SMP_IRQ_W-1:0] = irq_status;
       A_PRBS_TIME_LO: glb_word = prbs_time_snap_r[31:0];
       A_PRBS_TIME_HI: glb_word[15:0] = prbs_time_snap_r[47:32];
+      A_ISO_PT_MIN: glb_word[SMP_ISO_PT_MIN_LSB+:4] = iso_pt_min_r;
       default: begin
         if (glb_addr[4:2] == A_LINK_UP) glb_word = link_up_all[32*glb_addr[1:0]+:32];
         if (glb_addr[4:2] == A_LINK_FLAGGED) glb_word = link_flagged_all[32*glb_addr[1:0]+:32];
@@ -385,16 +409,19 @@ module smp_regs #(
   end
 
   // READ DATA
-  wire [31:0] ovl_word = {{(32 - SMP_OVL_ENTRY_W) {1'b0}}, rbus_ovl_rdata};
-  reg  [31:0] rdata;
+  // Both region-pair tables share one input of the read multiplexer, so the
+  // link and global words still pass the same number of inputs.
+  wire [SMP_OVL_ENTRY_W-1:0] table_rdata = sel_iso_r ? rbus_iso_rdata : rbus_ovl_rdata;
+  wire [31:0] table_word = {{(32 - SMP_OVL_ENTRY_W) {1'b0}}, table_rdata};
+  reg [31:0] rdata;
   always @(*) begin
     case (1'b1)
       sel_glb_r: rdata = glb_word;
       sel_lnk_r: rdata = lnk_word;
-      sel_ovl_r: rdata = ovl_word;
+      sel_ovl_r, sel_iso_r: rdata = table_word;
       sel_cal_r: rdata = rbus_cal_rdata;
-      sel_l1_r:  rdata = rbus_l1_rdata;
-      default:   rdata = 32'd0;
+      sel_l1_r: rdata = rbus_l1_rdata;
+      default: rdata = 32'd0;
     endcase
   end
 
@@ -405,7 +432,8 @@ module smp_regs #(
 
   // WRITE DECODE
   // Bytes with their strobe low keep the old value, and the refusal rules
-  // look at the merged value. The overlap table merges its entry itself.
+  // look at the merged value. The region-pair tables merge their entries
+  // themselves.
   wire [31:0] glb_merged = (glb_word & ~strb_mask) | (apb_wdata_r & strb_mask);
   wire [31:0] lnk_merged = (lnk_word & ~strb_mask) | (apb_wdata_r & strb_mask);
 
@@ -419,6 +447,7 @@ module smp_regs #(
   wire wr_cmd = glb_wr && glb_addr == A_CMD && apb_strb_r[0];
   wire wr_sticky = glb_wr && glb_addr == A_STICKY && apb_strb_r[0];
   wire wr_irq_mask = glb_wr && glb_addr == A_IRQ_MASK;
+  wire wr_iso_pt_min = glb_wr && glb_addr == A_ISO_PT_MIN;
   wire wr_lnk_cfg = lnk_wr && lnk_reg == A_LNK_CFG;
   wire wr_lnk_cmd = lnk_wr && lnk_reg == A_LNK_CMD && apb_strb_r[0];
   wire wr_lnk_sticky = lnk_wr && lnk_reg == A_LNK_STICKY && apb_strb_r[0];
@@ -469,6 +498,7 @@ module smp_regs #(
       bc_load_r <= 12'd0;
       trig_age_r <= 12'd0;
       lock_loss_r <= SMP_LOCK_LOSS_DEFAULT;
+      iso_pt_min_r <= 4'd0;
       irq_mask_r <= {SMP_IRQ_W{1'b0}};
       sticky_r <= 2'd0;
       irq_r <= 1'b0;
@@ -479,6 +509,7 @@ module smp_regs #(
       if (wr_trig_age && !refuse_below_orbit) trig_age_r <= new_glb12;
       if (wr_link_cfg && !refuse_link_cfg) lock_loss_r <= new_lock_loss;
       if (wr_irq_mask) irq_mask_r <= glb_merged[SMP_IRQ_W-1:0];
+      if (wr_iso_pt_min) iso_pt_min_r <= glb_merged[SMP_ISO_PT_MIN_LSB+:4];
       sticky_r <= (sticky_r & ~sticky_clr) | sticky_set;
       irq_r <= |(irq_status & irq_mask_r);
     end
@@ -541,7 +572,7 @@ module smp_regs #(
       // The link and byte lanes of the write are decoded into a register in
       // the first access cycle, so that cfg_admit leaves this unit two gates
       // after a register. They are unchanged in the completing cycle.
-      reg ofs_sel_r;
+      reg  ofs_sel_r;
       always @(posedge clk_sys or negedge rst_sys_n) begin
         if (!rst_sys_n) ofs_sel_r <= 1'b0;
         else ofs_sel_r <= hit && (apb_strb_r[2] || apb_strb_r[3]);  // BCID_OFS is 27:16
@@ -616,10 +647,11 @@ module smp_regs #(
     end
   end
 
-  // OVERLAP TABLE BUS
+  // OVERLAP AND ISOLATION TABLE BUS
   // Data and byte strobes come straight from the access registers, so the
   // table write path does not pass through the read-back of the entry.
   assign rbus_ovl_wr = apb_wr & sel_ovl_r;
+  assign rbus_iso_wr = apb_wr & sel_iso_r;
   assign rbus_ovl_addr = apb_addr_r;
   assign rbus_ovl_wdata = apb_wdata_r[SMP_OVL_ENTRY_W-1:0];
   assign rbus_ovl_wstrb = apb_strb_r[2:0];
@@ -646,6 +678,7 @@ module smp_regs #(
   assign cfg_xing_trig_age = xing_trig_age_r;
   assign cfg_xing_orbit_len = xing_orbit_len_r;
   assign cfg_lock_loss = lock_loss_r;
+  assign cfg_iso_pt_min = iso_pt_min_r;
   assign cfg_mask = lnk_mask_r;
   assign cfg_auto = lnk_auto_r;
   assign cfg_prbs = lnk_prbs_r;

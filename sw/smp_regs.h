@@ -19,6 +19,7 @@
 #define SMP_REG_LINK_FLAGGED 0x0050u /* four words, as SMP_REG_LINK_UP */
 #define SMP_REG_PRBS_TIME_LO 0x0060u /* PRBS time base at the last PRBS_SNAP, bits 31:0 */
 #define SMP_REG_PRBS_TIME_HI 0x0064u /* bits 47:32 in 15:0 */
+#define SMP_REG_ISO_PT_MIN 0x0068u
 #define SMP_LINK_WORDS 4u
 #define SMP_LINK_WORD(base, l) ((base) + 4u * ((unsigned)(l) / 32u))
 #define SMP_LINK_BIT(l) (1u << ((unsigned)(l) % 32u))
@@ -42,6 +43,10 @@
 #define SMP_BUILD_NUM_ENDCAP_MASK 0x0000FF00u
 #define SMP_BUILD_OVL_PAIRS_SHIFT 16
 #define SMP_BUILD_OVL_PAIRS_MASK 0x00FF0000u
+#define SMP_BUILD_ISO_PAIRS_SHIFT 24
+#define SMP_BUILD_ISO_PAIRS_MASK 0x0F000000u
+#define SMP_BUILD_ISO_SELF_SHIFT 28
+#define SMP_BUILD_ISO_SELF_MASK 0xF0000000u
 
 /* BUILD2 */
 #define SMP_BUILD2_NBOUND_SHIFT 0
@@ -372,5 +377,23 @@
 #define SMP_OVL_EN_SHIFT 16
 #define SMP_OVL_EN_MASK 0x00010000u
 #define SMP_OVL_RESET 0x00000000u
+
+/* ISO_PT_MIN, lowest pt of a partner that marks a candidate not isolated */
+#define SMP_ISO_PT_MIN_SHIFT 0
+#define SMP_ISO_PT_MIN_MASK 0x0000000Fu
+#define SMP_ISO_PT_MIN_RESET 0x00000000u
+
+/* ISOLATION TABLES, entry e of boundary b at SMP_ISO_BASE + 4 * (b * ISO_PAIRS + e),
+   entry e of link type t (0 barrel, 1 endcap) at SMP_ISO_SELF_BASE + 4 * (t * ISO_SELF + e).
+   Entries have the fields of an overlap entry, ROI_1 in ROI_A and ROI_2 in ROI_B. */
+#define SMP_ISO_BASE 0x5000u
+#define SMP_ISO_SELF_BASE 0x5800u
+#define SMP_ISO_ENTRY(b, e, pairs) \
+  (SMP_ISO_BASE + 4u * ((unsigned)(b) * (unsigned)(pairs) + (unsigned)(e)))
+#define SMP_ISO_SELF_ENTRY(t, e, self) \
+  (SMP_ISO_SELF_BASE + 4u * ((unsigned)(t) * (unsigned)(self) + (unsigned)(e)))
+#define SMP_ISO_TYPE_BARREL 0u
+#define SMP_ISO_TYPE_ENDCAP 1u
+#define SMP_ISO_RESET 0x00000000u
 
 #endif

@@ -58,6 +58,7 @@ localparam integer SMP_NUM_OUT = 16;  // sorted candidates sent
 localparam integer SMP_TX_CAND_W = 32;  // field of one sorted candidate in TX0
 localparam integer SMP_TX_IDX_LSB = 16;
 localparam integer SMP_TX_IDX_W = 9;
+localparam integer SMP_TX_NOT_ISO = 25;
 
 // APB
 localparam integer SMP_APB_AW = 16;
@@ -67,3 +68,7 @@ localparam integer SMP_APB_DW = 32;
 localparam integer SMP_OVL_PAIRS = 2;  // entries per boundary
 localparam integer SMP_OVL_ENTRY_W = 17;
 localparam integer SMP_RBUS_AW = 10;
+
+// ISOLATION TABLES, entries of the same format as the overlap table
+localparam integer SMP_ISO_PAIRS = 2;  // entries per boundary
+localparam integer SMP_ISO_SELF = 2;  // same-link entries per link type

@@ -18,6 +18,7 @@ localparam [15:0] SMP_REG_LINK_UP = 16'h0040;  // four words
 localparam [15:0] SMP_REG_LINK_FLAGGED = 16'h0050;  // four words
 localparam [15:0] SMP_REG_PRBS_TIME_LO = 16'h0060;
 localparam [15:0] SMP_REG_PRBS_TIME_HI = 16'h0064;
+localparam [15:0] SMP_REG_ISO_PT_MIN = 16'h0068;
 
 // ID: signature "SM", then the release number, major and minor. Release 1.1
 // reads 32'h534D_0101.
@@ -65,6 +66,12 @@ localparam [15:0] SMP_L1_CMD = 16'h3024;
 
 // OVERLAP TABLE, at SMP_OVL_BASE + 4 * (boundary * OVL_PAIRS + entry)
 localparam [15:0] SMP_OVL_BASE = 16'h4000;
+
+// ISOLATION TABLES, boundary entries at SMP_ISO_BASE + 4 * (boundary *
+// ISO_PAIRS + entry), same-link entries at SMP_ISO_SELF_BASE + 4 * (type *
+// ISO_SELF + entry)
+localparam [15:0] SMP_ISO_BASE = 16'h5000;
+localparam [15:0] SMP_ISO_SELF_BASE = 16'h5800;
 
 // TIM_CFG
 localparam integer SMP_TIM_CFG_PHASE_LSB = 0;
@@ -130,10 +137,12 @@ localparam integer SMP_LNK_COUNT_PRBS_LSB = 0;  // 16 bits, PRBS mode
 // LNK_BCID
 localparam integer SMP_LNK_BCID_OK = 12;
 localparam integer SMP_LNK_BCID_VALID = 16;
-// OVERLAP ENTRY
+// OVERLAP ENTRY, also the isolation entries
 localparam integer SMP_OVL_ROI_A_LSB = 0;
 localparam integer SMP_OVL_ROI_B_LSB = 8;
 localparam integer SMP_OVL_EN = 16;
+// ISO_PT_MIN
+localparam integer SMP_ISO_PT_MIN_LSB = 0;
 // CAL_CFG
 localparam integer SMP_CAL_CFG_MODE = 0;  // 0 minimum latency, 1 target
 localparam integer SMP_CAL_CFG_OBSERVE_LSB = 8;

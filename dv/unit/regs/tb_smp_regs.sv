@@ -9,6 +9,10 @@ module tb_smp_regs #(
   localparam int OVL_PAIRS = 2;
   localparam int NBOUND = NUM_BARREL + 2 * NUM_ENDCAP;
   localparam int OVL_ENTRIES = NBOUND * OVL_PAIRS;
+  localparam int ISO_PAIRS = 2;
+  localparam int ISO_SELF = 2;
+  localparam int ISO_ENTRIES = NBOUND * ISO_PAIRS;
+  localparam int SELF_ENTRIES = 2 * ISO_SELF;
   localparam int TX_START = (NUM_BARREL == 32) ? 22 : 17;
   localparam realtime HALF_PERIOD = 1136.5;  // 440 MHz
   localparam realtime RELEASE_AT = 50;
@@ -35,6 +39,7 @@ module tb_smp_regs #(
   localparam logic [15:0] R_LINK_FLAGGED = 16'h0050;
   localparam logic [15:0] R_PRBS_TIME_LO = 16'h0060;
   localparam logic [15:0] R_PRBS_TIME_HI = 16'h0064;
+  localparam logic [15:0] R_ISO_PT_MIN = 16'h0068;
   localparam logic [15:0] LINK_BASE = 16'h1000;
   localparam logic [15:0] O_CFG = 16'h00;
   localparam logic [15:0] O_CMD = 16'h04;
@@ -43,6 +48,11 @@ module tb_smp_regs #(
   localparam logic [15:0] O_COUNT = 16'h10;
   localparam logic [15:0] O_BCID = 16'h14;
   localparam logic [15:0] OVL_BASE = 16'h4000;
+  localparam logic [15:0] ISO_BASE = 16'h5000;
+  localparam logic [15:0] ISO_SELF_BASE = 16'h5800;
+  localparam logic [31:0] BUILD_VALUE = {
+    4'(ISO_SELF), 4'(ISO_PAIRS), 8'(OVL_PAIRS), 8'(NUM_ENDCAP), 8'(NUM_BARREL)
+  };
   localparam logic [31:0] LNK_CFG_RESET = 32'h0000_0542;
   localparam logic [31:0] LNK_CFG_FIELDS = 32'h0FFF_077F;
 
@@ -52,6 +62,15 @@ module tb_smp_regs #(
 
   function automatic logic [15:0] ovl_addr(int entry);
     return OVL_BASE + 16'(4 * entry);
+  endfunction
+
+  // Boundary entry b * ISO_PAIRS + e, and same-link entry t * ISO_SELF + e
+  function automatic logic [15:0] iso_addr(int entry);
+    return ISO_BASE + 16'(4 * entry);
+  endfunction
+
+  function automatic logic [15:0] self_addr(int entry);
+    return ISO_SELF_BASE + 16'(4 * entry);
   endfunction
 
   // DUT
@@ -85,6 +104,7 @@ module tb_smp_regs #(
   logic [3*NL-1:0] cfg_wr_delay;
   logic [3*NL-1:0] cfg_rd_offset;
   logic [12*NL-1:0] cfg_bcid_ofs;
+  logic [3:0] cfg_iso_pt_min;
   logic [NL-1:0] reg_align_req;
   logic [NL-1:0] reg_snap_req;
   logic [NL-1:0] reg_cnt_clr;
@@ -100,11 +120,13 @@ module tb_smp_regs #(
   logic [16*NL-1:0] lnk_count = '0;
   logic [14*NL-1:0] lnk_bcid = '0;
   logic rbus_ovl_wr;
+  logic rbus_iso_wr;
   logic [9:0] rbus_ovl_addr;
   logic [16:0] rbus_ovl_wdata;
   logic [2:0] rbus_ovl_wstrb;
   wire [16:0] rbus_ovl_wmask = {rbus_ovl_wstrb[2], {8{rbus_ovl_wstrb[1]}}, {8{rbus_ovl_wstrb[0]}}};
   logic [16:0] rbus_ovl_rdata;
+  logic [16:0] rbus_iso_rdata;
   logic [9:0] rbus_addr;
   logic [31:0] rbus_wdata;
   logic [31:0] rbus_wmask;
@@ -121,6 +143,8 @@ module tb_smp_regs #(
       .NUM_BARREL(NUM_BARREL),
       .NUM_ENDCAP(NUM_ENDCAP),
       .OVL_PAIRS (OVL_PAIRS),
+      .ISO_PAIRS (ISO_PAIRS),
+      .ISO_SELF  (ISO_SELF),
       .NBOUND    (NBOUND)
   ) u_dut (
       .clk_sys          (clk_sys),
@@ -151,6 +175,7 @@ module tb_smp_regs #(
       .cfg_wr_delay     (cfg_wr_delay),
       .cfg_rd_offset    (cfg_rd_offset),
       .cfg_bcid_ofs     (cfg_bcid_ofs),
+      .cfg_iso_pt_min   (cfg_iso_pt_min),
       .reg_align_req    (reg_align_req),
       .reg_snap_req     (reg_snap_req),
       .reg_cnt_clr      (reg_cnt_clr),
@@ -168,10 +193,12 @@ module tb_smp_regs #(
       .lnk_count        (lnk_count),
       .lnk_bcid         (lnk_bcid),
       .rbus_ovl_wr      (rbus_ovl_wr),
+      .rbus_iso_wr      (rbus_iso_wr),
       .rbus_ovl_addr    (rbus_ovl_addr),
       .rbus_ovl_wdata   (rbus_ovl_wdata),
       .rbus_ovl_wstrb   (rbus_ovl_wstrb),
       .rbus_ovl_rdata   (rbus_ovl_rdata),
+      .rbus_iso_rdata   (rbus_iso_rdata),
       .rbus_addr        (rbus_addr),
       .rbus_wdata       (rbus_wdata),
       .rbus_wmask       (rbus_wmask),
@@ -227,6 +254,35 @@ module tb_smp_regs #(
     end
   end
 
+  // ISOLATION TABLE STAND-IN
+  // Boundary entries sit at word addresses 0 up and same-link entries at 512
+  // up, in the address of the table bus. Words outside both tables read all
+  // ones here, so the register file must not select them.
+  logic [16:0] iso_mem[ISO_ENTRIES];
+  logic [16:0] self_mem[SELF_ENTRIES];
+
+  function automatic logic [16:0] iso_stand_in(logic [9:0] word);
+    if (!word[9] && int'(word) < ISO_ENTRIES) return iso_mem[int'(word)];
+    if (word[9] && int'(word[8:0]) < SELF_ENTRIES) return self_mem[int'(word[8:0])];
+    return 17'h1FFFF;
+  endfunction
+
+  assign rbus_iso_rdata = iso_stand_in(table_raddr);
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      for (int e = 0; e < ISO_ENTRIES; e++) iso_mem[e] <= '0;
+      for (int e = 0; e < SELF_ENTRIES; e++) self_mem[e] <= '0;
+    end else if (rbus_iso_wr) begin
+      if (!rbus_ovl_addr[9] && int'(rbus_ovl_addr) < ISO_ENTRIES)
+        iso_mem[int'(rbus_ovl_addr)] <= (iso_mem[int'(rbus_ovl_addr)] & ~rbus_ovl_wmask) |
+            (rbus_ovl_wdata & rbus_ovl_wmask);
+      if (rbus_ovl_addr[9] && int'(rbus_ovl_addr[8:0]) < SELF_ENTRIES)
+        self_mem[int'(rbus_ovl_addr[8:0])] <= (self_mem[int'(rbus_ovl_addr[8:0])] &
+            ~rbus_ovl_wmask) | (rbus_ovl_wdata & rbus_ovl_wmask);
+    end
+  end
+
   // FAILURE AND WATCHDOG
   longint cyc = 0;
   int errors = 0;
@@ -252,6 +308,7 @@ module tb_smp_regs #(
   logic [11:0] m_bc_load;
   logic [11:0] m_trig_age;
   logic [3:0] m_lock_loss;
+  logic [3:0] m_iso_pt_min;
   logic [10:0] m_irq_mask;  // IRQ_MASK is SMP_IRQ_W wide
   logic [1:0] m_sticky;
   logic [31:0] m_lnk_cfg[NL];
@@ -260,6 +317,8 @@ module tb_smp_regs #(
   logic [31:0] m_lnk_cfg_port[NL];
   logic [31:0] m_lnk_cfg_next[NL];
   logic [16:0] m_table[OVL_ENTRIES];
+  logic [16:0] m_iso[ISO_ENTRIES];
+  logic [16:0] m_self[SELF_ENTRIES];
   logic [NL-1:0] m_admit;  // registered admit as the port shows it
   // Accepted LNK_CFG writes with a strobe over BCID_OFS, which the register
   // stores at the end of the cycle after the access
@@ -285,6 +344,7 @@ module tb_smp_regs #(
     m_bc_load = 12'd0;
     m_trig_age = 12'd0;
     m_lock_loss = 4'd4;
+    m_iso_pt_min = 4'd0;
     m_irq_mask = 11'd0;
     m_sticky = 2'd0;
     m_irq = 1'b0;
@@ -294,6 +354,8 @@ module tb_smp_regs #(
       m_lnk_cfg_next[l] = LNK_CFG_RESET;
     end
     for (int e = 0; e < OVL_ENTRIES; e++) m_table[e] = '0;
+    for (int e = 0; e < ISO_ENTRIES; e++) m_iso[e] = '0;
+    for (int e = 0; e < SELF_ENTRIES; e++) m_self[e] = '0;
     m_ofs_now = '0;
     m_admit = admit_now();
     m_age_admit = 12'd0;
@@ -336,7 +398,7 @@ module tb_smp_regs #(
     if (word < 16'h0080) begin
       case (word)
         R_ID: return ID_VALUE;
-        R_BUILD: return {8'd0, 8'(OVL_PAIRS), 8'(NUM_ENDCAP), 8'(NUM_BARREL)};
+        R_BUILD: return BUILD_VALUE;
         R_BUILD2: return {11'd0, 5'(TX_START), 6'd0, 10'(NBOUND)};
         R_TIM_CFG: return {28'd0, m_phase_adj};
         R_ORBIT_LEN: return {20'd0, m_orbit_len};
@@ -349,6 +411,7 @@ module tb_smp_regs #(
         R_IRQ_STATUS: return {21'd0, irq_status()};
         R_PRBS_TIME_LO: return m_prbs_snap[31:0];
         R_PRBS_TIME_HI: return {16'd0, m_prbs_snap[47:32]};
+        R_ISO_PT_MIN: return {28'd0, m_iso_pt_min};
         default: ;
       endcase
       if (word >= R_LINK_UP && word < R_LINK_UP + 16'h10) begin
@@ -387,6 +450,14 @@ module tb_smp_regs #(
       entry = (int'(word) - int'(OVL_BASE)) / 4;
       if (entry < OVL_ENTRIES) return {15'd0, m_table[entry]};
     end
+    if (word >= ISO_BASE && word < ISO_SELF_BASE) begin
+      entry = (int'(word) - int'(ISO_BASE)) / 4;
+      if (entry < ISO_ENTRIES) return {15'd0, m_iso[entry]};
+    end
+    if (word >= ISO_SELF_BASE && word < 16'h6000) begin
+      entry = (int'(word) - int'(ISO_SELF_BASE)) / 4;
+      if (entry < SELF_ENTRIES) return {15'd0, m_self[entry]};
+    end
     return '0;
   endfunction
 
@@ -400,6 +471,8 @@ module tb_smp_regs #(
   logic [9:0] x_table_entry;
   logic [16:0] x_table_data;
   logic [16:0] x_table_mask;
+  bit x_iso_wr;
+  bit x_pt_min_wr;
   logic [NL-1:0] x_ofs_write;
   logic [1:0] x_sticky_clear;
   bit x_prbs_clear;
@@ -439,6 +512,10 @@ module tb_smp_regs #(
         end
         R_STICKY: if (strb[0]) x_sticky_clear = data[1:0];
         R_IRQ_MASK: m_irq_mask = merged[10:0];
+        R_ISO_PT_MIN: begin
+          m_iso_pt_min = merged[3:0];
+          x_pt_min_wr  = 1'b1;
+        end
         default: ;
       endcase
     end else if (word >= LINK_BASE && word < 16'h2000) begin
@@ -477,6 +554,22 @@ module tb_smp_regs #(
         x_table_data = data[16:0];
         x_table_mask = {{strb[2]}, {8{strb[1]}}, {8{strb[0]}}};
       end
+    end else if (word >= ISO_BASE && word < 16'h6000) begin
+      // Both tables take the word address of PADDR inside the region.
+      entry = (int'(word) - int'(ISO_BASE)) / 4;
+      if (word < ISO_SELF_BASE && entry < ISO_ENTRIES) begin
+        merged = merge({15'd0, m_iso[entry]}, data, strb);
+        m_iso[entry] = merged[16:0];
+        x_iso_wr = 1'b1;
+      end
+      if (word >= ISO_SELF_BASE && entry - 512 < SELF_ENTRIES) begin
+        merged = merge({15'd0, m_self[entry-512]}, data, strb);
+        m_self[entry-512] = merged[16:0];
+        x_iso_wr = 1'b1;
+      end
+      x_table_entry = 10'(entry);
+      x_table_data  = data[16:0];
+      x_table_mask  = {{strb[2]}, {8{strb[1]}}, {8{strb[0]}}};
     end
   endtask
 
@@ -497,6 +590,10 @@ module tb_smp_regs #(
   int n_refused;
   int n_table_writes;
   int n_table_reads;
+  int n_iso_writes;
+  int n_iso_reads;
+  int n_pt_min_writes;
+  bit m_pt_min_due;  // ISO_PT_MIN write completes in this cycle
   int n_align_pulses;
   int n_sticky_collisions;
 
@@ -531,6 +628,7 @@ module tb_smp_regs #(
       `CHECK("irq in reset", irq, 1'b0)
       model_reset();
       transfer_reset();
+      m_pt_min_due = 1'b0;
       check_config();
       read_expect_prev = '0;
       return;
@@ -542,6 +640,8 @@ module tb_smp_regs #(
     x_cnt_clr = '0;
     x_sticky_clr = '0;
     x_table_wr = 1'b0;
+    x_iso_wr = 1'b0;
+    x_pt_min_wr = 1'b0;
     x_sticky_clear = 2'd0;
     x_ofs_write = '0;
     x_prbs_clear = 1'b0;
@@ -577,6 +677,7 @@ module tb_smp_regs #(
       if (!apb_pwrite) begin
         n_reads++;
         if ((apb_paddr & 16'hF000) == OVL_BASE) n_table_reads++;
+        if ((apb_paddr & 16'hF000) == ISO_BASE) n_iso_reads++;
         `CHECK($sformatf("read data of 0x%04h", apb_paddr), apb_prdata, read_expect_prev)
       end
       m_setup_seen = 1'b0;
@@ -600,7 +701,15 @@ module tb_smp_regs #(
       m_refused = x_err;
       if (x_err) n_refused++;
       if (x_table_wr) n_table_writes++;
+      if (x_iso_wr) n_iso_writes++;
     end
+    // The new ISO_PT_MIN is on its port in the completing cycle, and the old
+    // one still in the cycle the write acts.
+    if (m_pt_min_due) begin
+      `CHECK("cfg_iso_pt_min in the completing cycle", cfg_iso_pt_min, m_iso_pt_min)
+      n_pt_min_writes++;
+    end
+    m_pt_min_due = x_pt_min_wr && !x_err;
     // PRBS commands act on the links whose PRBS port is set in this cycle
     if (x_prbs_clear) begin
       x_prbs_clr = prbs_links();
@@ -613,6 +722,11 @@ module tb_smp_regs #(
     `CHECK("reg_sticky_clr", reg_sticky_clr, x_sticky_clr)
     `CHECK("reg_prbs_clr", reg_prbs_clr, x_prbs_clr)
     `CHECK("rbus_ovl_wr", rbus_ovl_wr, x_table_wr)
+    `CHECK("rbus_iso_wr", rbus_iso_wr, x_iso_wr)
+    if (x_iso_wr)
+      `CHECK("isolation table write", {
+             rbus_ovl_addr, rbus_ovl_wdata & rbus_ovl_wmask, rbus_ovl_wmask}, {
+             x_table_entry, x_table_data & x_table_mask, x_table_mask})
     if (x_table_wr)
       `CHECK("table write", {rbus_ovl_addr, rbus_ovl_wdata & rbus_ovl_wmask, rbus_ovl_wmask},
              {x_table_entry, x_table_data & x_table_mask, x_table_mask})
@@ -642,6 +756,7 @@ module tb_smp_regs #(
     `CHECK("cfg_bc_load", cfg_bc_load, m_bc_load)
     `CHECK("cfg_trig_age", cfg_trig_age, m_trig_age)
     `CHECK("cfg_lock_loss", cfg_lock_loss, m_lock_loss)
+    `CHECK("cfg_iso_pt_min", cfg_iso_pt_min, m_iso_pt_min)
     for (int l = 0; l < NL; l++) begin
       `CHECK($sformatf("configuration of link %0d", l), {
              cfg_bcid_ofs[12*l+:12],
@@ -780,7 +895,7 @@ module tb_smp_regs #(
     // Values from the register tables, with the link inputs at zero
     // ID: signature "SM", release 1.1
     rd_expect(R_ID, {16'h534D, 8'd1, 8'd1});
-    rd_expect(R_BUILD, {8'd0, 8'(OVL_PAIRS), 8'(NUM_ENDCAP), 8'(NUM_BARREL)});
+    rd_expect(R_BUILD, BUILD_VALUE);
     rd_expect(R_BUILD2, {11'd0, 5'(TX_START), 6'd0, 10'(NBOUND)});
     rd_expect(R_TIM_CFG, 32'd0);
     rd_expect(R_ORBIT_LEN, 32'd3564);
@@ -792,6 +907,7 @@ module tb_smp_regs #(
     rd_expect(R_STICKY, 32'd0);
     rd_expect(R_IRQ_MASK, 32'd0);
     rd_expect(R_IRQ_STATUS, 32'd0);
+    rd_expect(R_ISO_PT_MIN, 32'd0);
     for (int w = 0; w < 4; w++) begin
       rd_expect(R_LINK_UP + 16'(4 * w), 32'd0);
       rd_expect(R_LINK_FLAGGED + 16'(4 * w), 32'd0);
@@ -807,6 +923,8 @@ module tb_smp_regs #(
       rd_expect(link_addr(l, O_BCID), 32'd0);
     end
     for (int e = 0; e < OVL_ENTRIES; e++) rd_expect(ovl_addr(e), 32'd0);
+    for (int e = 0; e < ISO_ENTRIES; e++) rd_expect(iso_addr(e), 32'd0);
+    for (int e = 0; e < SELF_ENTRIES; e++) rd_expect(self_addr(e), 32'd0);
     // every other global address
     for (int a = 0; a < 16'h80; a += 4) rd(16'(a), unused_data);
   endtask
@@ -939,11 +1057,14 @@ module tb_smp_regs #(
       link  = $urandom_range(NL - 1);
       entry = $urandom_range(OVL_ENTRIES - 1);
       case ($urandom_range(
-          3
+          6
       ))
         0: wr(R_IRQ_MASK, data, 4'($urandom));
         1: wr(link_addr(link, O_CFG), data & 32'h00FF_FFFF, 4'($urandom));
         2: wr(ovl_addr(entry), data, 4'($urandom));
+        3: wr(iso_addr($urandom_range(ISO_ENTRIES - 1)), data, 4'($urandom));
+        4: wr(self_addr($urandom_range(SELF_ENTRIES - 1)), data, 4'($urandom));
+        5: wr(R_ISO_PT_MIN, data, 4'($urandom));
         default: wr(R_TIM_CFG, data & 32'hFFFF_FFF7, 4'($urandom));
       endcase
     end
@@ -956,6 +1077,68 @@ module tb_smp_regs #(
     end
   endtask
 
+  // ISOLATION REGISTERS
+  // Values named here come from the register tables. The monitor also checks
+  // every access against the model.
+  task automatic sc_isolation();
+    int last_iso;
+    int last_self;
+    last_iso = (NBOUND - 1) * ISO_PAIRS + ISO_PAIRS - 1;
+    last_self = ISO_SELF + ISO_SELF - 1;  // last endcap entry
+    // ISO_PT_MIN holds bits 3:0, and nothing is refused
+    for (int v = 0; v < 16; v++) begin
+      wr(R_ISO_PT_MIN, 32'hFFFF_FFF0 | 32'(v));
+      rd_expect(R_ISO_PT_MIN, 32'(v));
+    end
+    wr(R_ISO_PT_MIN, 32'h0000_0005);
+    wr(R_ISO_PT_MIN, 32'h0000_000A, 4'b1110);
+    rd_expect(R_ISO_PT_MIN, 32'h0000_0005);
+    wr(R_ISO_PT_MIN, 32'hFFFF_FF0C, 4'b0001);
+    rd_expect(R_ISO_PT_MIN, 32'h0000_000C);
+    wr(R_ISO_PT_MIN, 32'h0000_0000, 4'b0000);
+    rd_expect(R_ISO_PT_MIN, 32'h0000_000C);
+    wr(R_ISO_PT_MIN, 32'h0000_0000);
+    rd_expect(R_ISO_PT_MIN, 32'h0000_0000);
+
+    // Entries hold bits 16:0, and the first and last entry of each table sit
+    // where the map puts them.
+    wr(16'h5000, 32'hFFFF_FFFF);
+    rd_expect(16'h5000, 32'h0001_FFFF);
+    wr(16'h5000 + 16'(4 * last_iso), 32'h0001_2345);
+    rd_expect(16'h5000 + 16'(4 * last_iso), 32'h0001_2345);
+    wr(16'h5800, 32'h0000_A55A);
+    rd_expect(16'h5800, 32'h0000_A55A);
+    wr(16'h5800 + 16'(4 * last_self), 32'hFFFE_6789);
+    rd_expect(16'h5800 + 16'(4 * last_self), 32'h0000_6789);
+    rd_expect(16'h5000, 32'h0001_FFFF);
+    // Byte strobes change only the bytes under them.
+    wr(16'h5800 + 16'(4 * last_self), 32'h0001_0000, 4'b0100);
+    rd_expect(16'h5800 + 16'(4 * last_self), 32'h0001_6789);
+    wr(16'h5800 + 16'(4 * last_self), 32'h0000_1200, 4'b1010);
+    rd_expect(16'h5800 + 16'(4 * last_self), 32'h0001_1289);
+    wr(16'h5000, 32'h0000_0000, 4'b1001);
+    rd_expect(16'h5000, 32'h0001_FF00);
+
+    // Every entry of both tables with random data, then random strobes
+    for (int e = 0; e < ISO_ENTRIES; e++) wr(iso_addr(e), $urandom);
+    for (int e = 0; e < SELF_ENTRIES; e++) wr(self_addr(e), $urandom);
+    for (int e = 0; e < ISO_ENTRIES; e++) rd(iso_addr(e), unused_data);
+    for (int e = 0; e < SELF_ENTRIES; e++) rd(self_addr(e), unused_data);
+    for (int m = 0; m < 16; m++) begin
+      for (int e = 0; e < ISO_ENTRIES; e += 1 + m) wr(iso_addr(e), $urandom, 4'(m));
+      for (int e = 0; e < SELF_ENTRIES; e++) wr(self_addr(e), $urandom, 4'(m));
+    end
+    for (int e = 0; e < ISO_ENTRIES; e++) rd(iso_addr(e), unused_data);
+    for (int e = 0; e < SELF_ENTRIES; e++) rd(self_addr(e), unused_data);
+
+    // A reset clears both tables and ISO_PT_MIN.
+    wr(R_ISO_PT_MIN, 32'h0000_0009);
+    reset_block($urandom_range(0, 3));
+    rd_expect(R_ISO_PT_MIN, 32'd0);
+    for (int e = 0; e < ISO_ENTRIES; e++) rd_expect(iso_addr(e), 32'd0);
+    for (int e = 0; e < SELF_ENTRIES; e++) rd_expect(self_addr(e), 32'd0);
+  endtask
+
   task automatic sc_unmapped();
     logic [15:0] addr;
     logic [31:0] data;
@@ -963,15 +1146,21 @@ module tb_smp_regs #(
         16'h000C,
         16'h002C,
         16'h003C,
-        16'h0068,
+        16'h006C,
         16'h007C,
         16'h0080,
         16'h0FFC,
         16'h2000,
         16'h3FFC,
-        16'h5000,
+        16'h6000,
         16'h8000,
         16'hFFFC
+    };
+    logic [15:0] edges[] = '{
+        iso_addr(ISO_ENTRIES),
+        16'h57FC,
+        self_addr(SELF_ENTRIES),
+        16'h5FFC
     };
     foreach (holes[i]) begin
       wr(holes[i], 32'hFFFF_FFFF);
@@ -991,10 +1180,23 @@ module tb_smp_regs #(
       wr(ovl_addr(e), 32'hFFFF_FFFF);
       rd_expect(ovl_addr(e), 32'd0);
     end
+    // Past the end of each isolation table, up to the end of its half
+    for (int e = ISO_ENTRIES; e < 512; e += 23) begin
+      wr(iso_addr(e), 32'hFFFF_FFFF);
+      rd_expect(iso_addr(e), 32'd0);
+    end
+    for (int e = SELF_ENTRIES; e < 512; e += 29) begin
+      wr(self_addr(e), 32'hFFFF_FFFF);
+      rd_expect(self_addr(e), 32'd0);
+    end
+    foreach (edges[i]) begin
+      wr(edges[i], 32'hFFFF_FFFF);
+      rd_expect(edges[i], 32'd0);
+    end
     for (int k = 0; k < 200; k++) begin
       addr = 16'($urandom) & 16'hFFFC;
       if (addr < 16'h0080 || addr >= 16'h1000 && addr < 16'h2000 || addr >= 16'h4000 &&
-          addr < 16'h5000)
+          addr < 16'h6000)
         continue;
       wr(addr, $urandom);
       rd(addr, data);
@@ -1304,11 +1506,15 @@ module tb_smp_regs #(
       hw_phase_in_access = $urandom_range(7) == 0;
       hw_orbit_in_access = $urandom_range(7) == 0;
       case ($urandom_range(
-          9
+          11
       ))
         0, 1, 2: addr = random_link_addr();
         3: addr = ovl_addr($urandom_range(OVL_ENTRIES + 20));
         4: addr = 16'($urandom);
+        5:
+        addr = ($urandom_range(1) != 0) ? iso_addr($urandom_range(ISO_ENTRIES + 20)) :
+            self_addr($urandom_range(SELF_ENTRIES + 4));
+        6: addr = R_ISO_PT_MIN;
         default: addr = 16'(4 * $urandom_range(31));
       endcase
       data = $urandom;
@@ -1339,6 +1545,7 @@ module tb_smp_regs #(
     sc_w1c_collision();
     sc_refusals();
     sc_strobes();
+    sc_isolation();
     sc_unmapped();
     sc_fan_out();
     sc_prbs();
@@ -1350,11 +1557,18 @@ module tb_smp_regs #(
 
     for (int e = 0; e < OVL_ENTRIES; e++)
     if (table_mem[e] !== m_table[e]) fail($sformatf("table entry %0d differs", e));
+    for (int e = 0; e < ISO_ENTRIES; e++)
+    if (iso_mem[e] !== m_iso[e]) fail($sformatf("isolation entry %0d differs", e));
+    for (int e = 0; e < SELF_ENTRIES; e++)
+    if (self_mem[e] !== m_self[e]) fail($sformatf("same-link entry %0d differs", e));
     $display("cycles %0d, links %0d, table entries %0d", cyc, NL, OVL_ENTRIES);
     $display("reads %0d, writes %0d, refused %0d, table reads %0d, table writes %0d, sticky collisions %0d",
              n_reads, n_writes, n_refused, n_table_reads, n_table_writes, n_sticky_collisions);
+    $display("isolation table reads %0d, writes %0d, ISO_PT_MIN writes %0d", n_iso_reads,
+             n_iso_writes, n_pt_min_writes);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
-    if (n_refused == 0 || n_table_reads == 0 || n_table_writes == 0 || n_sticky_collisions == 0)
+    if (n_refused == 0 || n_table_reads == 0 || n_table_writes == 0 || n_sticky_collisions == 0 ||
+        n_iso_reads == 0 || n_iso_writes == 0 || n_pt_min_writes == 0)
       fail("a counted event never happened");
     $display("PASS: smp_regs");
     $finish;
