@@ -12,6 +12,7 @@ module smp_cand_dec #(
     lnk_ok,
     lnk_frame_good,
     ovl_veto,
+    ovl_not_iso,
     dec_admit_q,
     dec_slice_rec_q,
     dec_used_q
@@ -33,6 +34,7 @@ module smp_cand_dec #(
   input [SMP_NL-1:0] lnk_ok;  // up, admitted and not under calibration
   input [SMP_NL-1:0] lnk_frame_good;
   input [SMP_NCAND-1:0] ovl_veto;
+  input [SMP_NCAND-1:0] ovl_not_iso;
   output reg [SMP_NL-1:0] dec_admit_q;
   output [KPS*REC_W-1:0] dec_slice_rec_q;
   output reg [SMP_NL-1:0] dec_used_q;
@@ -90,9 +92,13 @@ module smp_cand_dec #(
         wire [SMP_PT_W-1:0] pt = word[SMP_PT_LSB+:SMP_PT_W];
         wire valid = (|pt) & dec_link_used[LINK] & ~ovl_veto[INDEX];
 
-        assign rec[REC_W*slice+:REC_W] = valid ?
-            {pt, ~INDEX[SMP_IDX_W-1:0], word[SMP_CFLAGS_LSB+:SMP_CFLAGS_W], word[SMP_ROI_LSB+:SMP_ROI_W]} :
-            {REC_W{1'b0}};
+        assign rec[REC_W*slice+:REC_W] = valid ? {
+          pt,
+          ~INDEX[SMP_IDX_W-1:0],
+          ovl_not_iso[INDEX],
+          word[SMP_CFLAGS_LSB+:SMP_CFLAGS_W],
+          word[SMP_ROI_LSB+:SMP_ROI_W]
+        } : {REC_W{1'b0}};
       end
 
       always @(posedge clk_sys) rec_q <= rec[REC_W*dec_slice_q+:REC_W];

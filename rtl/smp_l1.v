@@ -43,17 +43,25 @@ module smp_l1 #(
 
   // MEMORY WORD
   // A record is two words. A 256-bit macro column holds 247 data bits and
-  // their check bits, and one column is enough when half the pairs fit a
-  // word together with the BCID and multiplicities.
+  // their check bits. Word 0 takes as many pairs as fit beside the BCID and
+  // multiplicities, and word 1 the rest. The used-link map follows the pairs
+  // of word 1 if they leave room for it, and the BCID in word 0 otherwise.
+  // One column is enough when both words fit it this way.
   localparam integer COL_W = 256;
   localparam integer DATA_W = 247;
-  localparam integer MEM_W = ((PAIR_W * PAIRS / 2 + INFO_W <= DATA_W) &&
-                              (PAIR_W * PAIRS / 2 + SMP_NL <= DATA_W)) ? COL_W : 2 * COL_W;
+  localparam integer FIT_PAIRS0 = ((DATA_W - INFO_W) / PAIR_W > PAIRS) ? PAIRS :
+      (DATA_W - INFO_W) / PAIR_W;
+  localparam FIT_USED0 = PAIR_W * (PAIRS - FIT_PAIRS0) + SMP_NL > DATA_W;
+  localparam integer FIT_WORD0_W = PAIR_W * FIT_PAIRS0 + INFO_W + (FIT_USED0 ? SMP_NL : 0);
+  localparam integer FIT_WORD1_W = PAIR_W * (PAIRS - FIT_PAIRS0) + (FIT_USED0 ? 0 : SMP_NL);
+  localparam integer MEM_W = ((FIT_WORD0_W <= DATA_W) && (FIT_WORD1_W <= DATA_W)) ? COL_W :
+      2 * COL_W;
   localparam integer COLS = MEM_W / COL_W;
   localparam integer PAIRS0_FIT = (COLS * DATA_W - INFO_W) / PAIR_W;
   localparam integer PAIRS0 = (PAIRS0_FIT > PAIRS) ? PAIRS : PAIRS0_FIT;
-  localparam integer WORD0_W = PAIR_W * PAIRS0 + INFO_W;
-  localparam integer WORD1_W = PAIR_W * (PAIRS - PAIRS0) + SMP_NL;
+  localparam USED0 = PAIR_W * (PAIRS - PAIRS0) + SMP_NL > COLS * DATA_W;  // map in word 0
+  localparam integer WORD0_W = PAIR_W * PAIRS0 + INFO_W + (USED0 ? SMP_NL : 0);
+  localparam integer WORD1_W = PAIR_W * (PAIRS - PAIRS0) + (USED0 ? 0 : SMP_NL);
   localparam integer COLS0 = (WORD0_W + DATA_W - 1) / DATA_W;  // codewords of word 0
   localparam integer COLS1 = (WORD1_W + DATA_W - 1) / DATA_W;
 

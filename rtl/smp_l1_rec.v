@@ -4,7 +4,7 @@ module smp_l1_rec #(
     parameter integer NUM_ENDCAP = 16,
     parameter integer XING_AW = 7,
     parameter integer MEM_W = 256,
-    parameter integer PAIRS0 = 4
+    parameter integer PAIRS0 = 3
 ) (
     clk_sys,
     tim_run,
@@ -35,6 +35,10 @@ module smp_l1_rec #(
   localparam integer CHECK_W = COL_W - DATA_W;
   localparam integer COLS = MEM_W / COL_W;
   localparam integer DATA_ALL_W = COLS * DATA_W;  // data bits of a word over its columns
+  localparam integer PAIRS = SMP_NUM_OUT / 2;
+  localparam USED0 = PAIR_W * (PAIRS - PAIRS0) + SMP_NL > DATA_ALL_W;  // used-link map in word 0
+  localparam integer WORD0_W = PAIR_W * PAIRS0 + INFO_W + (USED0 ? SMP_NL : 0);
+  localparam integer WORD1_W = PAIR_W * (PAIRS - PAIRS0) + (USED0 ? 0 : SMP_NL);
 
   // WRITE CYCLES, counted from the strobe of the record's crossing
   localparam integer WR0_CYCLE = 2 * XING + 9;
@@ -54,7 +58,7 @@ module smp_l1_rec #(
   localparam SRT0_LIVE = (SRT_FIRST <= WR0_CYCLE) && (SRT_LAST >= WR0_CYCLE);
   localparam SRT1_LIVE = (SRT_FIRST <= WR1_CYCLE) && (SRT_LAST >= WR1_CYCLE);
   localparam integer MULT_STAGES = (WR0_CYCLE - MULT_LAST - 1) / XING + 1;
-  localparam integer USED_STAGES = (WR1_CYCLE - USED_LAST - 1) / XING + 1;
+  localparam integer USED_STAGES = ((USED0 ? WR0_CYCLE : WR1_CYCLE) - USED_LAST - 1) / XING + 1;
   localparam integer BCID_STAGES = (WR0_CYCLE - BCID_LAST - 1) / XING + 1;
   localparam integer SRT_LOAD_CYCLE = SRT_LAST % XING;
   localparam integer MULT_LOAD_CYCLE = MULT_LAST % XING;
@@ -80,8 +84,7 @@ module smp_l1_rec #(
   output [MEM_W-1:0] l1_pm_rdata;
 
   generate
-    if ((PAIR_W * PAIRS0 + INFO_W > DATA_ALL_W) || (PAIR_W * (8 - PAIRS0) + SMP_NL > DATA_ALL_W) ||
-        (MEM_W % COL_W != 0)) begin : g_width_error
+    if ((WORD0_W > DATA_ALL_W) || (WORD1_W > DATA_ALL_W) || (MEM_W % COL_W != 0)) begin : g_width_error
       $error("smp_l1_rec: record does not fit two memory words");
     end
     if ((!SRT0_LIVE && (WR0_CYCLE <= SRT_LAST || WR0_CYCLE > SRT_LAST + XING)) ||
@@ -153,23 +156,28 @@ module smp_l1_rec #(
 
   // RECORD WORDS
   // Word 0 holds the first PAIRS0 candidate pairs, the multiplicities and the
-  // frame BCID. Word 1 holds the other pairs and the used-link map.
-  wire [DATA_ALL_W-1:0] rec_data0 = {
-    {(DATA_ALL_W - PAIR_W * PAIRS0 - INFO_W) {1'b0}},
-    rec_bcid_wr,
-    rec_mult,
-    rec_srt[PAIR_W*PAIRS0-1:0]
-  };
+  // frame BCID, word 1 the other pairs. The used-link map goes after the
+  // pairs of word 1 when it fits there, and after the BCID otherwise.
+  wire [DATA_ALL_W-1:0] rec_data0;
   wire [DATA_ALL_W-1:0] rec_data1;
 
   generate
-    if (PAIRS0 < SMP_NUM_OUT / 2) begin : g_word1_pairs
-      assign rec_data1 = {
-        {(DATA_ALL_W - PAIR_W * (8 - PAIRS0) - SMP_NL) {1'b0}},
-        rec_used,
-        rec_srt[SMP_NUM_OUT*REC_W-1:PAIR_W*PAIRS0]
+    if (USED0) begin : g_used_word0
+      assign rec_data0 = {
+        {(DATA_ALL_W - WORD0_W) {1'b0}}, rec_used, rec_bcid_wr, rec_mult, rec_srt[PAIR_W*PAIRS0-1:0]
       };
-    end else begin : g_word1_used
+      assign rec_data1 = {
+        {(DATA_ALL_W - WORD1_W) {1'b0}}, rec_srt[SMP_NUM_OUT*REC_W-1:PAIR_W*PAIRS0]
+      };
+    end else if (PAIRS0 < PAIRS) begin : g_used_word1
+      assign rec_data0 = {
+        {(DATA_ALL_W - WORD0_W) {1'b0}}, rec_bcid_wr, rec_mult, rec_srt[PAIR_W*PAIRS0-1:0]
+      };
+      assign rec_data1 = {
+        {(DATA_ALL_W - WORD1_W) {1'b0}}, rec_used, rec_srt[SMP_NUM_OUT*REC_W-1:PAIR_W*PAIRS0]
+      };
+    end else begin : g_used_alone
+      assign rec_data0 = {{(DATA_ALL_W - WORD0_W) {1'b0}}, rec_bcid_wr, rec_mult, rec_srt};
       assign rec_data1 = {{(DATA_ALL_W - SMP_NL) {1'b0}}, rec_used};
     end
   endgenerate

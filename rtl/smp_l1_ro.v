@@ -3,7 +3,7 @@ module smp_l1_ro #(
     parameter integer NUM_BARREL = 8,
     parameter integer NUM_ENDCAP = 16,
     parameter integer MEM_W = 256,
-    parameter integer PAIRS0 = 4,
+    parameter integer PAIRS0 = 3,
     parameter integer COLS0 = 1,  // codewords of record word 0
     parameter integer COLS1 = 1  // codewords of record word 1
 ) (
@@ -41,6 +41,9 @@ module smp_l1_ro #(
   localparam integer COL_W = 256;
   localparam integer DATA_W = 247;
   localparam integer COLS = MEM_W / COL_W;
+  localparam integer INFO_W = SMP_BCID_W + SMP_MULT_VEC_W;
+  localparam USED0 = PAIR_W * (PAIRS - PAIRS0) + SMP_NL > COLS * DATA_W;  // used-link map in word 0
+  localparam integer USED_LSB = USED0 ? PAIR_W * PAIRS0 + INFO_W : PAIR_W * (PAIRS - PAIRS0);
   localparam integer WORD1_FIRST = (PAIRS0 < PAIRS) ? PAIRS0 : USED_BEAT;  // first beat of word 1
   localparam [3:0] WORD1_BEAT = WORD1_FIRST[3:0];
 
@@ -74,7 +77,7 @@ module smp_l1_ro #(
     input [3:0] beat;
     begin
       if (beat == INFO_BEAT[3:0]) beat_word = 1'b0;
-      else if (beat >= USED_BEAT[3:0]) beat_word = 1'b1;
+      else if (beat >= USED_BEAT[3:0]) beat_word = !USED0;
       else beat_word = (beat >= PAIRS0[3:0]);
     end
   endfunction
@@ -201,7 +204,7 @@ module smp_l1_ro #(
     {(TX1_BCID_LSB - SMP_MULT_VEC_W) {1'b0}},
     ro_rbits[PAIR_W*PAIRS0+:SMP_MULT_VEC_W]
   };
-  assign ro_used_words = {{(USED_W - SMP_NL) {1'b0}}, ro_rbits[PAIR_W*(PAIRS-PAIRS0)+:SMP_NL]};
+  assign ro_used_words = {{(USED_W - SMP_NL) {1'b0}}, ro_rbits[USED_LSB+:SMP_NL]};
 
   always @* begin
     ro_data_beat = {SMP_TX_W{1'b0}};

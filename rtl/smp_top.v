@@ -79,11 +79,14 @@ module smp_top #(
   wire [               SMP_NL-1:0] reg_cnt_clr;
   wire [             4*SMP_NL-1:0] reg_sticky_clr;
   wire [               SMP_NL-1:0] reg_prbs_clr;
+  wire [                      3:0] cfg_iso_pt_min;
   wire                             rbus_ovl_wr;
+  wire                             rbus_iso_wr;
   wire [          SMP_RBUS_AW-1:0] rbus_ovl_addr;
   wire [      SMP_OVL_ENTRY_W-1:0] rbus_ovl_wdata;
   wire [                      2:0] rbus_ovl_wstrb;
   wire [      SMP_OVL_ENTRY_W-1:0] rbus_ovl_rdata;
+  wire [      SMP_OVL_ENTRY_W-1:0] rbus_iso_rdata;
   wire [          SMP_RBUS_AW-1:0] rbus_addr;
   wire [                     31:0] rbus_wdata;
   wire [                     31:0] rbus_wmask;
@@ -142,6 +145,7 @@ module smp_top #(
 
   // TRIGGER PATH
   wire [            SMP_NCAND-1:0] ovl_veto;
+  wire [            SMP_NCAND-1:0] ovl_not_iso;
   wire [    SMP_KPS*SMP_REC_W-1:0] dec_slice_rec_q;
   wire [               SMP_NL-1:0] dec_used_q;
   wire [SMP_NUM_OUT*SMP_REC_W-1:0] srt_top_rec_q;
@@ -152,6 +156,8 @@ module smp_top #(
       .NUM_BARREL(NUM_BARREL),
       .NUM_ENDCAP(NUM_ENDCAP),
       .OVL_PAIRS (SMP_OVL_PAIRS),
+      .ISO_PAIRS (SMP_ISO_PAIRS),
+      .ISO_SELF  (SMP_ISO_SELF),
       .NBOUND    (SMP_NBOUND)
   ) u_regs (
       .clk_sys           (clk_sys),
@@ -182,6 +188,7 @@ module smp_top #(
       .cfg_wr_delay      (cfg_wr_delay),
       .cfg_rd_offset     (cfg_rd_offset),
       .cfg_bcid_ofs      (cfg_bcid_ofs),
+      .cfg_iso_pt_min    (cfg_iso_pt_min),
       .reg_align_req     (reg_align_req),
       .reg_snap_req      (reg_snap_req),
       .reg_cnt_clr       (reg_cnt_clr),
@@ -203,6 +210,8 @@ module smp_top #(
       .rbus_ovl_wdata    (rbus_ovl_wdata),
       .rbus_ovl_wstrb    (rbus_ovl_wstrb),
       .rbus_ovl_rdata    (rbus_ovl_rdata),
+      .rbus_iso_wr       (rbus_iso_wr),
+      .rbus_iso_rdata    (rbus_iso_rdata),
       .rbus_addr         (rbus_addr),
       .rbus_wdata        (rbus_wdata),
       .rbus_wmask        (rbus_wmask),
@@ -366,13 +375,13 @@ module smp_top #(
       .cal_active       (cal_active)
   );
 
-  // OVERLAP REMOVAL
-  localparam integer OVL_AW = $clog2(SMP_NBOUND * SMP_OVL_PAIRS);  // table entry address
-
+  // OVERLAP REMOVAL AND ISOLATION
   smp_overlap #(
       .NUM_BARREL(NUM_BARREL),
       .NUM_ENDCAP(NUM_ENDCAP),
-      .OVL_PAIRS (SMP_OVL_PAIRS)
+      .OVL_PAIRS (SMP_OVL_PAIRS),
+      .ISO_PAIRS (SMP_ISO_PAIRS),
+      .ISO_SELF  (SMP_ISO_SELF)
   ) u_overlap (
       .clk_sys       (clk_sys),
       .rst_sys_n     (sys_rst_n),
@@ -382,13 +391,17 @@ module smp_top #(
       .lnk_rd_cand_e (lnk_rd_cand_e),
       .dec_admit_q   (dec_admit_q),
       .lnk_frame_good(lnk_frame_good),
+      .cfg_iso_pt_min(cfg_iso_pt_min),
       .ovl_veto      (ovl_veto),
-      .apb_paddr     (apb_paddr[OVL_AW+1:2]),
+      .ovl_not_iso   (ovl_not_iso),
+      .apb_paddr     (apb_paddr[SMP_RBUS_AW+1:2]),
       .rbus_ovl_wr   (rbus_ovl_wr),
+      .rbus_iso_wr   (rbus_iso_wr),
       .rbus_ovl_addr (rbus_ovl_addr),
       .rbus_ovl_wdata(rbus_ovl_wdata),
       .rbus_ovl_wstrb(rbus_ovl_wstrb),
-      .rbus_ovl_rdata(rbus_ovl_rdata)
+      .rbus_ovl_rdata(rbus_ovl_rdata),
+      .rbus_iso_rdata(rbus_iso_rdata)
   );
 
   // CANDIDATE DECODER
@@ -405,6 +418,7 @@ module smp_top #(
       .lnk_ok         (lnk_ok),
       .lnk_frame_good (lnk_frame_good),
       .ovl_veto       (ovl_veto),
+      .ovl_not_iso    (ovl_not_iso),
       .dec_admit_q    (dec_admit_q),
       .dec_slice_rec_q(dec_slice_rec_q),
       .dec_used_q     (dec_used_q)

@@ -99,7 +99,7 @@ module smp_out_fmt_chk #(
   a_tx0_cand_words :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
                    sending && word_q <= 7 |->
-                   tx0_data[63:57] == '0 && tx0_data[31:25] == '0 &&
+                   tx0_data[63:58] == '0 && tx0_data[31:26] == '0 &&
                    int'(tx0_data[56:48]) < NCAND && int'(tx0_data[24:16]) < NCAND &&
                    (tx0_data[43:40] != 0 || tx0_data[63:32] == '0) &&
                    (tx0_data[11:8] != 0 || tx0_data[31:0] == '0));

@@ -4,7 +4,7 @@ module smp_l1_rec #(
     parameter integer NUM_ENDCAP = 16,
     parameter integer XING_AW = 7,
     parameter integer MEM_W = 256,
-    parameter integer PAIRS0 = 4
+    parameter integer PAIRS0 = 3
 ) (
     clk_sys,
     tim_run,

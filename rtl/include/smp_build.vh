@@ -14,12 +14,13 @@ localparam integer SMP_NB_SLICE = NUM_BARREL / 4;  // barrel links per slice
 localparam integer SMP_NE_SLICE = NUM_ENDCAP / 4;  // endcap links per slice
 localparam integer SMP_KPS = 2 * SMP_NB_SLICE + 4 * SMP_NE_SLICE;  // keys per slice
 
-// CANDIDATE RECORD {pt, ~index, flags, roi}, all zero when not valid
+// CANDIDATE RECORD {pt, ~index, not_iso, flags, roi}, all zero when not valid
 localparam integer SMP_REC_ROI_LSB = 0;
 localparam integer SMP_REC_FLAGS_LSB = 8;
-localparam integer SMP_REC_IDXN_LSB = 12;
-localparam integer SMP_REC_PT_LSB = 12 + SMP_IDX_W;
-localparam integer SMP_REC_W = 16 + SMP_IDX_W;
+localparam integer SMP_REC_NOT_ISO = 12;
+localparam integer SMP_REC_IDXN_LSB = 13;
+localparam integer SMP_REC_PT_LSB = 13 + SMP_IDX_W;
+localparam integer SMP_REC_W = 17 + SMP_IDX_W;
 localparam integer SMP_KEY_W = 4 + SMP_IDX_W;  // compared bits, the top of the record
 
 // TRIGGER PATH CYCLES, counted from the strobe

@@ -13,6 +13,7 @@ function [SMP_TX_CAND_W-1:0] smp_cand_field;
       smp_cand_field[SMP_PT_LSB+:SMP_PT_W] = pt;
       smp_cand_field[SMP_CFLAGS_LSB+:SMP_CFLAGS_W] = rec[SMP_REC_FLAGS_LSB+:SMP_CFLAGS_W];
       smp_cand_field[SMP_TX_IDX_LSB+:SMP_TX_IDX_W] = index;
+      smp_cand_field[SMP_TX_NOT_ISO] = rec[SMP_REC_NOT_ISO];
     end
   end
 endfunction

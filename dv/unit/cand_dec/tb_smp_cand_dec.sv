@@ -9,7 +9,7 @@ module tb_smp_cand_dec #(
   localparam int NCAND = 2 * NUM_BARREL + 4 * NUM_ENDCAP;
   localparam int KPS = NCAND / 4;
   localparam int IDX_W = (NCAND > 256) ? 9 : (NCAND > 128) ? 8 : (NCAND > 64) ? 7 : 6;
-  localparam int REC_W = 16 + IDX_W;
+  localparam int REC_W = 17 + IDX_W;
   localparam int RANDOM_XINGS = 300;
   localparam int MAX_CYCLES = 8000;
   localparam string NAME = (NUM_BARREL == 32) ? "cand_dec large" : "cand_dec small";
@@ -23,6 +23,7 @@ module tb_smp_cand_dec #(
   logic [NL-1:0] lnk_ok = '0;
   logic [NL-1:0] lnk_frame_good = '0;
   logic [NCAND-1:0] ovl_veto = '0;
+  logic [NCAND-1:0] ovl_not_iso = '0;
   wire [NL-1:0] dec_admit_q;
   wire [KPS*REC_W-1:0] dec_slice_rec_q;
   wire [NL-1:0] dec_used_q;
@@ -45,6 +46,7 @@ module tb_smp_cand_dec #(
       .lnk_ok         (lnk_ok),
       .lnk_frame_good (lnk_frame_good),
       .ovl_veto       (ovl_veto),
+      .ovl_not_iso    (ovl_not_iso),
       .dec_admit_q    (dec_admit_q),
       .dec_slice_rec_q(dec_slice_rec_q),
       .dec_used_q     (dec_used_q)
@@ -55,11 +57,13 @@ module tb_smp_cand_dec #(
   logic [NL-1:0] xing_ok;
   logic [NL-1:0] xing_good;
   logic [NCAND-1:0] xing_veto;
+  logic [NCAND-1:0] xing_not_iso;
   logic [NL-1:0] prev_used;
   bit prev_used_valid = 1'b0;
   int cycle = 0;
   int records_checked = 0;
   int valid_seen = 0;
+  int not_iso_seen = 0;
   string step_name = "reset";
 
   task automatic fail(input string reason);
@@ -114,7 +118,7 @@ module tb_smp_cand_dec #(
     link = link_of(cand);
     index = 9'(cand);
     if (word[11:8] == 0 || !xing_ok[link] || !xing_good[link] || xing_veto[cand]) return '0;
-    return {word[11:8], ~index[IDX_W-1:0], word[15:12], word[7:0]};
+    return {word[11:8], ~index[IDX_W-1:0], xing_not_iso[cand], word[15:12], word[7:0]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -146,6 +150,7 @@ module tb_smp_cand_dec #(
       want = record(cands[p]);
       records_checked++;
       if (want != 0) valid_seen++;
+      if (want[12]) not_iso_seen++;
       if (dec_slice_rec_q[REC_W*p+:REC_W] !== want) begin
         fail($sformatf("slice %0d position %0d (candidate %0d): record %h, expected %h", k, p,
                        cands[p], dec_slice_rec_q[REC_W*p+:REC_W], want));
@@ -162,8 +167,9 @@ module tb_smp_cand_dec #(
   // One crossing, starting with cycle 10 of the one before. Admission is
   // presented in that cycle 10 only and is noise in every other cycle, so a
   // use of lnk_ok outside the end-of-cycle-10 sample shows. Slots change at
-  // the strobe edge, frame_good at the end of cycle 0. The veto is only
-  // defined in cycles 1 to 4, so other cycles get noise.
+  // the strobe edge, frame_good at the end of cycle 0. The veto and the
+  // isolation marks are only defined in cycles 1 to 4, so other cycles get
+  // noise.
   task automatic crossing();
     step();
     tim_phase = 4'd10;
@@ -178,6 +184,7 @@ module tb_smp_cand_dec #(
     end
     lnk_ok = mostly_set();
     ovl_veto = random_cands();
+    ovl_not_iso = random_cands();
     #10;
     if (dec_admit_q !== xing_ok) fail($sformatf("admission %h, expected %h", dec_admit_q, xing_ok));
     if (prev_used_valid) check_used(prev_used, 0);
@@ -187,6 +194,7 @@ module tb_smp_cand_dec #(
       lnk_ok = mostly_set();
       if (phase == 1) lnk_frame_good = xing_good;
       ovl_veto = (phase <= 4) ? xing_veto : random_cands();
+      ovl_not_iso = (phase <= 4) ? xing_not_iso : random_cands();
       #10;
       if (dec_admit_q !== xing_ok) fail($sformatf("cycle %0d: admission changed", phase));
       if (phase >= 2 && phase <= 5) check_slice(phase - 2);
@@ -205,6 +213,7 @@ module tb_smp_cand_dec #(
     xing_ok = mostly_set();
     xing_good = mostly_set();
     xing_veto = random_cands() & random_cands();
+    xing_not_iso = random_cands();
     crossing();
   endtask
 
@@ -223,8 +232,28 @@ module tb_smp_cand_dec #(
     xing_ok = '1;
     xing_good = '1;
     xing_veto = '0;
+    xing_not_iso = '0;
     crossing();
     crossing();
+
+    // ISOLATION MARKS
+    // The mark of a valid candidate is its own bit, and a dropped candidate
+    // keeps an all-zero record whatever its mark.
+    step_name = "isolation marks";
+    xing_not_iso = '1;
+    crossing();
+    for (int c = 0; c < NCAND; c++) xing_not_iso[c] = (c % 3 == 1);
+    crossing();
+    step_name = "isolation marks of dropped candidates";
+    xing_not_iso = '1;
+    for (int l = 0; l < NL; l += 2) xing_ok[l] = 1'b0;
+    for (int l = 1; l < NL; l += 4) xing_good[l] = 1'b0;
+    for (int c = 0; c < NCAND; c += 3) xing_veto[c] = 1'b1;
+    crossing();
+    xing_ok = '1;
+    xing_good = '1;
+    xing_veto = '0;
+    xing_not_iso = '0;
 
     // MASK, BAD FRAME AND VETO
     // Each drops exactly the candidates it names.
@@ -270,7 +299,9 @@ module tb_smp_cand_dec #(
     for (int x = 0; x < 5; x++) random_crossing(4);
 
     if (valid_seen < RANDOM_XINGS * KPS) fail($sformatf("only %0d valid records", valid_seen));
-    $display("%s: %0d records checked, %0d valid", NAME, records_checked, valid_seen);
+    if (not_iso_seen < valid_seen / 4) fail($sformatf("only %0d records not isolated", not_iso_seen));
+    $display("%s: %0d records checked, %0d valid, %0d not isolated", NAME, records_checked,
+             valid_seen, not_iso_seen);
     $display("PASS: %s", NAME);
     $finish(0);
   end

@@ -24,16 +24,21 @@ module tb_smp_l1 #(
   localparam string NAME = (NUM_BARREL == 32) ? "l1 large" : "l1 small";
 
   // RECORD LAYOUT
+  // The memory word, the pairs of word 0 and the word that holds the
+  // used-link map are those that the specification gives for each build.
+  localparam bit LARGE = NL > 64;
   localparam int PAIR_W = 2 * REC_W;
   localparam int INFO_W = SMP_BCID_W + SMP_MULT_VEC_W;
-  localparam int PM_W = ((PAIR_W * 4 + INFO_W <= 256) && (PAIR_W * 4 + NL <= 256)) ? 256 : 512;
-  localparam int PAIRS0 = ((PM_W - INFO_W) / PAIR_W > 8) ? 8 : (PM_W - INFO_W) / PAIR_W;
-  localparam int USED0_W = PAIR_W * PAIRS0 + INFO_W;
-  localparam int USED1_W = PAIR_W * (8 - PAIRS0) + NL;
+  localparam int PM_W = LARGE ? 512 : 256;
+  localparam int PAIRS0 = LARGE ? 8 : 3;
+  localparam int USED_WORD = LARGE ? 1 : 0;  // record word of the used-link map
+  localparam int USED_LSB = (USED_WORD == 0) ? PAIR_W * PAIRS0 + INFO_W : PAIR_W * (8 - PAIRS0);
+  localparam int WORD0_W = LARGE ? 473 : 225;  // data bits of each word
+  localparam int WORD1_W = LARGE ? 104 : 240;
   localparam int COLS = PM_W / 256;
   localparam int DATA_W = 247;  // data bits of every codeword
   localparam int CODEWORDS = COLS + 1;
-  localparam int WORD1_BEAT = (PAIRS0 == 8) ? 9 : 4;  // first beat taken from word 1
+  localparam int WORD1_BEAT = LARGE ? 9 : 3;  // first beat taken from word 1
 
   // REGISTER WORDS
   localparam logic [9:0] REG_CFG = 10'd0;
@@ -179,11 +184,13 @@ module tb_smp_l1 #(
 
   function automatic logic [REC_W-1:0] cand_rec(input int n, input int pos);
     logic [31:0] h = mix(n, pos);
+    logic [31:0] iso_hash = mix(n, 400 + pos);
     logic [REC_W-1:0] rec = '0;
     logic [IDX_W-1:0] index = IDX_W'(h[31:16] % SMP_NCAND);
     if (h[7:4] == 4'd0 || pos > int'(h[3:0]) + 8) return '0;  // empty position
     rec[SMP_REC_ROI_LSB+:8] = h[15:8];
     rec[SMP_REC_FLAGS_LSB+:4] = h[19:16];
+    rec[SMP_REC_NOT_ISO] = iso_hash[0];
     rec[SMP_REC_IDXN_LSB+:IDX_W] = ~index;
     rec[SMP_REC_PT_LSB+:4] = h[7:4];
     return rec;
@@ -205,6 +212,7 @@ module tb_smp_l1 #(
     f[11:8] = rec[SMP_REC_PT_LSB+:4];
     f[15:12] = rec[SMP_REC_FLAGS_LSB+:4];
     f[16+:IDX_W] = ~rec[SMP_REC_IDXN_LSB+:IDX_W];
+    f[25] = rec[SMP_REC_NOT_ISO];
     return f;
   endfunction
 
@@ -264,8 +272,8 @@ module tb_smp_l1 #(
       for (int p = PAIRS0; p < 8; p++) begin
         d[(p-PAIRS0)*PAIR_W+:PAIR_W] = {cand_rec(n, 2 * p + 1), cand_rec(n, 2 * p)};
       end
-      d[(8-PAIRS0)*PAIR_W+:NL] = used_of(n);
     end
+    if (w == USED_WORD) d[USED_LSB+:NL] = used_of(n);
     return d;
   endfunction
 
@@ -287,7 +295,7 @@ module tb_smp_l1 #(
       return {w0[PAIRS0*PAIR_W+SMP_MULT_VEC_W+:SMP_BCID_W], 7'd0,
               w0[PAIRS0*PAIR_W+:SMP_MULT_VEC_W]};
     end
-    used = 128'(w1[(8-PAIRS0)*PAIR_W+:NL]);
+    used = (USED_WORD == 0) ? 128'(w0[USED_LSB+:NL]) : 128'(w1[USED_LSB+:NL]);
     if (beat == 9) return used[63:0];
     return used[127:64];
   endfunction
@@ -1397,7 +1405,7 @@ module tb_smp_l1 #(
 
   // Positions of one column of word w that carry record data
   function automatic int data_bits(input int w, input int c);
-    int used = (w == 0) ? USED0_W : USED1_W;
+    int used = (w == 0) ? WORD0_W : WORD1_W;
     used -= DATA_W * c;
     return (used > DATA_W) ? DATA_W : used;
   endfunction
@@ -1412,6 +1420,12 @@ module tb_smp_l1 #(
     cfg_orbit_len = 12'(orbit);
     cfg_trig_age = 12'(trig_age);
     quiet = 1'b1;
+
+    // The word sizes of the specification must match the fields packed
+    if (WORD0_W != PAIR_W * PAIRS0 + INFO_W + ((USED_WORD == 0) ? NL : 0) ||
+        WORD1_W != PAIR_W * (8 - PAIRS0) + ((USED_WORD == 1) ? NL : 0)) begin
+      error("record word sizes do not match the packed fields");
+    end
 
     // The beats of a record must come out the same from its words
     for (int n = 0; n < 20; n++) begin

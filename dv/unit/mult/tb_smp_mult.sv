@@ -8,8 +8,8 @@ module tb_smp_mult #(
   localparam int NCAND = 2 * NUM_BARREL + 4 * NUM_ENDCAP;
   localparam int KPS = NCAND / 4;
   localparam int IDX_W = (NCAND > 256) ? 9 : (NCAND > 128) ? 8 : (NCAND > 64) ? 7 : 6;
-  localparam int REC_W = 16 + IDX_W;
-  localparam int PT_LSB = 12 + IDX_W;
+  localparam int REC_W = 17 + IDX_W;
+  localparam int PT_LSB = 13 + IDX_W;
   localparam int RANDOM_XINGS = 300;
   localparam int MAX_CYCLES = 12000;
   localparam string NAME = (NUM_BARREL == 32) ? "mult large" : "mult small";

@@ -8,7 +8,7 @@ module tb_smp_out_fmt #(
   localparam int NL = NUM_BARREL + NUM_ENDCAP;
   localparam int NCAND = 2 * NUM_BARREL + 4 * NUM_ENDCAP;
   localparam int IDX_W = (NCAND > 256) ? 9 : (NCAND > 128) ? 8 : (NCAND > 64) ? 7 : 6;
-  localparam int REC_W = 16 + IDX_W;
+  localparam int REC_W = 17 + IDX_W;
   localparam int TX_START = (NUM_BARREL == 32) ? 22 : 17;
   localparam int SORT_DONE = TX_START - 1;  // first cycle of the sorter result
   localparam int XING = 11;
@@ -74,6 +74,7 @@ module tb_smp_out_fmt #(
   logic [11:0] xing_bc[MAX_XINGS];
   int cycle = 0;
   int frames_checked = 0;
+  int not_iso_checked = 0;  // candidate fields checked with NOT_ISO set
   int words_checked = 0;
   int wraps_seen = 0;
   string step_name = "reset";
@@ -113,9 +114,9 @@ module tb_smp_out_fmt #(
     logic [8:0] index;
     pt = rec[REC_W-1-:4];
     index = '0;
-    index[IDX_W-1:0] = ~rec[12+:IDX_W];
+    index[IDX_W-1:0] = ~rec[13+:IDX_W];
     if (pt == 0) return '0;
-    return {7'd0, index, rec[11:8], pt, rec[7:0]};
+    return {6'd0, rec[12], index, rec[11:8], pt, rec[7:0]};
   endfunction
 
   function automatic logic [11:0] frame_bcid(input int x);
@@ -161,7 +162,7 @@ module tb_smp_out_fmt #(
     for (int p = 0; p < filled; p++) begin
       pt = 4'($urandom_range(14) + 1);
       index = IDX_W'($urandom_range(NCAND - 1));
-      recs[REC_W*p+:REC_W] = {pt, ~index, 4'($urandom), 8'($urandom)};
+      recs[REC_W*p+:REC_W] = {pt, ~index, 1'($urandom), 4'($urandom), 8'($urandom)};
     end
     if ($urandom_range(7) == 0) begin
       // A hole in the list. The sorter never makes one, but the count is of
@@ -230,6 +231,7 @@ module tb_smp_out_fmt #(
     if (tx0_data !== tx0[w]) begin
       fail($sformatf("crossing %0d TX0 word %0d: %h, expected %h", x, w, tx0_data, tx0[w]));
     end
+    if (w < 8) not_iso_checked += int'(tx0[w][25]) + int'(tx0[w][57]);
     if (tx1_data !== tx1[w]) begin
       fail($sformatf("crossing %0d TX1 word %0d: %h, expected %h", x, w, tx1_data, tx1[w]));
     end
@@ -332,7 +334,9 @@ module tb_smp_out_fmt #(
     run(0, 20 * XING);
 
     if (wraps_seen == 0) fail("no BCID below the frame age");
-    $display("%s: %0d frames, %0d words checked", NAME, frames_checked, words_checked);
+    if (not_iso_checked == 0) fail("no candidate field with NOT_ISO set");
+    $display("%s: %0d frames, %0d words checked, %0d fields with NOT_ISO", NAME, frames_checked,
+             words_checked, not_iso_checked);
     $display("PASS: %s", NAME);
     $finish(0);
   end

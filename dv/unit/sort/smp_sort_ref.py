@@ -16,7 +16,7 @@ class Build:
         self.ncand = 2 * num_barrel + 4 * num_endcap
         self.idx_w = next(w for w, lim in ((9, 256), (8, 128), (7, 64), (6, 32), (5, 0))
                           if self.ncand > lim)
-        self.rec_w = 16 + self.idx_w
+        self.rec_w = 17 + self.idx_w
         self.kps = self.ncand // NUM_SLICES
         # Slice k holds barrel links [k*NB/4, (k+1)*NB/4), two slots each,
         # then endcap links [k*NE/4, (k+1)*NE/4), four slots each.
@@ -35,33 +35,35 @@ class Build:
                     pos += 1
             assert pos == self.kps
 
-    def records(self, pt, flags, roi, index):
-        """Pack {pt, ~index, flags, roi}; pt == 0 gives the all-zero record."""
+    def records(self, pt, flags, roi, not_iso, index):
+        """Pack {pt, ~index, not_iso, flags, roi}; pt == 0 gives the all-zero record."""
         idx_n = (~index) & ((1 << self.idx_w) - 1)
-        rec = ((pt << (12 + self.idx_w)) | (idx_n << 12) | (flags << 8) | roi)
+        rec = ((pt << (13 + self.idx_w)) | (idx_n << 13) | (not_iso << 12) | (flags << 8) | roi)
         return np.where(pt > 0, rec, 0)
 
 
-def expected(build, pt, flags, roi):
+def expected(build, pt, flags, roi, not_iso):
     """Top NUM_OUT records of one crossing, arrays indexed by candidate index."""
     index = np.arange(build.ncand)
     valid = pt > 0
     order = np.lexsort((index[valid], -pt[valid]))
     chosen = index[valid][order][:NUM_OUT]
     out = np.zeros(NUM_OUT, dtype=np.int64)
-    out[:len(chosen)] = build.records(pt[chosen], flags[chosen], roi[chosen], chosen)
+    out[:len(chosen)] = build.records(pt[chosen], flags[chosen], roi[chosen], not_iso[chosen],
+                                      chosen)
     return out
 
 
 def directed(build, rng):
-    """Named candidate sets, pT/flags/roi arrays indexed by candidate index."""
+    """Named candidate sets, pT/flags/roi arrays indexed by candidate index, and
+    not_iso or None for random marks."""
     n = build.ncand
     sets = []
 
-    def add(name, pt, flags=None, roi=None):
+    def add(name, pt, flags=None, roi=None, not_iso=None):
         flags = rng.integers(0, 16, n) if flags is None else flags
         roi = rng.integers(0, 256, n) if roi is None else roi
-        sets.append((name, np.asarray(pt, dtype=np.int64), flags, roi))
+        sets.append((name, np.asarray(pt, dtype=np.int64), flags, roi, not_iso))
 
     zeros = np.zeros(n, dtype=np.int64)
     add("all_empty", zeros)
@@ -76,9 +78,9 @@ def directed(build, rng):
     add("ties_two_values", rng.choice([9, 10], n))
     add("ties_sparse", np.where(rng.random(n) < 0.2, rng.choice([3, 12], n), 0))
     add("all_empty_after_full", zeros)
-    add("flags_roi_ones", np.full(n, PT_MAX), np.full(n, 15), np.full(n, 255))
+    add("flags_roi_ones", np.full(n, PT_MAX), np.full(n, 15), np.full(n, 255), np.ones(n, np.int64))
     add("flags_roi_zero", rng.integers(1, PT_MAX + 1, n), np.zeros(n, np.int64),
-        np.zeros(n, np.int64))
+        np.zeros(n, np.int64), np.zeros(n, np.int64))
     for count in (15, 16, 17):
         pt = zeros.copy()
         pt[rng.choice(n, count, replace=False)] = rng.integers(1, PT_MAX + 1, count)
@@ -110,7 +112,7 @@ def random_set(build, rng, number):
     else:
         pt = rng.integers(1, PT_MAX + 1, n)
     pt = np.where(rng.random(n) < density, pt, 0)
-    return (f"random_{number}", pt, rng.integers(0, 16, n), rng.integers(0, 256, n))
+    return (f"random_{number}", pt, rng.integers(0, 16, n), rng.integers(0, 256, n), None)
 
 
 def main():
@@ -125,6 +127,9 @@ def main():
 
     build = Build(args.barrel, args.endcap)
     rng = np.random.default_rng(args.seed)
+    # The isolation marks have a generator of their own, so that the other
+    # fields keep the values they had before the record carried the mark.
+    iso_rng = np.random.default_rng([args.seed, 1])
     sets = directed(build, rng)
     if len(sets) > args.crossings:
         parser.error(f"need at least {len(sets)} crossings for the directed sets")
@@ -137,9 +142,11 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
     with open(args.out / "stim.hex", "w") as stim, open(args.out / "exp.hex", "w") as exp, \
             open(args.out / "names.txt", "w") as names:
-        for number, (name, pt, flags, roi) in enumerate(sets):
+        for number, (name, pt, flags, roi, not_iso) in enumerate(sets):
+            if not_iso is None:
+                not_iso = iso_rng.integers(0, 2, build.ncand)
             index = np.arange(build.ncand)
-            rec = build.records(pt, flags, roi, index)
+            rec = build.records(pt, flags, roi, not_iso, index)
             # Half of the random crossings shuffle the records inside each slice.
             shuffle = name.startswith("random") and number % 2 == 1
             for k in range(NUM_SLICES):
@@ -147,7 +154,8 @@ def main():
                 if shuffle:
                     order = rng.permutation(order)
                 stim.writelines(f"{int(r):0{digits}x}\n" for r in rec[order])
-            exp.writelines(f"{int(r):0{digits}x}\n" for r in expected(build, pt, flags, roi))
+            exp.writelines(f"{int(r):0{digits}x}\n"
+                           for r in expected(build, pt, flags, roi, not_iso))
             names.write(f"{name}\n")
 
 

@@ -72,6 +72,18 @@ module smp_sort_tb #(
     return value;
   endfunction
 
+  // Records of a slice cycle without a crossing, at the end of the run. The
+  // keys are kept distinct, as the decoder keeps them, so that the checker's
+  // boundary checks hold, and every other bit is random.
+  function automatic logic [KPS*REC_W-1:0] free_slice(int slice);
+    logic [KPS*REC_W-1:0] value;
+    value = garbage();
+    for (int j = 0; j < KPS; j++) begin
+      value[j*REC_W+SMP_REC_IDXN_LSB+:SMP_IDX_W] = SMP_IDX_W'(slice * KPS + j);
+    end
+    return value;
+  endfunction
+
   function automatic logic [KPS*REC_W-1:0] slice_of(int xing, int slice);
     logic [KPS*REC_W-1:0] value;
     for (int j = 0; j < KPS; j++) begin
@@ -204,8 +216,8 @@ module smp_sort_tb #(
       end
 
       tim_phase <= running ? 4'(phase) : 4'd0;
-      if (running && cur_xing >= 0 && phase >= 2 && phase < 2 + NUM_SLICES)
-        dec_slice_rec_q <= slice_of(cur_xing, phase - 2);
+      if (running && phase >= 2 && phase < 2 + NUM_SLICES)
+        dec_slice_rec_q <= (cur_xing >= 0) ? slice_of(cur_xing, phase - 2) : free_slice(phase - 2);
       else dec_slice_rec_q <= garbage();
 
       @(negedge clk_sys);
