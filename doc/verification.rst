@@ -328,7 +328,7 @@ The tests ``test-top-e2e-large``, ``test-top-l1-large``,
 ``test-top-cal-corner-large``, ``test-top-cal-admit-large``,
 ``test-top-cal-wait-large``, ``test-top-cfg-meet-large``,
 ``test-top-meet-link-large``, ``test-top-prbs-large``,
-``test-top-recal-large``, ``test-top-l1-ecc-inj-large``, ``sweep-cal-large``,
+``test-top-recal-large``, ``test-top-l1-ecc-inj-large``, ``test-top-iso-large``, ``sweep-cal-large``,
 ``sweep-cal-large-phyreset`` and ``sweep-recal-large`` use the large build,
 and all others the small
 build.
@@ -1912,6 +1912,136 @@ alone, with the testbench already built.
        ``LNK_COUNT`` reads of PRBS links, 30 of them predicted exactly and
        15 also equal to the sender record, 14 ``PRBS_TIME`` reads; 1,604
        crossings with a PRBS link left out; 119 s
+
+Isolation flags
+---------------
+
+The isolation flag is checked at the top level only, against the Isolation
+entry of the trigger path, the isolation tables, ``ISO_PT_MIN`` and the record
+layout of ``doc/interface.rst``. The RTL bodies were not read for it.
+
+Model
+~~~~~
+
+- ``tx_frames`` marks a valid candidate as not isolated when an enabled entry
+  pairs it with another valid candidate whose pT is at least ``ISO_PT_MIN``.
+  A boundary entry pairs ``ROI_A`` in link A with ``ROI_B`` in link B of its
+  boundary, in that direction only. A same-link entry pairs two different
+  slots of one link of its type, in either order of ``ROI_1`` and ``ROI_2``.
+  Partners are taken before the overlap veto, and the flag goes to bit 25 of
+  the TX0 field of every candidate that is sent.
+- The register model holds both tables and ``ISO_PT_MIN`` and compares every
+  read of them, including entries beyond the build, which read zero. The
+  checker keeps the history of these values by completing cycle, so that each
+  crossing uses the values held in its cycle 0. A write in traffic is
+  therefore not a change in flight, unlike an overlap table write.
+- For each write that changes the values, the checker also computes the
+  crossing before its first use with the new values and its first use with
+  the old ones. When either result differs from the expected frame, the write
+  can tell early or late use apart, and the completing cycle is counted.
+- The level-1 model packs the records of the Record layout section with
+  ``NOT_ISO`` in record bit 12, three pairs and the used-link map in word 0 of
+  the small build, and takes each beat from the word of the beat-to-word
+  table. The parity of word 1 is checked at beat 3 in the small build. The
+  error injection, upset and parity tests use this layout for every codeword
+  that they disturb.
+- ``test-top-model`` checks the rule on hand-worked cases (each boundary kind,
+  both link types, ``ROI_1`` equal to ``ROI_2``, a partner below
+  ``ISO_PT_MIN``, a vetoed partner, a partner on a link that is not used),
+  against a search over every pair of candidates on random tables, the
+  register map of both tables, and the write timing on logs with writes
+  completing in cycles 0, 1 and 10, used on time and one crossing off.
+  ``test_smp_l1_model.py`` checks the packing of a marked candidate and the
+  word sizes of both builds (225 and 240 bits small, 473 and 104 bits large).
+
+Stimulus
+~~~~~~~~
+
+- In ``MODE_ISO`` the link model draws RoIs from 0 to 7, with RoI 0 about a
+  third of the time, and fills 70% of the slots, so that entries match in
+  most crossings.
+- The random tests that write a random overlap table also write a random
+  isolation entry with RoIs 0 to 3 on half of the boundary entries, random
+  same-link entries and an ``ISO_PT_MIN`` from 0 to 5. These draws come from
+  the seed alone, so the rest of their stimulus is unchanged. After a system
+  reset the tests write the entries again.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``test-top-iso``
+     - after minimum-latency alignment, ``MODE_ISO`` content. An isolation
+       entry on every boundary (the second one enabled at random), with an
+       overlap entry that shares the candidate of link B, and same-link
+       entries ``(0, 0)`` and a random pair of different RoIs for both link
+       types. 80 checked crossings with ``ISO_PT_MIN`` from 2 to 6, 40 with
+       ``ISO_PT_MIN`` 0, and 40 with ``ISO_PT_MIN`` 1 while a barrel link is
+       masked, an endcap link has ``BCID_OFS`` one above ``TRIG_AGE`` and an
+       endcap link sends a code error every 37 words. Then, checked
+       throughout, writes of ``ISO_PT_MIN`` (15 and back to 1), of endcap
+       same-link entry 0 and of a random boundary entry (off and back on)
+       completing in each of the 11 cycles. Finally every entry of both
+       tables, the entries after them, ``ISO_PT_MIN``, ``BUILD`` and ``ID``
+       are read back, with byte-strobe writes
+   * - ``test-top-iso-large``
+     - the same on the large build with 24, 12 and 12 checked crossings, and
+       per cycle the ``ISO_PT_MIN`` pair with the same-link pair in even
+       cycles and the boundary pair in odd ones
+   * - ``test-top-l1``, ``test-top-l1-large``
+     - the level-1 tests with the random isolation entries, which now also
+       require a compared record with ``NOT_ISO`` set
+
+Cover points
+~~~~~~~~~~~~
+
+``test-top-iso`` and ``test-top-iso-large`` require all of these except
+``record_not_iso``. A candidate counts as sent when it is in the TX0 frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counted when
+   * - ``iso_boundary_barrel``, ``iso_boundary_endcap``,
+       ``iso_boundary_barrel_endcap``
+     - a sent candidate is marked by an entry of a barrel ring, endcap ring
+       or barrel-endcap boundary
+   * - ``iso_self_barrel``, ``iso_self_endcap``
+     - a sent candidate is marked by a same-link entry of that link type
+   * - ``iso_self_barrel_same``, ``iso_self_endcap_same``
+     - the same with ``ROI_1`` equal to ``ROI_2``
+   * - ``iso_partner_below_min``
+     - a sent candidate that is not marked has a paired partner below
+       ``ISO_PT_MIN``
+   * - ``iso_partner_vetoed``
+     - every partner that marks a sent candidate is vetoed
+   * - ``iso_flag_on_vetoed``
+     - a marked candidate is vetoed
+   * - ``iso_pt_min_zero``
+     - with ``ISO_PT_MIN`` 0, a sent candidate is marked by a partner of pT 1
+   * - ``iso_partner_dropped``
+     - a candidate would be marked by a candidate of a link that is not used
+       (masked, not admitted or with a damaged frame)
+   * - ``iso_write_used_cycle_k``, ``iso_write_held_cycle_k``
+     - a write completing in cycle ``k`` (0 to 10) is seen in its first
+       crossing, and not in the crossing before
+   * - ``record_not_iso``
+     - a compared level-1 record holds a marked candidate (required by
+       ``test-top-l1`` and ``test-top-l1-large``)
+
+Open points
+~~~~~~~~~~~
+
+- The tests do not follow the note that software leaves the overlap pairs out
+  of the isolation tables. The directed tables break it on purpose, and the
+  model applies both tables as written.
+- Isolation writes during a system reset, and an isolation write in the same
+  cycle as an overlap table write, are not tested.
 
 Results
 -------

@@ -2,6 +2,7 @@
 # Each run also checks the readout log against the level-1 model. The rules are queued
 # because mk/top.mk, which defines TOP_OUT and the binaries, is read after this fragment.
 L1_COVER := record_compared,event_checked,busy_from_threshold,busy_low
+L1_COVER_ISO := $(L1_COVER),record_not_iso
 L1_COVER_FULL := derandomizer_full,l1a_refused,lost_flag,l1a_refused_inside_previous_window,l1a_refused_as_last_beat_leaves,busy_from_threshold
 L1_COVER_RESET := event_cut_by_reset,unwritten_flag,unwritten_record,l1a_ignored_stopped,busy_before_filled,event_checked,l1a_refused_before_reset,l1a_refused_last_cycle_before_reset,first_event_after_reset,record_compared,lost_flag
 L1_COVER_OVF := record_compared,event_checked,l1a_refused,lost_flag,ovf_saturated,read_300c_max,lost_after_saturation,ovf_cleared_at_max,read_3008,read_3010,read_0038
@@ -20,12 +21,12 @@ L1_COVER_ECC_SAT_BOTH := $(L1_COVER_ECC_SAT),ecc_uncorrectable_saturated,read_ec
 # its beat rate. The rate test fails unless events of every window were measured.
 define L1_TOP_RULES
 $(eval $(call TOP_TEST,test-top-l1-rate,small,42,l1_rate,300000,--constant-age --readout --require $(L1_COVER),+ro_rate +ro_rate_require))
-$(eval $(call TOP_TEST,test-top-l1,small,31,l1,1200000,--constant-age --readout --require $(L1_COVER),+ro_rate))
+$(eval $(call TOP_TEST,test-top-l1,small,31,l1,1200000,--constant-age --readout --require $(L1_COVER_ISO),+ro_rate))
 $(eval $(call TOP_TEST,test-top-l1-full,small,32,l1_full,1200000,--constant-age --readout --require $(L1_COVER_FULL),+ro_rate))
 $(eval $(call TOP_TEST,test-top-l1-reset,small,33,l1_reset,1200000,--readout --require $(L1_COVER_RESET),+ro_rate))
 $(eval $(call TOP_TEST,test-top-l1-regs,small,34,l1_regs,400000,--readout --require $(L1_COVER_REGS),+ro_rate))
 $(eval $(call TOP_TEST,test-top-l1-ovf,small,36,l1_ovf,900000,--constant-age --readout --require $(L1_COVER_OVF),+ro_rate))
-$(eval $(call TOP_TEST,test-top-l1-large,large,35,l1_large,600000,--constant-age --readout --require $(L1_COVER),+ro_rate))
+$(eval $(call TOP_TEST,test-top-l1-large,large,35,l1_large,600000,--constant-age --readout --require $(L1_COVER_ISO),+ro_rate))
 $(eval $(call TOP_TEST,test-top-l1-ecc-inj,small,61,l1_ecc_inj,250000,--constant-age --readout --require $(L1_COVER_ECC_INJ),+ro_rate))
 $(eval $(call TOP_TEST,test-top-l1-ecc-inj-large,large,62,l1_ecc_inj,300000,--constant-age --readout --require $(L1_COVER_ECC_INJ_LARGE),+ro_rate))
 $(eval $(call TOP_TEST,test-top-l1-ecc-upset,small,63,l1_ecc_upset,200000,--constant-age --readout --require $(L1_COVER_ECC_UPSET),+ro_rate))

@@ -87,6 +87,19 @@ TEST_TARGETS += test-top-model test-top-e2e test-top-e2e-large test-top-sweep te
                 test-top-calerr
 TEST_TARGETS += test-top-cfg-meet test-top-cfg-meet-large
 
+# Isolation flags: every boundary kind and link type, partners below ISO_PT_MIN, vetoed or on
+# links that are not used, and table and ISO_PT_MIN writes completing in every cycle
+TOP_ISO_NONE :=
+TOP_ISO_COMMA := ,
+TOP_ISO_WRITES := $(foreach c,0 1 2 3 4 5 6 7 8 9 10,iso_write_used_cycle_$(c) iso_write_held_cycle_$(c))
+TOP_COVER_ISO := iso_boundary_barrel,iso_boundary_endcap,iso_boundary_barrel_endcap,iso_self_barrel,iso_self_endcap,$\
+                 iso_self_barrel_same,iso_self_endcap_same,iso_partner_below_min,iso_partner_vetoed,$\
+                 iso_flag_on_vetoed,iso_pt_min_zero,iso_partner_dropped,damaged_frame_dropped,overlap_veto,$\
+                 $(subst $(TOP_ISO_NONE) ,$(TOP_ISO_COMMA),$(TOP_ISO_WRITES))
+$(eval $(call TOP_TEST,test-top-iso,small,71,iso,400000,--constant-age --require $(TOP_COVER_ISO)))
+$(eval $(call TOP_TEST,test-top-iso-large,large,72,iso_large,250000,--constant-age --require $(TOP_COVER_ISO)))
+TEST_TARGETS += test-top-iso test-top-iso-large
+
 # Requests that meet on the timing unit, on frame lock and at the release of rst_sys_n
 $(eval $(call TOP_TEST,test-top-meet-bcload,small,51,meet_bcload,80000,--constant-age))
 $(eval $(call TOP_TEST,test-top-meet-bcload-mid,small,54,meet_bcload_mid,80000,--constant-age))

@@ -8,7 +8,7 @@ import sys
 from collections import defaultdict
 
 from smp_model import (Build, T_SYS_FS, TX_START_LIMIT, TX_WORDS, XING_FS, CYC_PER_XING,
-                       crc8, word_bytes, sys_edge_fs, tx_frames)
+                       crc8, isolation_marks, valid_candidates, word_bytes, sys_edge_fs, tx_frames)
 from smp_regs import (LNK_CFG, LNK_CFG_MASK, LNK_CMD, LNK_STATUS, REG_CAL_AGES, REG_CAL_CMD, REG_CAL_SEL,
                       REG_CAL_STATUS, REG_CMD, REG_LINK_UP, REG_TRIG_AGE, RegModel)
 from smp_l1_model import check_readout, l1_register
@@ -48,6 +48,13 @@ UP_SEARCH_STROBES = 64
 STOP_DOWN_XINGS = 6
 
 
+def isolation_marks_by_index(build, iso, frames):
+    """NOT_ISO by candidate index over the valid candidates of the given frames."""
+    pts, rois, _, index, links = valid_candidates(build, frames)
+    marks = isolation_marks(build, iso, pts, rois, links)
+    return {int(i): bool(m) for i, m in zip(index, marks)}
+
+
 class Frame:
     __slots__ = ("link", "bunch", "bcid", "first_fs", "eof_fs", "clean", "cands")
 
@@ -63,7 +70,7 @@ class Frame:
 
 class Strobe:
     __slots__ = ("edge", "bc", "snap", "check", "dontcare", "label", "phases", "cut", "busy", "transition",
-                 "refill")
+                 "refill", "iso")
 
     def __init__(self, edge, bc, snap, check, dontcare, label, phases, busy):
         self.edge = edge
@@ -77,6 +84,7 @@ class Strobe:
         self.busy = busy
         self.transition = set()
         self.refill = set()  # links whose use the level-1 record takes from the TX check
+        self.iso = None  # isolation tables and ISO_PT_MIN held in cycle 0
 
 
 class Snapshot:
@@ -319,6 +327,10 @@ class Checker:
         self.restored = {}  # link -> [[fs of the restore, fs of the next START that selects it], ...]
         self.map_edges = [sof_edge - build.tx_start for sof_edge, _, _ in self.tx]
         self.map_bits = [tx1[1] | (tx1[2] << 64) for _, _, tx1 in self.tx]
+        # Isolation settings from the cycle that holds them, so that a write in traffic is used
+        # from the first cycle 0 at or after its completing cycle.
+        self.iso_history = [(-1, regs.isolation())]
+        self.iso_writes = []  # completing cycles of the writes that change the settings
         held = [False] * build.nl
         disturbed_fs = [0] * build.nl
         up_read = [0] * build.nl
@@ -445,7 +457,11 @@ class Checker:
                     before = snap
                     was_prbs = space == "link" and status_link < build.nl and regs.prbs(status_link)
                     auto = [(regs.lnk_cfg[l] >> LNK_CFG_AUTO) & 1 for l in range(build.nl)]
+                    iso_before = regs.isolation()
                     expect = regs.write(addr, data, strb)
+                    if regs.isolation() != iso_before:
+                        self.iso_history.append((edge - 1, regs.isolation()))
+                        self.iso_writes.append(edge - 1)
                     if space == "link" and status_link < build.nl and regs.prbs(status_link) != was_prbs:
                         self.prbs_changes.append((fs, status_link))
                     # auto-realign pulses are not logged, so a change of AUTO counts as an event that can
@@ -500,6 +516,7 @@ class Checker:
                         epoch["end_fs"] = fs
                     regs.reset()
                     snap = Snapshot(regs)
+                    self.iso_history.append((int(fields[3]), regs.isolation()))
                     disturb(range(build.nl), fs)
                     if engine_run is not None:
                         engine_run.reset_edge = int(fields[3])
@@ -549,6 +566,21 @@ class Checker:
         emit_until(sys_edge_fs(self.end_edge))
         self.engine_bounds()
         self.mark_transitions()
+        self.place_isolation()
+
+    def place_isolation(self):
+        """Isolation settings of every crossing, and for each write that changes them the crossing
+        that uses it first and the cycle of the crossing before in which it completes."""
+        starts = [edge for edge, _ in self.iso_history]
+        for edge, strobe in self.strobes.items():
+            strobe.iso = self.iso_history[bisect.bisect_right(starts, edge) - 1][1]
+        self.iso_first_use = {}
+        ordered = sorted(self.strobes)
+        for cycle in self.iso_writes:
+            pos = bisect.bisect_left(ordered, cycle)
+            if pos < len(ordered) and ordered[pos] - cycle < CYC_PER_XING:
+                distance = ordered[pos] - cycle
+                self.iso_first_use[ordered[pos]] = (CYC_PER_XING - distance) % CYC_PER_XING
 
     def mark_transitions(self):
         """Crossings in which a link reset, a stopped clock or an alignment request is seen."""
@@ -863,7 +895,7 @@ class Checker:
         if strobe.transition:
             self.cover["transition_crossing"] += 1
         info = {}
-        exp0, exp1 = tx_frames(build, bcid, used, frames, snap.table, info)
+        exp0, exp1 = tx_frames(build, bcid, used, frames, snap.table, info, strobe.iso)
         for name, exp, got in (("TX0", exp0, tx0), ("TX1", exp1, tx1)):
             for word, (e, g) in enumerate(zip(exp, got)):
                 if e != g:
@@ -872,6 +904,39 @@ class Checker:
         if bad:
             self.cover["bad_frames"] += 1
         self.count_cover(info)
+        self.isolation_cover(strobe, bcid, used, frames, exp0)
+
+    def isolation_cover(self, strobe, bcid, used, frames, exp0):
+        """Crossings whose frames tell a write in traffic used one crossing early or late from one used
+        on time, and partners that only a dropped link would give."""
+        build = self.build
+        snap = strobe.snap
+        for edge, name in ((strobe.edge, "used"), (strobe.edge + CYC_PER_XING, "held")):
+            cycle = self.iso_first_use.get(edge)
+            other = self.strobes.get(edge - CYC_PER_XING if name == "used" else edge)
+            if cycle is None or other is None or other.iso == strobe.iso:
+                continue
+            if tx_frames(build, bcid, used, frames, snap.table, None, other.iso)[0] != exp0:
+                self.cover[f"iso_write_{name}_cycle_{cycle}"] += 1
+        bound, same, _ = strobe.iso
+        if not any(e[2] for entries in bound for e in entries) and not any(e[2] for entries in same for e in entries):
+            return
+        strobe_fs = sys_edge_fs(strobe.edge)
+        dropped = {}
+        for link in range(build.nl):
+            if link in frames:
+                continue
+            frame, _ = self.expected_frame(link, (strobe.bc - snap.bcid_ofs[link]) % snap.orbit, strobe_fs)
+            if frame is not None:
+                dropped[link] = frame.cands
+        if not dropped:
+            return
+        every = dict(frames)
+        every.update(dropped)
+        both = isolation_marks_by_index(build, strobe.iso, every)
+        alone = isolation_marks_by_index(build, strobe.iso, frames)
+        if any(both[index] and not alone[index] for index in alone):
+            self.cover["iso_partner_dropped"] += 1
 
     def record_use(self, strobe, link, used, link_bcid):
         """The level-1 record of a crossing holds what its TX frames hold. Where a calibration run
@@ -908,10 +973,38 @@ class Checker:
                 self.cover["overlap_equal_pt"] += 1
                 if bound >= build.nb + build.ne:
                     self.cover["overlap_equal_pt_barrel_endcap"] += 1
+        self.count_isolation(info)
         if max(info["mult"]) == 7:
             self.cover["multiplicity_saturated"] += 1
         if 15 in kept:
             self.cover["pt_15"] += 1
+
+    def count_isolation(self, info):
+        not_iso = info["not_iso"]
+        veto = info["veto"]
+        index = info["index"]
+        sent = info["sent"]
+        counted = defaultdict(list)
+        for source, cand, partner, counts in info["iso_events"]:
+            shown = int(index[cand]) in sent
+            if counts:
+                counted[cand].append(partner)
+                if shown:
+                    kind = source[:-5] if source.endswith("_same") else source
+                    self.cover[f"iso_{kind}" if kind.startswith("self") else f"iso_boundary_{kind}"] += 1
+                    if source.endswith("_same"):
+                        self.cover[f"iso_{source}"] += 1
+            elif shown and not not_iso[cand]:
+                self.cover["iso_partner_below_min"] += 1
+        for cand, partners in counted.items():
+            if veto[cand]:
+                self.cover["iso_flag_on_vetoed"] += 1
+            elif int(index[cand]) in sent:
+                self.cover["iso_not_iso_sent"] += 1
+                if all(veto[p] for p in partners):
+                    self.cover["iso_partner_vetoed"] += 1
+                if info["pt_min"] == 0 and any(int(info["all_pts"][p]) == 1 for p in partners):
+                    self.cover["iso_pt_min_zero"] += 1
 
     # SIMULATION RESULT
     def sim_result(self):

@@ -7,7 +7,7 @@ from collections import defaultdict
 
 import numpy as np
 
-from smp_model import CYC_PER_XING, TX_WORDS, sys_edge_fs, tx_frames
+from smp_model import CYC_PER_XING, TX_NOT_ISO, TX_WORDS, sys_edge_fs, tx_frames
 from smp_regs import inj_refused
 
 # REGISTERS
@@ -159,32 +159,44 @@ class RecordLayout:
         self.large = build.nl > 64
         ncand = build.ncand
         self.idx_w = 9 if ncand > 256 else 8 if ncand > 128 else 7 if ncand > 64 else 6 if ncand > 32 else 5
-        self.rec_w = 16 + self.idx_w
-        self.pairs0 = 8 if self.large else 4
+        self.rec_w = 17 + self.idx_w
+        self.idxn_lsb = 13
+        self.pairs0 = 8 if self.large else 3
         self.pair_w = 2 * self.rec_w
         self.mult_lsb = self.pair_w * self.pairs0
-        self.map_lsb = self.pair_w * (8 - self.pairs0)
-        self.word_bits = (self.mult_lsb + 45 + 12, self.map_lsb + build.nl)
+        self.bcid_lsb = self.mult_lsb + 45
+        # The used-link map follows the BCID in word 0 of the small build, and starts word 1 of the
+        # large build after its pairs, of which there are none.
+        map_word = 1 if self.large else 0
+        self.map_at = (map_word, self.pair_w * (8 - self.pairs0) if self.large else self.bcid_lsb + 12)
+        if self.large:
+            self.word_bits = (self.bcid_lsb + 12, self.map_at[1] + build.nl)
+        else:
+            self.word_bits = (self.map_at[1] + build.nl, self.pair_w * (8 - self.pairs0))
         # codeword columns of each record word, large word 1 column 1 holds no data
         self.columns = tuple(tuple(range((bits + DATA_W - 1) // DATA_W)) for bits in self.word_bits)
-        # first record beat of each word, where its parity is checked
-        self.first_beat = (0, 9 if self.large else self.pairs0)
+        # record word of each beat, and the first beat of each word, where its parity is checked
+        self.beat_word = tuple([0 if pair < self.pairs0 else 1 for pair in range(8)] + [0, map_word]
+                               + ([map_word] if self.large else []))
+        self.first_beat = tuple(self.beat_word.index(word) for word in (0, 1))
 
     def cand_record(self, field):
         pt = (field >> 8) & 0xF
         if pt == 0:
             return 0
         index = (field >> 16) & 0x1FF
-        return ((field & 0xFF) | (((field >> 12) & 0xF) << 8)
-                | ((~index & ((1 << self.idx_w) - 1)) << 12) | (pt << (12 + self.idx_w)))
+        not_iso = (field >> TX_NOT_ISO) & 1
+        return ((field & 0xFF) | (((field >> 12) & 0xF) << 8) | (not_iso << 12)
+                | ((~index & ((1 << self.idx_w) - 1)) << self.idxn_lsb) | (pt << (self.idxn_lsb + self.idx_w)))
 
     def cand_field(self, record):
         """TX0 field of a stored candidate record, zero unless its pt is nonzero."""
-        pt = (record >> (12 + self.idx_w)) & 0xF
+        pt = (record >> (self.idxn_lsb + self.idx_w)) & 0xF
         if pt == 0:
             return 0
-        index = ~(record >> 12) & ((1 << self.idx_w) - 1)
-        return (record & 0xFF) | (pt << 8) | (((record >> 8) & 0xF) << 12) | (index << 16)
+        index = ~(record >> self.idxn_lsb) & ((1 << self.idx_w) - 1)
+        return ((record & 0xFF) | (pt << 8) | (((record >> 8) & 0xF) << 12) | (index << 16)
+                | (((record >> 12) & 1) << TX_NOT_ISO))
 
     def pair_bits(self, tx_word):
         return self.cand_record(tx_word & 0xFFFFFFFF) | (self.cand_record(tx_word >> 32) << self.rec_w)
@@ -195,19 +207,18 @@ class RecordLayout:
 
     def words_of(self, tx0, tx1):
         """Record words 0 and 1 of a crossing from its TX frames."""
-        word0 = 0
-        word1 = 0
+        words = [0, 0]
         for pair in range(8):
             bits = self.pair_bits(tx0[pair])
             if pair < self.pairs0:
-                word0 |= bits << (self.pair_w * pair)
+                words[0] |= bits << (self.pair_w * pair)
             else:
-                word1 |= bits << (self.pair_w * (pair - self.pairs0))
-        word0 |= (tx1[0] & ((1 << 45) - 1)) << self.mult_lsb
-        word0 |= ((tx1[0] >> 52) & 0xFFF) << (self.mult_lsb + 45)
+                words[1] |= bits << (self.pair_w * (pair - self.pairs0))
+        words[0] |= (tx1[0] & ((1 << 45) - 1)) << self.mult_lsb
+        words[0] |= ((tx1[0] >> 52) & 0xFFF) << self.bcid_lsb
         link_map = (tx1[1] | (tx1[2] << 64)) & ((1 << self.build.nl) - 1)
-        word1 |= link_map << self.map_lsb
-        return word0, word1
+        words[self.map_at[0]] |= link_map << self.map_at[1]
+        return words[0], words[1]
 
     def beats_of(self, word0, word1):
         pair_mask = (1 << self.pair_w) - 1
@@ -219,9 +230,9 @@ class RecordLayout:
                 bits = (word1 >> (self.pair_w * (pair - self.pairs0))) & pair_mask
             beats.append(self.pair_word(bits))
         mult = (word0 >> self.mult_lsb) & ((1 << 45) - 1)
-        bcid = (word0 >> (self.mult_lsb + 45)) & 0xFFF
+        bcid = (word0 >> self.bcid_lsb) & 0xFFF
         beats.append(mult | (bcid << 52))
-        link_map = (word1 >> self.map_lsb) & ((1 << self.build.nl) - 1)
+        link_map = ((word0, word1)[self.map_at[0]] >> self.map_at[1]) & ((1 << self.build.nl) - 1)
         beats.append(link_map & (2**64 - 1))
         if self.large:
             beats.append(link_map >> 64)
@@ -866,6 +877,8 @@ class L1Model:
                     beats += record_beats(self.build, *record)
                 known += [True] * self.rb
                 self.cover["record_compared"] += 1
+                if any((word >> (32 * half + TX_NOT_ISO)) & 1 for word in record[0][:8] for half in (0, 1)):
+                    self.cover["record_not_iso"] += 1
         return beats, known
 
     def check_beats(self, epoch, events, beats):
@@ -1136,7 +1149,7 @@ def predict_record(checker, strobe):
             used.append(link)
             frames[link] = frame.cands
     bcid = (strobe.bc - snap.trig_age) % snap.orbit
-    return tx_frames(build, bcid, used, frames, snap.table)
+    return tx_frames(build, bcid, used, frames, snap.table, None, strobe.iso)
 
 
 def load_upsets(path):

@@ -20,6 +20,9 @@ NUM_THR = 15
 MULT_MAX = 7
 TX_WORDS = 11
 OVL_PAIRS = 2
+ISO_PAIRS = 2
+ISO_SELF = 2
+TX_NOT_ISO = 25
 ORBIT_DEFAULT = 3564
 ORBIT_MIN = 16
 ID_VALUE = 0x534D0101  # release 1.1
@@ -197,21 +200,86 @@ def multiplicities(pts):
     return [min(MULT_MAX, int(np.count_nonzero(pts >= k))) for k in range(1, NUM_THR + 1)]
 
 
-def tx_frames(build, bcid, used_links, frames, table, info=None):
+def no_isolation(build):
+    """Isolation settings after reset: both tables disabled, ISO_PT_MIN 0."""
+    bound = tuple(((0, 0, 0),) * ISO_PAIRS for _ in range(build.nbound))
+    same = tuple(((0, 0, 0),) * ISO_SELF for _ in range(2))
+    return bound, same, 0
+
+
+def isolation_pairs(build, iso, rois, links):
+    """Candidate pairs (i, j, source) named by an enabled isolation entry, each pair once per entry.
+
+    source is the boundary kind (barrel, endcap, barrel_endcap) or self_barrel / self_endcap, with
+    _same appended for a same-link entry with ROI_1 == ROI_2."""
+    bound, same, _ = iso
+    by_link = {}
+    for pos, link in enumerate(links):
+        by_link.setdefault(int(link), []).append(pos)
+    pairs = []
+    for b, (link_a, link_b) in enumerate(build.boundaries):
+        if link_a not in by_link or link_b not in by_link:
+            continue
+        kind = "barrel" if b < build.nb else "endcap" if b < build.nb + build.ne else "barrel_endcap"
+        for roi_a, roi_b, enable in bound[b]:
+            if not enable:
+                continue
+            for i in by_link[link_a]:
+                if rois[i] != roi_a:
+                    continue
+                for j in by_link[link_b]:
+                    if rois[j] == roi_b and i != j:
+                        pairs.append((i, j, kind))
+    for link, members in by_link.items():
+        link_type = 1 if build.is_endcap(link) else 0
+        kind = "self_endcap" if link_type else "self_barrel"
+        for roi_1, roi_2, enable in same[link_type]:
+            if not enable:
+                continue
+            source = kind + "_same" if roi_1 == roi_2 else kind
+            for n, i in enumerate(members):
+                for j in members[n + 1:]:
+                    if (rois[i] == roi_1 and rois[j] == roi_2) or (rois[i] == roi_2 and rois[j] == roi_1):
+                        pairs.append((i, j, source))
+    return pairs
+
+
+def isolation_marks(build, iso, pts, rois, links, events=None):
+    """NOT_ISO of every valid candidate. A partner counts when it is valid and has pt >= ISO_PT_MIN,
+    whether or not it is vetoed."""
+    not_iso = np.zeros(len(pts), dtype=bool)
+    pt_min = iso[2]
+    for i, j, source in isolation_pairs(build, iso, rois, links):
+        for cand, partner in ((i, j), (j, i)):
+            counts = int(pts[partner]) >= pt_min
+            if counts:
+                not_iso[cand] = True
+            if events is not None:
+                events.append((source, cand, partner, counts))
+    return not_iso
+
+
+def tx_frames(build, bcid, used_links, frames, table, info=None, iso=None):
     """Expected TX0 and TX1 words (11 each) of one crossing.
 
-    frames: {link: candidate words} for the links in used_links.
+    frames: {link: candidate words} for the links in used_links. iso: (boundary table, same-link
+    table, ISO_PT_MIN), disabled when None.
     """
+    if iso is None:
+        iso = no_isolation(build)
     pts, rois, flags, index, links = valid_candidates(build, {l: frames[l] for l in used_links})
     events = []
     veto = overlap_veto(build, table, pts, rois, index, links, events)
+    iso_events = []
+    not_iso = isolation_marks(build, iso, pts, rois, links, iso_events)
     keep = ~veto
     pts_k, rois_k, flags_k, index_k = pts[keep], rois[keep], flags[keep], index[keep]
+    not_iso_k = not_iso[keep]
     order = select_top(pts_k, index_k)
     fields = []
     for pos in order:
         fields.append(int(rois_k[pos]) | (int(pts_k[pos]) << 8) | (int(flags_k[pos]) << 12)
-                      | (int(index_k[pos]) << 16))
+                      | (int(index_k[pos]) << 16) | (int(not_iso_k[pos]) << TX_NOT_ISO))
     count = len(fields)
     fields += [0] * (NUM_OUT - count)
     tx0 = [fields[2 * w] | (fields[2 * w + 1] << 32) for w in range(8)]
@@ -230,5 +298,7 @@ def tx_frames(build, bcid, used_links, frames, table, info=None):
     tx1.append(crc8(word_bytes(tx1, 8)))
     if info is not None:
         info.update(valid=len(pts), vetoed=int(np.count_nonzero(veto)), count=count,
-                    pts=pts_k, events=events, mult=mult, index=index, links=links, veto=veto)
+                    pts=pts_k, events=events, mult=mult, index=index, links=links, veto=veto,
+                    not_iso=not_iso, iso_events=iso_events, pt_min=iso[2], all_pts=pts,
+                    sent=set(int(index_k[pos]) for pos in order))
     return tx0, tx1

@@ -1,6 +1,6 @@
 """Register map of Sailor-MTP as the reference model sees it (doc/interface.rst, Register file)."""
 
-from smp_model import ID_VALUE, ORBIT_DEFAULT, ORBIT_MIN, OVL_PAIRS
+from smp_model import ID_VALUE, ISO_PAIRS, ISO_SELF, ORBIT_DEFAULT, ORBIT_MIN, OVL_PAIRS
 
 # GLOBAL
 REG_ID = 0x0000
@@ -29,6 +29,7 @@ REG_L1_CMD = 0x3024
 L1_INJ_MASK = 0x0007FFFF
 REG_PRBS_TIME_LO = 0x0060
 REG_PRBS_TIME_HI = 0x0064
+REG_ISO_PT_MIN = 0x0068
 
 # PER LINK
 LINK_BASE = 0x1000
@@ -45,6 +46,9 @@ LNK_CFG_PRBS = 0x4
 
 OVL_BASE = 0x4000
 OVL_ENTRY_MASK = 0x1FFFF
+ISO_BASE = 0x5000
+ISO_SELF_BASE = 0x5800
+ISO_END = 0x6000
 
 # CALIBRATION ENGINE, whose state the model does not hold
 CAL_BASE = 0x2000
@@ -99,6 +103,9 @@ class RegModel:
         self.lnk_cfg = [LNK_CFG_RESET] * build.nl
         self.lnk_care = [0xFFFFFFFF] * build.nl
         self.ovl = [[0] * OVL_PAIRS for _ in range(build.nbound)]
+        self.iso = [[0] * ISO_PAIRS for _ in range(build.nbound)]
+        self.iso_self = [[0] * ISO_SELF for _ in range(2)]
+        self.iso_pt_min = 0
 
     # FIELDS
     def mask(self, link):
@@ -119,6 +126,13 @@ class RegModel:
             out.append([(e & 0xFF, (e >> 8) & 0xFF, (e >> 16) & 1) for e in entries])
         return out
 
+    def isolation(self):
+        """Boundary table, same-link table and ISO_PT_MIN as the trigger path uses them."""
+        entry = lambda e: (e & 0xFF, (e >> 8) & 0xFF, (e >> 16) & 1)
+        bound = tuple(tuple(entry(e) for e in entries) for entries in self.iso)
+        same = tuple(tuple(entry(e) for e in entries) for entries in self.iso_self)
+        return bound, same, self.iso_pt_min
+
     def decode(self, addr):
         addr &= 0xFFFC
         if CAL_BASE <= addr < CAL_END:
@@ -126,10 +140,18 @@ class RegModel:
         if LINK_BASE <= addr < OVL_BASE:
             link, offset = divmod(addr - LINK_BASE, LINK_STRIDE)
             return ("link", link, offset)
-        if addr >= OVL_BASE:
+        if ISO_SELF_BASE <= addr < ISO_END:
+            link_type, entry = divmod((addr - ISO_SELF_BASE) // 4, ISO_SELF)
+            return ("iso_self", link_type, entry)
+        if ISO_BASE <= addr < ISO_SELF_BASE:
+            bound, entry = divmod((addr - ISO_BASE) // 4, ISO_PAIRS)
+            return ("iso", bound, entry)
+        if OVL_BASE <= addr < ISO_BASE:
             slot = (addr - OVL_BASE) // 4
             bound, entry = divmod(slot, OVL_PAIRS)
             return ("ovl", bound, entry)
+        if addr >= ISO_END:
+            return ("none", addr, 0)
         return ("global", addr, 0)
 
     def write(self, addr, data, strb):
@@ -138,6 +160,16 @@ class RegModel:
         kind, a, b = self.decode(addr)
         if kind == "cal":
             return None
+        if kind == "none":
+            return 0
+        if kind == "iso":
+            if a < self.build.nbound:
+                self.iso[a][b] = merge(self.iso[a][b], data, strb) & OVL_ENTRY_MASK
+            return 0
+        if kind == "iso_self":
+            if a < 2:
+                self.iso_self[a][b] = merge(self.iso_self[a][b], data, strb) & OVL_ENTRY_MASK
+            return 0
         if kind == "global":
             if a == REG_TIM_CFG:
                 new = merge(self.phase_adj, data, strb) & 0xF
@@ -166,6 +198,8 @@ class RegModel:
                 self.lock_loss = new
             elif a == REG_IRQ_MASK:
                 self.irq_mask = merge(self.irq_mask, data, strb) & IRQ_MASK_BITS
+            elif a == REG_ISO_PT_MIN:
+                self.iso_pt_min = merge(self.iso_pt_min, data, strb) & 0xF
             return 0
         if kind == "link":
             if a >= self.build.nl or b != LNK_CFG:
@@ -205,11 +239,17 @@ class RegModel:
         build = self.build
         if kind == "cal":
             return None
+        if kind == "none":
+            return 0
+        if kind == "iso":
+            return self.iso[a][b] if a < build.nbound else 0
+        if kind == "iso_self":
+            return self.iso_self[a][b] if a < 2 else 0
         if kind == "global":
             if a == REG_ID:
                 return ID_VALUE
             if a == REG_BUILD:
-                return build.nb | (build.ne << 8) | (OVL_PAIRS << 16)
+                return build.nb | (build.ne << 8) | (OVL_PAIRS << 16) | (ISO_PAIRS << 24) | (ISO_SELF << 28)
             if a == REG_BUILD2:
                 if build.tx_start is None:
                     return None
@@ -226,6 +266,8 @@ class RegModel:
                 return self.lock_loss
             if a == REG_IRQ_MASK:
                 return self.irq_mask
+            if a == REG_ISO_PT_MIN:
+                return self.iso_pt_min
             if a == REG_CMD:
                 return 0
             if a in STATUS_GLOBAL:

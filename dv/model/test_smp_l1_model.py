@@ -93,6 +93,7 @@ def run_model(build, log, apb):
 
 
 def test_l1_model(expect):
+    test_record_hand(expect)
     build, log, apb = synthetic_run()
     model = run_model(build, log, apb)
     expect(not model.errors, f"clean level-1 run: {model.errors[:3]}")
@@ -307,7 +308,7 @@ def cand_field(rng, ncand):
     if rng.random() < 0.2:
         return 0
     return (int(rng.integers(0, 256)) | (int(rng.integers(1, 16)) << 8) | (int(rng.integers(0, 16)) << 12)
-            | (int(rng.integers(0, ncand)) << 16))
+            | (int(rng.integers(0, ncand)) << 16) | (int(rng.integers(0, 2)) << 25))
 
 
 def random_record(rng, build):
@@ -322,8 +323,8 @@ def random_record(rng, build):
 
 def test_layout(expect):
     rng = np.random.default_rng(11)
-    for build, bits, columns in ((Build(8, 16), (241, 208), ((0,), (0,))),
-                                 (Build(32, 72), (457, 104), ((0, 1), (0,)))):
+    for build, bits, columns in ((Build(8, 16), (225, 240), ((0,), (0,))),
+                                 (Build(32, 72), (473, 104), ((0, 1), (0,)))):
         layout = RecordLayout(build)
         expect(layout.word_bits == bits, f"record word sizes {layout.word_bits}, expected {bits}")
         expect(layout.columns == columns, f"codeword columns {layout.columns}")
@@ -337,7 +338,7 @@ def test_layout(expect):
         tx0, tx1 = random_record(rng, build)
         tx0[0] = (5 << 8) | 0x33 | (2 << 16)
         words = list(layout.words_of(tx0, tx1))
-        pt_lsb = 12 + layout.idx_w
+        pt_lsb = 13 + layout.idx_w
         read, outcomes = layout.read_word(0, words[0], {0: {pt_lsb, pt_lsb + 2}})
         beats = layout.beats_of(read, words[1])
         expect(outcomes[0] == UNCORRECTABLE, "double flip not uncorrectable")
@@ -347,6 +348,33 @@ def test_layout(expect):
         expect(beats[0] & 0xFFFFFFFF == ((5 << 8) | 0x30 | (2 << 16)), "roi bits 0 and 1 flipped in the field")
         read, outcomes = layout.read_word(0, words[0], {0: {17}})
         expect(read == words[0] and outcomes[0] == CORRECTED, "single flip corrected")
+
+
+def test_record_hand(expect):
+    small = RecordLayout(Build(8, 16))
+    field = 0x5A | (9 << 8) | (3 << 12) | (17 << 16) | (1 << 25)
+    expect(small.cand_record(field) == 0x9DD35A, f"small record of a marked candidate {small.cand_record(field):#x}")
+    expect(small.cand_field(0x9DD35A) == field, "small record back to its field")
+    expect(small.cand_record(field & ~(1 << 25)) == 0x9DC35A, "small record of an isolated candidate")
+    tx0 = [0] * 11
+    tx0[2] = field << 32
+    tx0[3] = field
+    tx1 = [(0x7FF << 52) | 1, 0x00A5_0003, 0] + [0] * 8
+    word0, word1 = small.words_of(tx0, tx1)
+    expect((word0 >> 120) & 0xFFFFFF == 0x9DD35A and word1 & 0xFFFFFF == 0x9DD35A, "small pairs 2 and 3")
+    expect((word0 >> 144) & 1 == 1 and (word0 >> 189) == 0x7FF | (0x00A5_0003 << 12), "small word 0 tail")
+    expect(small.first_beat == (0, 3) and small.beat_word == (0, 0, 0, 1, 1, 1, 1, 1, 0, 0), "small beat words")
+    large = RecordLayout(Build(32, 72))
+    field = 0x01 | (15 << 8) | (351 << 16) | (1 << 25)
+    record = 0x01 | (1 << 12) | (160 << 13) | (15 << 22)
+    expect(large.rec_w == 26 and large.cand_record(field) == record, "large record of candidate 351")
+    tx0 = [0] * 11
+    tx0[7] = field << 32
+    tx1 = [0x123 << 52, 1 << 63, 0xFF] + [0] * 8
+    word0, word1 = large.words_of(tx0, tx1)
+    expect(word0 >> (7 * 52 + 26) == record | (0x123 << 71), "large pair 7, multiplicities and BCID")
+    expect(word1 == (1 << 63) | (0xFF << 64), "large word 1 holds the used-link map from bit 0")
+    expect(large.first_beat == (0, 9) and large.beat_word[8:] == (0, 1, 1), "large beat words")
 
 
 # INJECTION RUN

@@ -10,8 +10,8 @@ import numpy as np
 
 from smp_check import Checker
 from smp_model import (Build, CYC_PER_XING, K29_7, PAD_WORD, T_SYS_FS, XING_FS, crc8, crc8_bitwise,
-                       link_frame_words, multiplicities, overlap_veto, select_top, sys_edge_fs,
-                       tx_frames, word_bytes)
+                       isolation_marks, link_frame_words, multiplicities, no_isolation, overlap_veto,
+                       select_top, sys_edge_fs, tx_frames, valid_candidates, word_bytes)
 from smp_regs import RegModel
 from test_smp_l1_model import test_l1_model
 
@@ -103,6 +103,118 @@ def test_overlap():
     expect(list(veto) == [False, True], "equal pT barrel and endcap: the endcap candidate is vetoed")
 
 
+# ISOLATION
+def iso_settings(build, bound=None, same=None, pt_min=0):
+    table = [[(0, 0, 0)] * 2 for _ in range(build.nbound)]
+    for (b, e), entry in (bound or {}).items():
+        table[b][e] = entry
+    self_table = [[(0, 0, 0)] * 2 for _ in range(2)]
+    for (t, e), entry in (same or {}).items():
+        self_table[t][e] = entry
+    return table, self_table, pt_min
+
+
+def marks_of(build, iso, frames):
+    pts, rois, _, index, links = valid_candidates(build, frames)
+    return {int(i): bool(m) for i, m in zip(index, isolation_marks(build, iso, pts, rois, links))}
+
+
+def brute_marks(build, iso, frames):
+    """Every ordered pair of valid candidates against every enabled entry."""
+    bound, same, pt_min = iso
+    cands = []
+    for link, words in frames.items():
+        for slot, word in enumerate(words):
+            if (word >> 8) & 0xF:
+                cands.append((build.cand_index(link, slot), link, word & 0xFF, (word >> 8) & 0xF))
+    marks = {}
+    for index, link, roi, _ in cands:
+        marks[index] = False
+        for other, link_b, roi_b, pt_b in cands:
+            if other == index or pt_b < pt_min:
+                continue
+            paired = False
+            for b, (la, lb) in enumerate(build.boundaries):
+                for ra, rb, en in bound[b]:
+                    if en and ((link, roi, link_b, roi_b) == (la, ra, lb, rb) or
+                               (link_b, roi_b, link, roi) == (la, ra, lb, rb)):
+                        paired = True
+            if link == link_b:
+                for r1, r2, en in same[1 if build.is_endcap(link) else 0]:
+                    if en and (roi, roi_b) in ((r1, r2), (r2, r1)):
+                        paired = True
+            marks[index] = marks[index] or paired
+    return marks
+
+
+def cand(pt, roi, flags=0):
+    return (flags << 12) | (pt << 8) | roi
+
+
+def test_isolation():
+    build = Build(8, 16)
+    frames = {0: [cand(3, 5), 0], 1: [cand(7, 9), 0]}
+    iso = iso_settings(build, {(0, 1): (5, 9, 1)})
+    expect(marks_of(build, iso, frames) == {0: True, 2: True}, "barrel ring entry marks both candidates")
+    iso = iso_settings(build, {(0, 1): (5, 9, 1)}, pt_min=4)
+    expect(marks_of(build, iso, frames) == {0: True, 2: False}, "partner below ISO_PT_MIN does not count")
+    iso = iso_settings(build, {(0, 0): (9, 5, 1)})
+    expect(marks_of(build, iso, frames) == {0: False, 2: False}, "boundary entry is not symmetric in its links")
+    iso = iso_settings(build, {(0, 0): (5, 9, 0)})
+    expect(not any(marks_of(build, iso, frames).values()), "disabled entry")
+
+    # same-link entries: two different slots, either order, ROI_1 == ROI_2
+    frames = {8: [cand(1, 2), cand(4, 2), cand(6, 3), 0], 2: [cand(5, 6), cand(5, 1)]}
+    iso = iso_settings(build, same={(1, 1): (2, 2, 1), (0, 0): (1, 6, 1)})
+    expect(marks_of(build, iso, frames) == {4: True, 5: True, 16: True, 17: True, 18: False},
+           "same-link entries")
+    iso = iso_settings(build, same={(1, 1): (2, 2, 1)}, pt_min=2)
+    expect(marks_of(build, iso, frames) == {4: False, 5: False, 16: True, 17: False, 18: False},
+           "same-link partner below ISO_PT_MIN")
+    frames = {8: [cand(4, 2), cand(4, 7), 0, 0]}
+    expect(not any(marks_of(build, iso_settings(build, same={(1, 0): (2, 2, 1)}), frames).values()),
+           "one candidate does not pair with itself")
+    expect(not any(marks_of(build, iso_settings(build, same={(0, 0): (2, 7, 1)}), frames).values()),
+           "barrel entry does not act on an endcap link")
+
+    # barrel to endcap and endcap ring boundaries
+    frames = {0: [cand(2, 1), 0], 8: [cand(9, 4), 0, 0, 0], 9: [0, cand(1, 8), 0, 0]}
+    iso = iso_settings(build, {(24, 0): (1, 4, 1), (8, 1): (4, 8, 1)}, pt_min=2)
+    expect(marks_of(build, iso, frames) == {0: True, 16: True, 21: True}, "barrel-endcap and endcap ring entries")
+
+    # a vetoed partner still marks, a marked candidate can be vetoed, NOT_ISO in bit 25 of TX0
+    table = [[(0, 0, 0), (0, 0, 0)] for _ in range(build.nbound)]
+    table[0][0] = (4, 9, 1)
+    frames = {0: [cand(3, 5), cand(10, 4)], 1: [cand(7, 9), cand(0, 9)]}
+    iso = iso_settings(build, {(0, 1): (5, 9, 1)})
+    tx0, _ = tx_frames(build, 0x10, [0, 1], frames, table, None, iso)
+    top = 4 | (10 << 8) | (1 << 16)
+    second = 5 | (3 << 8) | (0 << 16) | (1 << 25)
+    expect(tx0[0] == top | (second << 32) and tx0[1] == 0, "vetoed partner marks, vetoed candidate not sent")
+    tx0_plain, _ = tx_frames(build, 0x10, [0, 1], frames, table)
+    expect(tx0_plain[0] == top | ((second & ~(1 << 25)) << 32), "no isolation without tables")
+    tx0, _ = tx_frames(build, 0x10, [0], frames, table, None, iso)
+    expect(tx0[0] == top | ((second & ~(1 << 25)) << 32), "a partner on a link that is not used does not count")
+
+    # ISO_PT_MIN 0 is the same as 1, and the rule against every pair of candidates
+    rng = random.Random(9)
+    for trial in range(60):
+        frames = {}
+        for link in range(build.nl):
+            frames[link] = [rng.choice([0, cand(rng.randrange(1, 16), rng.randrange(4))])
+                            for _ in range(build.cands_of(link))]
+        bound = {(rng.randrange(build.nbound), rng.randrange(2)): (rng.randrange(4), rng.randrange(4), 1)
+                 for _ in range(12)}
+        same = {(t, e): (rng.randrange(4), rng.randrange(4), rng.randrange(2)) for t in range(2) for e in range(2)}
+        pt_min = rng.randrange(16)
+        iso = iso_settings(build, bound, same, pt_min)
+        expect(marks_of(build, iso, frames) == brute_marks(build, iso, frames), f"isolation trial {trial}")
+        if pt_min <= 1:
+            other = iso_settings(build, bound, same, 1 - pt_min)
+            expect(marks_of(build, iso, frames) == marks_of(build, other, frames), "ISO_PT_MIN 0 and 1 differ")
+    expect(no_isolation(build)[2] == 0 and len(no_isolation(build)[0]) == 40, "isolation reset values")
+
+
 # MULTIPLICITY AND TX FRAMES
 def test_tx_frames():
     pts = np.array([1, 15, 15] + [3] * 9, dtype=np.int64)
@@ -148,6 +260,18 @@ def test_regs():
            "last overlap entry of the small build")
     expect(regs.read(0x4000 + 4 * 80) == 0 and regs.read(0x002C) == 0, "unlisted addresses read zero")
     expect(regs.read(0x0008) == 40 | (17 << 16), "BUILD2 of the small build")
+    expect(regs.read(0x0004) == 8 | (16 << 8) | (2 << 16) | (2 << 24) | (2 << 28), "BUILD of the small build")
+    expect(regs.write(0x5000 + 4 * 79, 0xFFFFFFFF, 0xF) == 0 and regs.read(0x5000 + 4 * 79) == 0x1FFFF,
+           "last isolation entry of the small build")
+    expect(regs.write(0x5000 + 4 * 80, 0x1FFFF, 0xF) == 0 and regs.read(0x5000 + 4 * 80) == 0,
+           "isolation entry beyond the build reads zero")
+    expect(regs.write(0x5800 + 4 * 3, 0x10302, 0x5) == 0 and regs.read(0x580C) == 0x10002, "same-link entry strobes")
+    expect(regs.read(0x5810) == 0 and regs.write(0x5810, 1, 0xF) == 0, "same-link table has two link types")
+    expect(regs.isolation()[1][1][1] == (2, 0, 1) and regs.isolation()[0][79 // 2][1] == (0xFF, 0xFF, 1),
+           "isolation settings from the tables")
+    expect(regs.write(0x0068, 0x1F, 0xF) == 0 and regs.read(0x0068) == 0xF, "ISO_PT_MIN is four bits")
+    regs.reset()
+    expect(regs.read(0x0068) == 0 and regs.read(0x5000 + 4 * 79) == 0, "isolation reset values")
 
 
 # CHECKER ON SYNTHETIC LOGS
@@ -265,6 +389,66 @@ def test_bc_load_write():
         got = checker.strobes[load_edge].bc
         expect(got == want and checker.strobes[load_edge + CYC_PER_XING].bc == (want + 1) % orbit,
                f"BC_LOAD completing in cycle {cycle % 11}: bunch counter {got} at the loading edge, expected {want}")
+
+
+def iso_write_run(directory, done_cycle, used_from):
+    """Four crossings with an endcap same-link entry written to complete in cycle done_cycle of
+    crossing 1, and TX frames that use it from crossing used_from."""
+    build = Build(8, 16)
+    rng = random.Random(6)
+    bcr_edge = 98
+    first = bcr_edge + 2
+    done = first + CYC_PER_XING + done_cycle + 1
+    entry = (1 << 16) | (3 << 8) | 3
+    stim = ["cfg 0 num_barrel 8", "cfg 0 num_endcap 16", f"apb {sys_edge_fs(10)} 10 w 0014 00000010 f 0",
+            f"apb {sys_edge_fs(12)} 12 w 0010 00000001 f 0", f"bcr {sys_edge_fs(bcr_edge)} {bcr_edge}",
+            f"chk {sys_edge_fs(first) - 1} 1", f"apb {sys_edge_fs(done)} {done} w 5808 {entry:08x} f 0"]
+    off = iso_settings(build)
+    on = iso_settings(build, same={(1, 0): (3, 3, 1)})
+    table = [[(0, 0, 0), (0, 0, 0)] for _ in range(build.nbound)]
+    tx = []
+    for k in range(4):
+        strobe = first + CYC_PER_XING * k
+        frames = {}
+        for link in range(build.nl):
+            frames[link] = [rng.choice([0, cand(rng.randrange(1, 16), 3)]) for _ in range(build.cands_of(link))]
+            eof = sys_edge_fs(strobe) - 5_000_000
+            words = " ".join(f"{w:04x}" for w in frames[link] + [k])
+            stim.append(f"frm {eof} {link} {k} {k} {eof - 9_000_000} 1 {words}")
+        tx0, tx1 = tx_frames(build, k, list(range(build.nl)), frames, table, None, on if k >= used_from else off)
+        sof = strobe + build.tx_start
+        tx.append("tx {} {} {}".format(sys_edge_fs(sof), sof, " ".join(f"{w:016x}" for w in tx0 + tx1)))
+    end = first + CYC_PER_XING * 4 + build.tx_start
+    stim.append(f"end {sys_edge_fs(end)} {end}")
+    write_logs(directory, stim, tx)
+
+
+def quiet_run(checker):
+    stdout = sys.stdout
+    sys.stdout = open(os.devnull, "w")
+    try:
+        return checker.run(None)
+    finally:
+        sys.stdout.close()
+        sys.stdout = stdout
+
+
+def test_iso_write_timing():
+    """An isolation write is used from the first cycle 0 at or after its completing cycle."""
+    for cycle in (0, 1, 10):
+        right = 1 if cycle == 0 else 2
+        for used_from in (right, right + 1 if cycle == 0 else right - 1):
+            with tempfile.TemporaryDirectory() as directory:
+                iso_write_run(directory, cycle, used_from)
+                checker = Checker(directory, "synthetic", "")
+                reasons = quiet_run(checker)
+                if used_from == right:
+                    expect(not reasons and checker.cover[f"iso_write_used_cycle_{cycle}"] == 1
+                           and checker.cover[f"iso_write_held_cycle_{cycle}"] == 1,
+                           f"write completing in cycle {cycle}: {reasons} {dict(checker.cover)}")
+                else:
+                    expect(checker.error_count.get("data", 0) > 0,
+                           f"write completing in cycle {cycle} used from crossing {used_from} not caught")
 
 
 def test_checker():
@@ -435,8 +619,9 @@ def test_engine_run():
 
 
 def main():
-    for test in (test_crc, test_boundaries, test_select, test_overlap, test_tx_frames, test_link_frame,
-                 test_regs, test_bcr_timeline, test_bcr_after_release, test_bc_load_write, test_checker,
+    for test in (test_crc, test_boundaries, test_select, test_overlap, test_isolation, test_tx_frames,
+                 test_link_frame,
+                 test_regs, test_iso_write_timing, test_bcr_timeline, test_bcr_after_release, test_bc_load_write, test_checker,
                  test_engine_run):
         test()
     test_l1_model(expect)

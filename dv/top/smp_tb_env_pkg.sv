@@ -86,6 +86,7 @@ package smp_tb_env_pkg;
     `include "smp_tb_meet_link.svh"
     `include "smp_tb_ecc.svh"
     `include "smp_tb_prbs.svh"
+    `include "smp_tb_iso.svh"
     `include "smp_tb_tests.svh"
     /* verilator lint_on UNUSEDSIGNAL */
   endclass

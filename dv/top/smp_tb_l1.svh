@@ -395,6 +395,7 @@ endtask
 task l1_restore_links();
   for (int e = 0; e < 2 * (num_barrel + 2 * num_endcap); e++)
     reg_write(OVL_BASE + 16'(4 * e), 32'(ovl_shadow[e]));
+  restore_isolation();
   for (int l = 0; l < nl; l++) begin
     cfg_auto[l] = 1'b0;
     cfg_delay[l] = l1_saved_delay[l];

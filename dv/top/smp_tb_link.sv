@@ -162,7 +162,10 @@ module smp_tb_link #(
     scene = hash3(longint'(bunch), 64'd1000, 64'd0);
     level = 1 + int'(hash3(longint'(bunch), 64'd1001, 64'd0) % 15);
     roi = ((h >> 16) % 4 == 0) ? int'((h >> 20) % 4) : int'((h >> 24) % 256);
-    if (cand_mode == MODE_DENSE) begin
+    if (cand_mode == MODE_ISO) begin
+      roi = ((h >> 16) % 4 == 0) ? 0 : int'((h >> 20) % 8);
+      pt  = (h % 10 < 7) ? 1 + int'((h >> 8) % 15) : 0;
+    end else if (cand_mode == MODE_DENSE) begin
       if (scene % 8 == 0) pt = level;
       else if (scene % 16 == 1) pt = 0;
       else pt = (h % 10 < 9) ? 1 + int'((h >> 8) % 15) : 0;

@@ -517,6 +517,7 @@ task test_meet_release();
   set_global(saved_orbit, 0, 0);
   for (int e = 0; e < 2 * (num_barrel + 2 * num_endcap); e++)
     reg_write(OVL_BASE + 16'(4 * e), 32'(ovl_shadow[e]));
+  restore_isolation();
   for (int l = 0; l < nl; l++) begin
     cfg_auto[l] = (l == held[1]);
     cfg_delay[l] = saved_delay[l];

@@ -20,6 +20,7 @@ package smp_tb_pkg;
   localparam int MODE_MIX = 0;
   localparam int MODE_DENSE = 1;
   localparam int MODE_STRADDLE = 2;
+  localparam int MODE_ISO = 3;  // few RoIs, so that isolation entries match often
 
   localparam longint T_SYS_FS = 64'd2_272_727;
 

@@ -291,6 +291,7 @@ task prbs_sys_reset();
   reg_write(REG_TIM_CFG, 32'(saved_phase));
   set_global(saved_orbit, saved_bc_load, 0);
   for (int e = 0; e < 2 * (num_barrel + 2 * num_endcap); e++) reg_write(OVL_BASE + 16'(4 * e), 32'(ovl_shadow[e]));
+  restore_isolation();
   traffic = all_links();
   for (int l = 0; l < nl; l++) begin
     cfg_auto[l] = 1'b0;

@@ -20,6 +20,9 @@ localparam logic [15:0] LNK_STICKY = 16'h000C;
 localparam logic [15:0] LNK_COUNT = 16'h0010;
 localparam logic [15:0] LNK_BCID = 16'h0014;
 localparam logic [15:0] OVL_BASE = 16'h4000;
+localparam logic [15:0] ISO_BASE = 16'h5000;
+localparam logic [15:0] ISO_SELF_BASE = 16'h5800;
+localparam logic [15:0] REG_ISO_PT_MIN = 16'h0068;
 
 // LNK_STATUS and LNK_STICKY bits
 localparam int ST_RESET = 0;

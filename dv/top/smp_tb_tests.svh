@@ -17,6 +17,7 @@ task program_overlap(input bit random_table);
     ovl_shadow[e] = random_table ? (tb_rand(2) << 16) | (tb_rand(4) << 8) | tb_rand(4) : 0;
     reg_write(OVL_BASE + 16'(4 * e), 32'(ovl_shadow[e]));
   end
+  program_isolation(random_table);
 endtask
 
 // Reset, registers, TTC and lock. Phases are taken from lk_phase.
@@ -180,6 +181,9 @@ task test_e2e(input int xings, input int mode, input bit target);
   reg_read(REG_IRQ_MASK, data);
   reg_read(REG_CMD, data);
   for (int e = 0; e < 2 * (num_barrel + 2 * num_endcap); e++) reg_read(OVL_BASE + 16'(4 * e), data);
+  for (int e = 0; e < 2 * (num_barrel + 2 * num_endcap); e++) reg_read(ISO_BASE + 16'(4 * e), data);
+  for (int e = 0; e < 5; e++) reg_read(ISO_SELF_BASE + 16'(4 * e), data);
+  reg_read(REG_ISO_PT_MIN, data);
 
   cal_write_side(all_links());
   check_cal_done(all_links(), "write side");
@@ -816,6 +820,7 @@ task test_resets();
   set_global(saved_orbit, saved_bc_load, 0);
   for (int e = 0; e < 2 * (num_barrel + 2 * num_endcap); e++)
     reg_write(OVL_BASE + 16'(4 * e), 32'(ovl_shadow[e]));
+  restore_isolation();
   for (int l = 0; l < nl; l++) begin
     cfg_auto[l] = 1'b0;
     cfg_delay[l] = saved_delay[l];
@@ -909,6 +914,7 @@ task test_stopclk();
   set_global(3564, 0, 0);
   for (int e = 0; e < 2 * (num_barrel + 2 * num_endcap); e++)
     reg_write(OVL_BASE + 16'(4 * e), 32'(ovl_shadow[e]));
+  restore_isolation();
   // AUTO is set after reset, so every locked link has a request pending
   // until the first BCR, and WR_DELAY can only be written after it.
   for (int i = 0; i < 2 * orbit_len + 4 && timing_start < 0; i++) wait_xings(1);
@@ -1582,6 +1588,8 @@ task run_test(input string name);
     "l1_ecc_sat_both": test_l1_ecc_sat(1'b1);
     "prbs": test_prbs(16);
     "prbs_large": test_prbs(8);
+    "iso": test_iso(1'b0);
+    "iso_large": test_iso(1'b1);
     "meet_bcload": test_meet_bcload(0);
     "meet_bcload_mid": test_meet_bcload(6);
     "meet_lockloss": test_meet_lockloss();
