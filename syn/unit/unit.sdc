@@ -55,10 +55,10 @@ proc smp_block_outputs { ports clock period } {
 # every unit sees the edge at the same time. The times follow the logic that
 # the block has on each path:
 #   25%  registered outputs, and every signal not listed below
-#   45%  link status, calibration requests and overlap vetoes, decoded from
-#        state or from other units in the same cycle
-#   60%  slot candidates and the overlap table read-back, which the receiver
-#        only selects or compares
+#   45%  link status, calibration requests, overlap vetoes and isolation
+#        marks, decoded from state or from other units in the same cycle
+#   60%  slot candidates and the region-pair table read-back, which the
+#        receiver only selects or compares
 #   65%  register bus writes and register requests, decoded from the APB
 #        access phase
 #   70%  read-back data and the alignment request, which collects register
@@ -74,10 +74,10 @@ set unit_fractions {
   lnk_up 0.45 lnk_ok 0.45 lnk_in_use 0.45 lnk_status 0.45 lnk_align_req 0.45 lnk_prbs_status 0.45
   cal_active 0.45 cal_align_req 0.45 cal_cfg_wr 0.45 cal_cfg_link 0.45 cal_cfg_en 0.45
   cal_cfg_mask 0.45 cal_cfg_wr_delay 0.45 cal_cfg_rd_offset 0.45 cal_cfg_bcid_ofs 0.45
-  ovl_veto 0.45
-  lnk_rd_cand 0.60 lnk_rd_cand_b 0.60 lnk_rd_cand_e 0.60 rbus_ovl_rdata 0.60
+  ovl_veto 0.45 ovl_not_iso 0.45
+  lnk_rd_cand 0.60 lnk_rd_cand_b 0.60 lnk_rd_cand_e 0.60 rbus_ovl_rdata 0.60 rbus_iso_rdata 0.60
   reg_align_req 0.65 reg_snap_req 0.65 reg_cnt_clr 0.65 reg_sticky_clr 0.65 reg_prbs_clr 0.65
-  rbus_cal_wr 0.65 rbus_l1_wr 0.65 rbus_ovl_wr 0.65
+  rbus_cal_wr 0.65 rbus_l1_wr 0.65 rbus_ovl_wr 0.65 rbus_iso_wr 0.65
   tim_align_req 0.70 rbus_cal_rdata 0.70 rbus_l1_rdata 0.70
   lnk_err_evt 0.80 rbus_cal_refuse 0.80 rbus_l1_refuse 0.80
 }
