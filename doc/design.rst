@@ -843,10 +843,11 @@ below). The times follow the logic the block has on each path.
      - launched by a register of the driving unit
    * - 45%
      - ``lnk_up``, ``lnk_status``, ``lnk_align_req``, ``lnk_ok``,
-       ``cal_active``, ``cal_align_req``, ``cal_cfg_*``, ``ovl_veto``
+       ``cal_active``, ``cal_align_req``, ``cal_cfg_*``, ``ovl_veto``,
+       ``ovl_not_iso``
      - decoded in the same cycle from state or from another unit
    * - 60%
-     - ``lnk_rd_cand``, ``rbus_ovl_rdata``
+     - ``lnk_rd_cand``, ``rbus_ovl_rdata``, ``rbus_iso_rdata``
      - the receiver only selects or compares them
    * - 65%
      - ``reg_align_req``, ``reg_snap_req``, ``reg_cnt_clr``,

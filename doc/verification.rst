@@ -2408,6 +2408,17 @@ Mutant proofs
   ``ST_SEEK`` and ``ST_END``. Take-up loads them in both copies, and only
   ``ST_RESTORE`` reads them. A copy that loads a wrong value at take-up is
   not proved.
+- M066 (reset value of ``sel_iso_r`` set to 1) is proved equivalent to the
+  design by ``formal-regs-m066``, on a miter of two copies of ``smp_regs`` at
+  the small build (8 barrel and 16 endcap links, 2 overlap pairs, 2 isolation
+  pairs and 2 self entries) with a reset in the first cycle and every input
+  free. Every other register is equal in both copies, and the two selects
+  differ only while ``apb_taken_r`` is low, which reloads them from the
+  address at the next edge. Table writes and the sampling of the read
+  multiplexer both need a taken transfer. SymbiYosys proves this by
+  k-induction at depth 2 in 8 s. Without the assertion on the selects the
+  induction step fails, and a copy with another reset value of
+  ``apb_ready_r`` fails at step 1.
 - ``make formal-calib-eqv`` proves the same equivalence as for M038 with eqy
   from the ports alone. It is not in ``make formal`` because ``abc pdr`` on that miter
   ended in 224 to 627 s in eight runs and two runs were stopped unfinished
