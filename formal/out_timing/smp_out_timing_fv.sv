@@ -14,8 +14,8 @@ module smp_out_timing_fv #(
     input logic [11:0] cfg_trig_age_b,
     input logic [11:0] cfg_orbit_len_a,
     input logic [11:0] cfg_orbit_len_b,
-    input logic [16*25-1:0] srt_top_rec_a,  // wide enough for both builds
-    input logic [16*25-1:0] srt_top_rec_b,
+    input logic [16*26-1:0] srt_top_rec_a,  // wide enough for both builds (SMP_REC_W 26 large, 24 small)
+    input logic [16*26-1:0] srt_top_rec_b,
     input logic [44:0] mlt_count_a,
     input logic [44:0] mlt_count_b,
     input logic [103:0] dec_used_a,
