@@ -45,6 +45,13 @@ pipeline that is read out over AXI4-Stream.
   result code per link. Every result stays writable by software.
 - Overlap removal over a constant boundary list with a writable region-pair
   table.
+- Isolation flags from a second lookup: a writable isolation table with two
+  region pairs on every boundary of the list and a same-link table of two
+  pairs per link type. A valid candidate paired with another valid one of
+  `pt` at least `ISO_PT_MIN` carries `NOT_ISO` in bit 25 of its TX0 field and
+  in its level-1 record, beside the selection and the multiplicities, which
+  do not change (registers `ISO_PT_MIN` and the tables at `0x5000` and
+  `0x5800`).
 - Selection of the 16 highest keys with one time-shared network (Baddar
   22-key S-networks and pruned 16+16 merges), stable on candidate index.
 - Multiplicities at 15 thresholds and two CRC-protected output frames per
@@ -121,20 +128,17 @@ packages a new machine may lack and fails if an EDA tool is missing.
 Each figure names the target of the requirements and the make target that
 measured it. Release 1.1 (`ID` reads `0x534D0101`) adds SEC-DED on the
 pipeline memory, the PRBS checker and recalibration in operation to release
-1.0. `make synth-small`, the layout of every unit (`make pnr-<unit>`, see
-the known issues for how the queue ran), `make gls`, `make sweep`,
-`make sweep-cal` and `make sweep-cal-large` (with `sweep-recal-large`) ran
-on the commit that sets the release number. Two changes reached `rtl/`
-after it: a locked receiver drops its lock one link cycle before it changes
-mode (`smp_link_rx`), and the link's up flag is formed without the down
-logic (`smp_sync_buf`, equal in function). On this tree `make synth`,
-`make pnr-link_endcap`, `make pnr-link_barrel` and `make ci` ran again, the
-last on a clean clone before the README and result pages were last
-refreshed. `make synth-small`, the other units' layouts, `make gls` and the
-sweeps were not run again, and their rows give the release commit's figures.
-`make l1-ecc-sat-both` and `make formal-calib-eqv`, which are outside CI and
-outside the release runs, were not run on release 1.1. Rows that give a
-figure of release 1.0 say so.
+1.0. This tree adds the isolation flags after release 1.1 and keeps its `ID`.
+On this tree `make synth` (flop count, synthesis and timing before
+placement), the unit synthesis of both builds (`synth-units-large`,
+`synth-units-small`), the layouts of the units whose RTL changed
+(`make pnr-overlap`, `pnr-l1`, `pnr-regs`, `pnr-cand_dec`, `pnr-out_fmt`,
+`pnr-mult`; the sorter's layout is a known issue) and `make ci` ran. The
+rows of `make gls`, the sweeps and the other units' layouts give the figures
+of release 1.1 (or of its tree, where a row says so), and were not run again
+on this tree. `make l1-ecc-sat-both` and `make formal-calib-eqv`, which are
+outside CI and outside the release runs, were not run on this tree. Rows
+that give a figure of release 1.0 say so.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -149,6 +153,7 @@ figure of release 1.0 say so.
 | BCID and CRC errors after engine calibration, large build, all 104 links, running phase within one word, both modes | 0 at 104 calibration points per mode and 5 running offsets each (1,040 points), latency 2.273 to 33.210 ns, 57,260 TX frames against the model | 0, at most 35 ns | `make sweep-cal-large` |
 | Calibration run time against the bound of the specification | 6,140 to 6,154 crossings in 84 runs of 24 links at `ORBIT_LEN` 16 (bound 62,426); 26,623 to 26,632 crossings in 4 runs of 104 links (bound 270,506). These runs checked the tighter bound without the restore wait (62,018 and 268,738) | within the bound | `make sweep-cal`, `make sweep-cal-large` |
 | Configuration writes in traffic: every TX frame against the frames the links sent, with `TRIG_AGE`, `BCID_OFS` and `ORBIT_LEN` writes completing in each of the 11 cycles | 0 errors over 2,175 TX frames of the small build and 4,479 of the large; the admission and labelling of the previous register file fail the small-build test on a copy with 1,409 errors | every frame BCID equal to the BCID of every frame used | `make test` (`test-top-cfg-meet`, `test-top-cfg-meet-large`) |
+| Isolation flags, every TX0 frame against the model with boundary and same-link entries of both link types, partners below `ISO_PT_MIN`, vetoed partners, partners on unused links, and table and `ISO_PT_MIN` writes completing in each of the 11 cycles | 0 errors over 228 checked crossings of the small build and 94 of the large, every isolation cover point hit; 17 and 22 cycles from strobe to TX0 | `NOT_ISO` as specified, trigger path unchanged | `make test` (`test-top-iso`, `test-top-iso-large`) |
 | Readout with `ro_tready` held high | a beat in every cycle in which one was due, record beats held only in copy cycles; 0.875, 0.857 and 0.851 beats per cycle for windows 1, 2 and 3, lowest event 0.463 at window 3 with an L1A in every crossing | one beat per cycle except in copy cycles | `make test` (`test-top-l1-rate`) |
 | Synchronization latency with the pulse taken one edge late (model window 0.30 ns), end-of-frame word written inside the pulse budget after the strobe edge | 2.116 ns, captured at the end of cycle 0, no BCID or CRC error | at most 35 ns, no error | `make test` (`test-top-meta-pulse-path`) |
 | `L1_OVF` over more than 65,600 refused L1As | holds at 65,535, cleared by a write with a byte strobe set | saturates at 65,535 | `make test` (`test-top-l1-ovf`) |
@@ -159,53 +164,60 @@ figure of release 1.0 say so.
 | Recalibration of one link in operation | `DONE` at the running `TRIG_AGE` on both builds, and after a one-word PHY move each way `TARGET_OUTSIDE` with the previous `LNK_CFG` restored and the link back in the trigger; no other link missing from the used-link map in any poll, every TX frame and level-1 record against the model | other links undisturbed | `make test` (`test-top-recal`, `test-top-recal-large`, `test-top-recal-down`) |
 | Recalibration of each of the 104 links in turn in operation, large build | all 104 `DONE`, longest run 279 crossings (bound 2,603), no other link missing from the used-link map in any poll, 32,747 crossings and 35,962 TX frames checked, 10,651 events with 19,942 records compared (788 L1As refused while the derandomizer was full) | within the bound, other links undisturbed | `make sweep-cal-large` (`sweep-recal-large`) |
 | Line and branch coverage of `rtl/` | 100% of lines (292 of 292), 100% of branches (478 of 478), seven exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make ci` (coverage step) |
-| Large build, ASAP7 synthesis | 752,125 cells, 111,458 um2 (two fakeram7_256x256 and two fakeram7_64x256; release 1.1 751,124 cells, 111,436 um2; release 1.0 720,060 cells, 107,727 um2) | least area | `make synth` |
-| Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) in the group of the crossing limits, on the pulse path (0.30 ns max delay; the slot path, 1.77 ns, is in the same group and was not read alone), +661 ps (+1,253 ps) in `clk_sys`, at least +1,382 ps in the link domains; no unconstrained endpoint (release 1.1: +154, +717 and +1,376 ps; release 1.0: +154, +690 and +2,070 ps) | no negative slack at 440 and 320 MHz | `make synth` |
-| Small build, ASAP7 synthesis | 188,356 cells, 30,270 um2 (one fakeram7_256x256 and one fakeram7_64x256; release 1.0 178,912 cells, 29,071 um2) | least area | `make synth-small` |
-| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 11 of 11 units, worst WC setup +11 ps (`l1`), worst hold +8 ps (`regs`, BC) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
-| Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (188,356 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
+| Large build, ASAP7 synthesis | 858,652 cells, 126,107 um2 (two fakeram7_256x256 and two fakeram7_64x256; release 1.1 752,125 cells, 111,458 um2; release 1.0 720,060 cells, 107,727 um2). The isolation tables and their matching add 14,649 um2 (13.1%), most of it in `smp_overlap` | least area | `make synth` |
+| Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps), the worst of every group, on the pulse path of the crossing limits (0.30 ns max delay) as in release 1.1; no unconstrained endpoint. The worst slack of `clk_sys` alone and of the link domains was not read on this tree (release 1.1: +717 and +1,376 ps at the slow corner; release 1.0: +690 and +2,070 ps) | no negative slack at 440 and 320 MHz | `make synth` |
+| Small build, ASAP7 synthesis | 210,881 cells, 33,406 um2 (one fakeram7_256x256 and one fakeram7_64x256; release 1.1 188,356 cells, 30,270 um2; release 1.0 178,912 cells, 29,071 um2) | least area | `make synth-small` |
+| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 10 of 11 units on the RTL of this tree or, where it is unchanged, of release 1.1, worst WC setup +9 ps (`overlap`), worst hold +4 ps (`regs`, BC). The sorter's layout on this tree did not finish (see the known issues) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
+| Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist of release 1.1 (188,356 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
 | CI run (`bash .ci/run`) | on a clean clone of this tree before its README and result pages were last refreshed, with an empty HOME and an empty compiler cache, on 8 cores shared with the synthesis of the large build: lint 96 s and elab 82 s beside the test step, which built and ran all 72 tests with coverage in 778 s (all passed); coverage 100% of lines (292) and branches (478), every required cover point hit; formal 13 of 13 proofs in 479 s; mutants 48 killed, 7 proved, 2 waived (57 rows), 923 s; all steps 1,701 s (28 min 21 s). An earlier tree, before the receiver waited for its lock to drop and before mutant row M059, took 680 s for lint, test and elab and 1,553 s in all on 8 idle cores | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 ## Layout and area per unit
 
-The small build is laid out unit by unit (`make pnr`), because its 188,400
+The small build is laid out unit by unit (`make pnr`), because its 210,900
 cells are far past the 40,000 cells up to which a block is laid out whole.
 Every module that `smp_top` instantiates is laid out alone from
 `syn/unit/config.mk` and `syn/unit/unit.sdc` at the small build's
 parameters: `smp_timing`, `smp_regs`, `smp_link` once as a barrel and once as
 an endcap link (every link of a type is the same netlist), `smp_calib`,
 `smp_cand_dec`, `smp_overlap`, `smp_sort`, `smp_mult`, `smp_out_fmt` and
-`smp_l1` with its two macros. No unit is past 40,000 cells (the sorter is the
-largest at 34,706), so none is split further. The reset synchronizer of
+`smp_l1` with its two macros. With the isolation tables `smp_overlap` is
+just past 40,000 cells (41,495 in `synth-units-small`, 42,702 after layout).
+It is still laid out whole, because its layout routes and meets timing
+(see the known issues), and no other unit is split further. The reset synchronizer of
 `smp_top` (two registers) and the gates between units are not laid out.
 Paths between units are timed by `make synth` before placement only, and
 after layout by the port budgets in `doc/design.rst`.
 
 Layout of each unit (`make pnr-<unit>`, slack in ps as worst and total
 negative, after detailed routing with parasitics extracted by OpenRCX, table
-by `scripts/pnr_table.py` as `make pnr` writes it). The two link units were
-laid out on this tree and the others on release 1.1. Every unit is routed
-with no DRC violation and no negative slack at either corner. The register
-file meets WC setup by 78 ps where the tree before it missed by 3.4 ps,
-since `cfg_admit` now leaves from registers. The link units first missed WC
-setup by 17 ps (barrel) and 5 ps (endcap) on the `lnk_up` output once the
-receiver's mode waited for its lock to drop. The path ran from
-`tim_align_pend` through the down logic, and with the up flag formed
-without it both meet by 29 ps as in release 1.1, for 18 and 11 more cells.
+by `scripts/pnr_table.py` as `make pnr` writes it). The units whose RTL the
+isolation flags changed (`overlap`, `l1`, `regs`, `cand_dec`, `out_fmt`, and
+`mult`, whose record input grew) were laid out on this tree, the two link
+units on the tree of release 1.1 that changed them, and `sort`, `calib` and
+`timing` on release 1.1. The `sort` row is release 1.1's: its layout on
+this tree did not finish (see the known issues). The utilization of the
+units laid out on this tree was not read from their reports, except for
+`overlap`. Every unit in the table is routed with no DRC violation and no
+negative slack at either corner. The overlap layout met timing at the second
+attempt: the first ran with a unit constraint file that did not yet have the
+budgets of the new ports and missed WC setup by 410 ps (11 ps after
+retiming) on the isolation marks. With the marks leaving on a 0.45 ns
+budget, as the veto does, it meets WC setup by 9 ps. The register file
+meets WC setup by 95 ps and the link units by 29 ps, as before.
 
 | Unit | Cells | Area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
 | sort | 34,557 | 4,959 | 41% | +266 / 0 | +42 / 0 | +340 / 0 | +19 / 0 | 0 | 0 |
-| overlap | 20,294 | 2,641 | 41% | +41 / 0 | +47 / 0 | +173 / 0 | +28 / 0 | 0 | 0 |
+| overlap | 42,702 | 5,656 | 41% | +9 / 0 | +48 / 0 | +152 / 0 | +33 / 0 | 0 | 0 |
 | link_endcap | 5,479 | 758 | 52% | +29 / 0 | +33 / 0 | +53 / 0 | +18 / 0 | 0 | 0 |
 | link_barrel | 3,994 | 546 | 52% | +29 / 0 | +34 / 0 | +53 / 0 | +19 / 0 | 0 | 0 |
-| regs | 11,981 | 1,284 | 30% | +78 / 0 | +44 / 0 | +253 / 0 | +8 / 0 | 0 | 0 |
+| regs | 12,255 | 1,298 | not read | +95 / 0 | +40 / 0 | +254 / 0 | +4 / 0 | 0 | 0 |
 | calib | 5,618 | 583 | 47% | +49 / 0 | +37 / 0 | +132 / 0 | +21 / 0 | 0 | 0 |
-| l1 | 11,321 | 5,985 | 36% | +11 / 0 | +43 / 0 | +99 / 0 | +13 / 0 | 0 | 0 |
-| mult | 3,259 | 386 | 50% | +265 / 0 | +36 / 0 | +340 / 0 | +20 / 0 | 0 | 0 |
-| cand_dec | 3,907 | 478 | 15% | +162 / 0 | +36 / 0 | +300 / 0 | +20 / 0 | 0 | 0 |
-| out_fmt | 2,395 | 278 | 66% | +762 / 0 | +28 / 0 | +1,255 / 0 | +10 / 0 | 0 | 0 |
+| l1 | 11,749 | 6,036 | not read | +48 / 0 | +27 / 0 | +116 / 0 | +16 / 0 | 0 | 0 |
+| mult | 3,259 | 386 | not read | +265 / 0 | +36 / 0 | +340 / 0 | +21 / 0 | 0 | 0 |
+| cand_dec | 4,420 | 524 | not read | +168 / 0 | +31 / 0 | +293 / 0 | +18 / 0 | 0 | 0 |
+| out_fmt | 2,538 | 290 | not read | +753 / 0 | +33 / 0 | +1,242 / 0 | +10 / 0 | 0 | 0 |
 | timing | 736 | 85 | 62% | +21 / 0 | +33 / 0 | +108 / 0 | +21 / 0 | 0 | 0 |
 
 Every unit above had no unconstrained endpoint. Utilization is of the unit's
@@ -214,55 +226,58 @@ own core and says nothing about the block's area (the cores of `regs` and
 
 Each unit of `smp_top` is synthesized alone at the parameters of a build
 (`syn/unit/config.mk`), and the links are multiplied by their count. The sums
-are larger than the whole-build synthesis (752,125 and 188,356 cells) because
-a unit synthesized alone keeps logic that the whole build removes across unit
-boundaries (constant and unused ports). Areas include the macros of `l1`.
-The large table was measured by the unit step of `make synth`
-(`synth-units-large`, run as its own target) on this tree and the small table by that of
-`make synth-small` (`synth-units-small`) on release 1.1. On this tree the
-links grow by 7 cells and 2 um2 (endcap) and 12 cells and 1 um2 (barrel)
-against release 1.1, 188 um2 over the 104 links, for the receiver's mode
-change and the up flag. Against release 1.0 the large
-table of release 1.1 grew by 3,731 um2 (3.3%): 1,919 um2 to the links, where the PRBS
-checker adds logic but no flip-flop, 1,101 um2 to `l1` for the codec, the
-copy stage and the parity, 388 um2 to `calib` for the 104-way multiplexer of
-the restore copy, and 324 um2 to `regs`, of which 82 um2 are the 104
-registers that decode a `BCID_OFS` write one cycle early so that `cfg_admit`
-leaves from registers. The small table grows by 1,310 um2 (4.3%).
+are larger than the whole-build synthesis (858,652 and 210,881 cells)
+because a unit synthesized alone keeps logic that the whole build removes
+across unit boundaries (constant and unused ports). Areas include the macros
+of `l1`. Both tables were measured on this tree, the large one by the unit
+step of `make synth` (`synth-units-large`) and the small one by that of
+`make synth-small` (`synth-units-small`).
+
+The isolation flags grow the large table by 13,518 um2 (11.4%) against
+release 1.1. Of this, 12,961 um2 are `smp_overlap` (11,288 to 24,249 um2),
+which holds the boundary and same-link isolation tables, their matching and
+the registered marks, and 488 um2 are `smp_sort` (17,991 to 18,479 um2),
+whose records carry one more bit through the networks and merges. The
+decoder, the level-1 unit and the output formatter add 66, 12 and 6 um2 for
+the record bit, and the register file shrinks by 15 um2 in a different
+mapping of its read multiplexer. The links are unchanged.
+The small table grows by 3,341 um2 (10.5%) against release 1.1, 2,939 um2
+of it in `smp_overlap` and 301 um2 in `smp_sort`. Its links include the two
+link changes after release 1.1 (42 um2 over the 24 links).
 
 Large build (`make synth`):
 
 | Unit | Instances | Cells each | Area each (um2) | Cells | Area (um2) | Share of area |
 |---|---|---|---|---|---|---|
-| link_endcap | 72 | 5,342 | 738 | 384,624 | 53,132 | 44.8% |
-| sort | 1 | 133,679 | 17,991 | 133,679 | 17,991 | 15.2% |
-| link_barrel | 32 | 3,834 | 528 | 122,688 | 16,910 | 14.3% |
-| overlap | 1 | 85,672 | 11,288 | 85,672 | 11,288 | 9.5% |
-| l1 | 1 | 13,710 | 10,501 | 13,710 | 10,501 | 8.9% |
-| regs | 1 | 34,133 | 3,855 | 34,133 | 3,855 | 3.2% |
-| cand_dec | 1 | 9,354 | 1,527 | 9,354 | 1,527 | 1.3% |
-| mult | 1 | 13,022 | 1,480 | 13,022 | 1,480 | 1.2% |
-| calib | 1 | 14,447 | 1,462 | 14,447 | 1,462 | 1.2% |
-| out_fmt | 1 | 1,994 | 299 | 1,994 | 299 | 0.3% |
+| link_endcap | 72 | 5,342 | 738 | 384,624 | 53,132 | 40.2% |
+| overlap | 1 | 182,190 | 24,249 | 182,190 | 24,249 | 18.4% |
+| sort | 1 | 136,874 | 18,479 | 136,874 | 18,479 | 14.0% |
+| link_barrel | 32 | 3,834 | 528 | 122,688 | 16,910 | 12.8% |
+| l1 | 1 | 13,777 | 10,513 | 13,777 | 10,513 | 8.0% |
+| regs | 1 | 33,711 | 3,840 | 33,711 | 3,840 | 2.9% |
+| cand_dec | 1 | 9,714 | 1,593 | 9,714 | 1,593 | 1.2% |
+| mult | 1 | 13,022 | 1,480 | 13,022 | 1,480 | 1.1% |
+| calib | 1 | 14,447 | 1,462 | 14,447 | 1,462 | 1.1% |
+| out_fmt | 1 | 2,053 | 305 | 2,053 | 305 | 0.2% |
 | timing | 1 | 1,207 | 173 | 1,207 | 173 | 0.1% |
-| all units | | | | 814,530 | 118,616 | 100% |
+| all units | | | | 914,307 | 132,134 | 100% |
 
 Small build (`make synth-small`):
 
 | Unit | Instances | Cells each | Area each (um2) | Cells | Area (um2) | Share of area |
 |---|---|---|---|---|---|---|
-| link_endcap | 16 | 5,335 | 736 | 85,360 | 11,772 | 37.0% |
-| l1 | 1 | 10,829 | 5,829 | 10,829 | 5,829 | 18.3% |
-| sort | 1 | 34,706 | 4,821 | 34,706 | 4,821 | 15.2% |
-| link_barrel | 8 | 3,822 | 527 | 30,576 | 4,220 | 13.3% |
-| overlap | 1 | 19,756 | 2,594 | 19,756 | 2,594 | 8.2% |
-| regs | 1 | 9,265 | 1,083 | 9,265 | 1,083 | 3.4% |
-| calib | 1 | 4,415 | 497 | 4,415 | 497 | 1.6% |
-| mult | 1 | 3,290 | 388 | 3,290 | 388 | 1.2% |
-| cand_dec | 1 | 2,006 | 330 | 2,006 | 330 | 1.0% |
-| out_fmt | 1 | 1,478 | 213 | 1,478 | 213 | 0.7% |
+| link_endcap | 16 | 5,342 | 738 | 85,472 | 11,807 | 33.6% |
+| l1 | 1 | 11,078 | 5,859 | 11,078 | 5,859 | 16.7% |
+| overlap | 1 | 41,495 | 5,533 | 41,495 | 5,533 | 15.7% |
+| sort | 1 | 36,696 | 5,122 | 36,696 | 5,122 | 14.6% |
+| link_barrel | 8 | 3,834 | 528 | 30,672 | 4,227 | 12.0% |
+| regs | 1 | 9,475 | 1,093 | 9,475 | 1,093 | 3.1% |
+| calib | 1 | 4,415 | 497 | 4,415 | 497 | 1.4% |
+| mult | 1 | 3,290 | 388 | 3,290 | 388 | 1.1% |
+| cand_dec | 1 | 2,073 | 341 | 2,073 | 341 | 1.0% |
+| out_fmt | 1 | 1,571 | 221 | 1,571 | 221 | 0.6% |
 | timing | 1 | 510 | 70 | 510 | 70 | 0.2% |
-| all units | | | | 202,191 | 31,817 | 100% |
+| all units | | | | 226,747 | 35,158 | 100% |
 
 Proofs (`make formal`):
 
@@ -275,7 +290,7 @@ Proofs (`make formal`):
 | Calibration ends within the bound of the specification | unbounded (k-induction, depth 2), 2 links, `ORBIT_LEN` 16, three settings of retries and observation window |
 | Surviving mutant M023 is equivalent to the design (`formal-link-rx-eqv`) | unbounded eqy proof from reset |
 | Surviving mutant M038 is equivalent to the design (`formal-calib-m038`) | unbounded, k-induction on a miter of both copies with an invariant relating their registers (the eqy proof `make formal-calib-eqv` runs outside CI) |
-| Surviving mutants M042, M056 and M057 are equivalent to the design (`formal-l1-m042`, `formal-calib-m056`, `formal-calib-m057`) | unbounded, k-induction on a miter of both copies with an invariant relating their registers |
+| Surviving mutants M042, M056, M057 and M066 are equivalent to the design (`formal-l1-m042`, `formal-calib-m056`, `formal-calib-m057`, `formal-regs-m066`) | unbounded, k-induction on a miter of both copies with an invariant relating their registers |
 | Surviving mutant M051 is equivalent to the design (`formal-link-rx-m051`) | unbounded eqy proof from reset, both receiver types |
 | Surviving mutant M030 is equivalent to the design (`formal-frame-mon-m030`) | unbounded eqy proof from reset, both monitor types |
 | SEC-DED codec: any single flip of a codeword corrected and flagged, any two flagged uncorrectable with the data as read, the encoder equal to the code of the specification (`formal-secded`) | combinational, every data word and flip position: at 247 data bits (every coded column of both builds) by BDDs in `yosys-abc`, at 11 and 8 data bits by BDDs and by SymbiYosys |
@@ -313,7 +328,7 @@ it. None of the lines below is data corruption or a hang.
   stopped unfinished after 942 s and 1,715 s in two others. CI proves the same
   equivalence with SymbiYosys by k-induction on a miter of both copies
   (`formal-calib-m038`), not with eqy or mcy as the requirements name. The
-  same holds for M042, M056 and M057.
+  same holds for M042, M056, M057 and M066.
 - The flip-flop count of receivers, buffers and monitors is 80,000, exactly at
   the limit, so any further per-link flop must be paid for inside the link
   path.
@@ -328,6 +343,36 @@ it. None of the lines below is data corruption or a hang.
   `sort`, `overlap` and `link_endcap`, whose queue had been stopped. The
   first sorter layout, at 50% and 0.60, was killed for memory and left
   8,876 violations after the router's first pass.
+- The sorter's layout (`make pnr-sort`) did not finish on this tree, where
+  the record grew by one bit (`REC_W` 24 in the small build) and the
+  sorter's RTL is unchanged. The first attempt was stopped for memory in
+  detailed routing (11.7 GB peak) while the overlap layout ran beside it,
+  and the second was stopped after global routing to free the machine for
+  the overlap layout. The best figure is the second attempt's after global
+  routing: WC setup +264 ps, no DRC check yet. The table keeps release
+  1.1's routed figures (+266 ps) for the 23-bit record.
+- The isolation tables grew `smp_overlap` in the large build's unit
+  synthesis from 11,288 to 24,249 um2 (`synth-units-large`), 12,961 um2
+  more, about 6,000 table flops and the matching of every boundary and
+  link. Storing the tables in a macro, or matching them over several
+  cycles, was not tried.
+- `smp_overlap` is past the 40,000 cells up to which a unit is laid out
+  whole (41,495 cells in `synth-units-small`). It is laid out whole rather
+  than split, because that layout routes with no DRC violation and meets
+  timing at both corners. A split into overlap and isolation halves was not
+  tried.
+- The specification asks software to leave the overlap pairs out of the
+  isolation tables, and the block does not check it. The top-level tests
+  break that note on purpose and check the rule as written.
+- Isolation table writes during a system reset, and an isolation write in
+  the same cycle as an overlap table write, are not tested at the top
+  level. The write-timing cover points of `test-top-iso` (a write seen
+  first in the crossing of its completing cycle, and not before) are hit a
+  few times each on their seed, not many.
+- `smp_cand_dec` has no mutant row for the isolation flag: the script found
+  no line of it, among those that the flag changed, on which one of its
+  mutation kinds applies. Its record bit is checked by `test-cand-dec` and
+  by the top-level tests.
 - `make pnr` times each unit alone. Paths between units are checked only by
   the port budgets of `doc/design.rst` after layout and by `make synth`
   before placement.
