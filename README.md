@@ -133,7 +133,7 @@ On this tree `make synth` (flop count, synthesis and timing before
 placement), the unit synthesis of both builds (`synth-units-large`,
 `synth-units-small`), the layouts of the units whose RTL changed
 (`make pnr-overlap`, `pnr-l1`, `pnr-regs`, `pnr-cand_dec`, `pnr-out_fmt`,
-`pnr-mult`; the sorter's layout is a known issue) and `make ci` ran. The
+`pnr-mult`, `pnr-sort`) and `make ci` ran. The
 rows of `make gls`, the sweeps and the other units' layouts give the figures
 of release 1.1 (or of its tree, where a row says so), and were not run again
 on this tree. `make l1-ecc-sat-both` and `make formal-calib-eqv`, which are
@@ -167,7 +167,7 @@ that give a figure of release 1.0 say so.
 | Large build, ASAP7 synthesis | 858,652 cells, 126,107 um2 (two fakeram7_256x256 and two fakeram7_64x256; release 1.1 752,125 cells, 111,458 um2; release 1.0 720,060 cells, 107,727 um2). The isolation tables and their matching add 14,649 um2 (13.1%), most of it in `smp_overlap` | least area | `make synth` |
 | Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps), the worst of every group, on the pulse path of the crossing limits (0.30 ns max delay) as in release 1.1; no unconstrained endpoint. The worst slack of `clk_sys` alone and of the link domains was not read on this tree (release 1.1: +717 and +1,376 ps at the slow corner; release 1.0: +690 and +2,070 ps) | no negative slack at 440 and 320 MHz | `make synth` |
 | Small build, ASAP7 synthesis | 210,881 cells, 33,406 um2 (one fakeram7_256x256 and one fakeram7_64x256; release 1.1 188,356 cells, 30,270 um2; release 1.0 178,912 cells, 29,071 um2) | least area | `make synth-small` |
-| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 10 of 11 units on the RTL of this tree or, where it is unchanged, of release 1.1, worst WC setup +9 ps (`overlap`), worst hold +4 ps (`regs`, BC). The sorter's layout on this tree did not finish (see the known issues) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
+| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 11 of 11 units on the RTL of this tree or, where it is unchanged, of release 1.1, worst WC setup +9 ps (`overlap`), worst hold +4 ps (`regs`, BC) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
 | Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist of release 1.1 (188,356 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
 | CI run (`bash .ci/run`) | on a clean clone of this tree before its README and result pages were last refreshed, with an empty HOME and an empty compiler cache, on 8 cores shared with the synthesis of the large build: lint 96 s and elab 82 s beside the test step, which built and ran all 72 tests with coverage in 778 s (all passed); coverage 100% of lines (292) and branches (478), every required cover point hit; formal 13 of 13 proofs in 479 s; mutants 48 killed, 7 proved, 2 waived (57 rows), 923 s; all steps 1,701 s (28 min 21 s). An earlier tree, before the receiver waited for its lock to drop and before mutant row M059, took 680 s for lint, test and elab and 1,553 s in all on 8 idle cores | ten minutes for lint, test and elab, half an hour in all | `make ci` |
@@ -193,12 +193,13 @@ Layout of each unit (`make pnr-<unit>`, slack in ps as worst and total
 negative, after detailed routing with parasitics extracted by OpenRCX, table
 by `scripts/pnr_table.py` as `make pnr` writes it). The units whose RTL the
 isolation flags changed (`overlap`, `l1`, `regs`, `cand_dec`, `out_fmt`, and
-`mult`, whose record input grew) were laid out on this tree, the two link
-units on the tree of release 1.1 that changed them, and `sort`, `calib` and
-`timing` on release 1.1. The `sort` row is release 1.1's: its layout on
-this tree did not finish (see the known issues). The utilization of the
-units laid out on this tree was not read from their reports, except for
-`overlap`. Every unit in the table is routed with no DRC violation and no
+`sort` and `mult`, whose record input grew) were laid out on this tree, the
+two link units on the tree of release 1.1 that changed them, and `calib` and
+`timing` on release 1.1. The utilization of the units laid out on this tree
+was not read from their reports, except for `overlap` and `sort`. The sorter
+layout ran alone, because its detailed routing peaks at 12.1 GB (1 h 24 min
+in all with four threads); an earlier attempt beside the overlap layout was
+stopped for memory. Every unit in the table is routed with no DRC violation and no
 negative slack at either corner. The overlap layout met timing at the second
 attempt: the first ran with a unit constraint file that did not yet have the
 budgets of the new ports and missed WC setup by 410 ps (11 ps after
@@ -208,7 +209,7 @@ meets WC setup by 95 ps and the link units by 29 ps, as before.
 
 | Unit | Cells | Area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
-| sort | 34,557 | 4,959 | 41% | +266 / 0 | +42 / 0 | +340 / 0 | +19 / 0 | 0 | 0 |
+| sort | 36,435 | 5,263 | 41% | +268 / 0 | +41 / 0 | +341 / 0 | +21 / 0 | 0 | 0 |
 | overlap | 42,702 | 5,656 | 41% | +9 / 0 | +48 / 0 | +152 / 0 | +33 / 0 | 0 | 0 |
 | link_endcap | 5,479 | 758 | 52% | +29 / 0 | +33 / 0 | +53 / 0 | +18 / 0 | 0 | 0 |
 | link_barrel | 3,994 | 546 | 52% | +29 / 0 | +34 / 0 | +53 / 0 | +19 / 0 | 0 | 0 |
@@ -333,24 +334,18 @@ it. None of the lines below is data corruption or a hang.
   the limit, so any further per-link flop must be paid for inside the link
   path.
 - `make pnr`: a sorter layout needs about half the memory of a machine of
-  this kind (11.0 GB peak in detailed routing on release 1.1, 1 h 53 min of
-  routing with two threads; 11.4 and 12.1 GB in earlier layouts, at 40%
-  utilization and a density of 0.55). Run beside other large jobs, it can
-  push smaller layouts out of memory, as it did with `l1` and `link_barrel`
-  in a release 1.0 run. On release 1.1 the layouts ran as `make pnr-<unit>`
+  this kind (12.1 GB peak in detailed routing on this tree, 1 h 24 min in all
+  with four threads; 11.0 GB on release 1.1 with two threads; 11.4 and
+  12.1 GB in earlier layouts, at 40% utilization and a density of 0.55). The
+  overlap layout now peaks higher still (about 14 GB). Run beside other large
+  jobs, a sorter layout can push smaller layouts out of memory, as it did
+  with `l1` and `link_barrel` in a release 1.0 run, and on this tree it was
+  itself stopped for memory beside the overlap layout. On release 1.1 the layouts ran as `make pnr-<unit>`
   in three queues beside the sorter, with the queued `make pnr` stopped
   after its first two units, and `scripts/sta.sh` was run by hand on
   `sort`, `overlap` and `link_endcap`, whose queue had been stopped. The
   first sorter layout, at 50% and 0.60, was killed for memory and left
   8,876 violations after the router's first pass.
-- The sorter's layout (`make pnr-sort`) did not finish on this tree, where
-  the record grew by one bit (`REC_W` 24 in the small build) and the
-  sorter's RTL is unchanged. The first attempt was stopped for memory in
-  detailed routing (11.7 GB peak) while the overlap layout ran beside it,
-  and the second was stopped after global routing to free the machine for
-  the overlap layout. The best figure is the second attempt's after global
-  routing: WC setup +264 ps, no DRC check yet. The table keeps release
-  1.1's routed figures (+266 ps) for the 23-bit record.
 - The isolation tables grew `smp_overlap` in the large build's unit
   synthesis from 11,288 to 24,249 um2 (`synth-units-large`), 12,961 um2
   more, about 6,000 table flops and the matching of every boundary and
