@@ -55,9 +55,13 @@ Builds and parameters
      - 2
      - 2
      - region-pair entries per link type in the same-link isolation table
+   * - ``SLICE_START``
+     - 1
+     - 2
+     - cycle in which the keys of slice 0 are formed
    * - ``TX_START``
      - 22
-     - 17
+     - 18
      - cycle of the first output word after the strobe
 
 Barrel links come first, so link ``l`` is a barrel link for
@@ -207,6 +211,17 @@ Multi-link ports are flattened vectors with link ``l`` at bits
      - 1
      - clk_sys
      - derandomizer busy
+   * - ``xl_tx_data``, ``xu_tx_data``
+     - out
+     - 62
+     - clk_sys
+     - exchange word sent at the lower and the upper end (see Candidate
+       exchange)
+   * - ``xl_rx_data``, ``xu_rx_data``
+     - in
+     - 62
+     - clk_sys
+     - exchange word received at the lower and the upper end
 
 Clocks and resets
 -----------------
@@ -350,10 +365,51 @@ Candidate slot ``s`` of barrel link ``l`` has index ``2*l + s``. Slot ``s`` of
 endcap link ``l`` has index ``2*NUM_BARREL + 4*(l - NUM_BARREL) + s``. Barrel
 candidates therefore have the lower indices.
 
-Slice ``k`` (0 to 3) holds barrel links ``k*NUM_BARREL/4`` to
-``(k+1)*NUM_BARREL/4 - 1`` and endcap links ``NUM_BARREL + k*NUM_ENDCAP/4`` to
-``NUM_BARREL + (k+1)*NUM_ENDCAP/4 - 1``. Slices are an internal schedule and
-have no effect on results.
+The keys are formed in four slices, slice ``k`` in cycle
+``SLICE_START + k``. The links of each type are listed in link order with the
+four edge links of that type (see Candidate exchange) moved to the end, and
+slice ``k`` takes the ``k``-th quarter of each list. The edge keys are then in
+slice 3 in the large build and in slices 2 and 3 in the small one, so they
+are formed in cycle 4 or later, when the cross-chip vetoes are known. Slices
+are an internal schedule and have no effect on results.
+
+.. list-table:: Slices, large build
+   :header-rows: 1
+
+   * - Slice
+     - Barrel links
+     - Endcap links
+   * - 0
+     - 1 to 8
+     - 33 to 50
+   * - 1
+     - 9 to 14, 17, 18
+     - 51 to 66, 69, 70
+   * - 2
+     - 19 to 26
+     - 71 to 88
+   * - 3
+     - 27 to 30, 0, 15, 16, 31
+     - 89 to 102, 32, 67, 68, 103
+
+.. list-table:: Slices, small build
+   :header-rows: 1
+
+   * - Slice
+     - Barrel links
+     - Endcap links
+   * - 0
+     - 1, 2
+     - 9 to 12
+   * - 1
+     - 5, 6
+     - 13, 14, 17, 18
+   * - 2
+     - 0, 3
+     - 19 to 22
+   * - 3
+     - 4, 7
+     - 8, 15, 16, 23
 
 Link receiver
 -------------
@@ -453,7 +509,8 @@ Read side
    The read pointer advances at every strobe edge, so crossing ``P + n`` after
    the pulse's crossing ``P`` reads slot ``(RD_OFFSET + n) mod 8``. The slot is
    read for the whole crossing with no register between the slot and its
-   users. It is in use until the end of cycle 4, when the last slice of the
+   users. It is in use until the end of cycle ``SLICE_START + 3`` (cycle 4
+   in the large build and 5 in the small one), when the last slice of the
    sorter takes its keys.
 
 A link is *up* (``LNK_STATUS.UP``) when all of the following hold, and only an
@@ -601,12 +658,14 @@ write, so the word is still captured correctly. The margin of one word period
 is thus kept against that capture, which is what a PHY shift of one word
 needs. Keeping it against the strobe edge as well would move the ``d = 0`` row
 to ``n = 3`` and its worst case to 36.65 ns, over the limit. Any other write
-to the slot being read in cycles 0 to 4, including an end-of-frame word
+to the slot being read in cycles 0 to ``SLICE_START + 3``, including an
+end-of-frame word
 written later than ``B`` after the strobe edge, is a fault.
 
 The slot being read is rewritten eight crossings after it was written, from
 its first data word on. Offsets are usable only while that rewrite, with the
-PHY one word early, comes after the end of cycle 4. This is one crossing less
+PHY one word early, comes after the end of cycle ``SLICE_START + 3`` (4 in
+the large build, 5 in the small one). This is one crossing less
 at the old edge of the window than a check in cycle 0 alone would accept.
 
 Clock-domain crossings
@@ -936,8 +995,8 @@ Valid candidates
 
    Admission (``UP`` and ``ADMITTED``, and no calibration of the link) is
    sampled once per crossing, at the end of cycle 10 before the crossing's
-   strobe edge. That one value is used for the overlap vetoes, all four
-   slices and the used-link map of TX1, so a link is used for a whole
+   strobe edge. That one value is used for the overlap vetoes, the exchange
+   word, all four slices and the used-link map of TX1, so a link is used for a whole
    crossing or not at all. ``frame_good`` also needs ``UP`` in cycle 0. A link
    whose ``UP`` rises therefore contributes from the crossing after the one in
    which it rose, one crossing later than ``UP`` alone would allow.
@@ -960,7 +1019,9 @@ Overlap removal
    ``pt`` the one with the higher index is vetoed. Pairs are evaluated
    independently, so a vetoed candidate still vetoes. Vetoed candidates are
    neither sorted nor counted. A table write is used from the first cycle 0
-   at or after its completing cycle.
+   at or after its completing cycle. The candidates of the edge links can
+   also be vetoed, and marked not isolated, by a neighbouring chip (see
+   Candidate exchange).
 
 Isolation
    A candidate is *not isolated* when an enabled isolation entry pairs it
@@ -1012,11 +1073,12 @@ Multiplicity
    with ``pt >= k``, saturated at 7.
 
 Cycles
-   Cycle 0: slots read, CRC and BCID checks, overlap and isolation
-   matching. Cycle 1: ``frame_good`` and pair hits registered, slice 0 keys
-   formed. Cycles 2 to
-   5: slices 0 to 3 enter the selection network. The first output word leaves
-   in cycle ``TX_START``. A new crossing is accepted every 11 cycles.
+   Cycle 0: slots read, CRC and BCID checks, overlap, isolation and
+   cross-chip matching. Cycle 1: ``frame_good`` and pair hits registered.
+   The keys of slice ``k`` are formed in cycle ``SLICE_START + k`` and enter
+   the selection network in the cycle after. The cross-chip vetoes and marks
+   are known from cycle 4. The first output word leaves in cycle
+   ``TX_START``. A new crossing is accepted every 11 cycles.
 
 Output frames
 -------------
@@ -1028,7 +1090,7 @@ Both TX ports send one frame of 11 words per crossing, word 0 in cycle
 so a word changes only at a ``clk_sys`` edge. The trigger-path latency, from
 the strobe edge that presents a crossing's slots to the edge at which word 0
 of its TX0 frame appears, is ``TX_START`` cycles (22 in the large build and
-17 in the small one, at most 22 by the requirements). After the first BCR the
+18 in the small one, at most 22 by the requirements). After the first BCR the
 first frame starts ``TX_START`` cycles after the first strobe, and a frame
 follows every crossing, whether or not it has candidates. Before that, and
 in reset, the TX outputs are zero.
@@ -1070,8 +1132,9 @@ in 31:26. An empty position is all zero.
    * - Word
      - Content
    * - 0
-     - frame BCID in 63:52, multiplicity of threshold ``k`` in bits
-       ``3k-1 : 3k-3`` (44:0), zero elsewhere
+     - frame BCID in 63:52, exchange used at the upper end in 46 and at the
+       lower end in 45 (see Candidate exchange), multiplicity of threshold
+       ``k`` in bits ``3k-1 : 3k-3`` (44:0), zero elsewhere
    * - 1
      - used-link map of links 0 to 63, bit ``l`` set when link ``l`` was up,
        admitted and its frame good
@@ -1084,6 +1147,223 @@ in 31:26. An empty position is all zero.
 
 The CRC of an output frame uses the link CRC algorithm over the 80 bytes of
 words 0 to 9, bits 7:0 of word 0 first.
+
+Candidate exchange
+------------------
+
+A chip can cover part of each ring of sectors and exchange the candidates of
+its ends with the chips beside it in phi. Without the exchange every ring
+closes inside the chip (sector ``H-1`` neighbours sector 0 of the same side
+through the wrap boundaries of the boundary list).
+
+Geometry
+~~~~~~~~
+
+The *lower end* of the chip is sector 0 and its *upper end* is sector
+``H-1`` of the barrel and the endcap ring of both sides (``H`` is ``HB`` or
+``HE``). Each end has four *edge boundaries* ``k``, each with one *edge
+link*:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``k``
+     - Ring
+     - Edge link at the lower end
+     - Edge link at the upper end
+     - Edge candidates (lower end, upper end is 12 higher)
+   * - 0
+     - barrel, side 0
+     - ``0``
+     - ``HB - 1``
+     - 0, 1
+   * - 1
+     - barrel, side 1
+     - ``HB``
+     - ``NUM_BARREL - 1``
+     - 2, 3
+   * - 2
+     - endcap, side 0
+     - ``NUM_BARREL``
+     - ``NUM_BARREL + HE - 1``
+     - 4 to 7
+   * - 3
+     - endcap, side 1
+     - ``NUM_BARREL + HE``
+     - ``NUM_BARREL + NUM_ENDCAP - 1``
+     - 8 to 11
+
+Edge candidate ``j`` (0 to 23) is slot ``s`` of the edge link of end ``x``
+(0 lower, 1 upper) and boundary ``k`` with ``j = 12*x + {0, 2, 4, 8}[k] + s``.
+The large build's edge links are 0, 15, 16, 31, 32, 67, 68 and 103, and the
+small build's 0, 3, 4, 7, 8, 15, 16 and 23.
+
+The upper end of one chip faces the lower end of the next chip in phi, and
+the sector numbering continues from chip to chip. Edge boundary ``k`` of an
+upper end faces edge boundary ``k`` of the lower end it meets. The board
+connects ``xu_tx_data`` of each chip to ``xl_rx_data`` of the next, and
+``xl_tx_data`` of the next to ``xu_rx_data`` of the first. Any number of
+chips can form a ring this way. Two chips form a ring with the upper port of
+each connected to the lower port of the other. An end with no neighbour is
+left with ``XCH_EN`` clear. In a system of chips that exchange, software
+disables the entries of the wrap boundaries (barrel and endcap ring, from
+sector ``H-1`` to sector 0), because those sectors are no longer neighbours
+inside the chip. Barrel-to-endcap pairs never cross an end.
+
+Both chips of an exchange must see the same BCR in the same cycle and have
+the same ``PHASE_ADJ``, ``TRIG_AGE``, ``ORBIT_LEN``, ``BC_LOAD`` and
+``ISO_PT_MIN``. A difference in any of them makes the words of that end bad
+(see Exchange good), except ``ISO_PT_MIN``, which only changes the marks.
+
+Cross-chip tables
+~~~~~~~~~~~~~~~~~
+
+Each edge boundary ``k`` of each end has ``OVL_PAIRS`` overlap entries and
+``ISO_PAIRS`` isolation entries, each ``(ROI_LOCAL, EN)``. Our edge candidate
+*matches* an enabled entry of its edge boundary when its ``roi`` equals the
+entry's ``ROI_LOCAL``. Entry ``e`` of edge boundary ``k`` pairs our
+candidates that match it with the neighbour's candidates that match the
+neighbour's own entry ``e`` of the facing edge boundary. A pair exists only
+when both chips enable the entry, because a chip sends nothing for a
+disabled entry and uses nothing that it receives for one. Each chip stores
+only its own side of a pair.
+
+The rules are those of the local tables, across the end:
+
+- Overlap. For an enabled overlap entry and a pair of valid candidates, one
+  on each chip, the one with the lower ``pt`` is vetoed. On equal ``pt`` the
+  candidate at the upper end is vetoed, so the chip below in phi loses the
+  tie. Pairs are independent, so a vetoed candidate still vetoes, and a
+  candidate that matches several entries can be vetoed by any of them.
+- Isolation. A candidate that matches an enabled isolation entry is not
+  isolated when a valid candidate of the neighbour with
+  ``pt >= ISO_PT_MIN`` matches the neighbour's entry.
+
+Both hold only in a crossing in which the word of that end is good.
+
+Exchange word
+~~~~~~~~~~~~~
+
+Each end sends one word and receives one word of 62 bits per crossing.
+Group A, bits 53:0, carries what the receiver compares. Group B, bits 61:54,
+is the CRC of group A.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Content
+   * - ``4*(k*OVL_PAIRS + e) + 3 : 4*(k*OVL_PAIRS + e)`` (31:0)
+     - ``PT`` of overlap entry ``e`` of edge boundary ``k``
+     - highest ``pt`` among our valid candidates of the edge link that match
+       the entry, zero if there is none or the entry is disabled
+   * - ``32 + k*ISO_PAIRS + e`` (39:32)
+     - ``ISO`` of isolation entry ``e`` of edge boundary ``k``
+     - 1 when a valid candidate of the edge link with
+       ``pt >= ISO_PT_MIN`` matches the entry
+   * - 51:40
+     - ``BCID``
+     - frame BCID of the crossing, as sent in TX0 word 8
+   * - 52
+     - ``MARK``
+     - 1 in every word sent
+   * - 53
+     - ``END``
+     - the sending end, 0 lower and 1 upper
+   * - 61:54
+     - ``CRC``
+     - CRC-8 of bits 53:0
+
+The CRC uses the link CRC algorithm (polynomial ``0x07``, initial value 0,
+each byte most significant bit first) over seven bytes, byte ``i`` being bits
+``8i+7 : 8i`` of group A with bits 55:54 taken as zero, byte 0 first.
+
+A candidate is valid here as in the trigger path: ``pt`` not zero, the link
+admitted by the sample of cycle 10 before the crossing, and the frame good
+as formed in cycle 0. The sender applies its own admission and frame check,
+so no frame-good bit crosses.
+
+Timing
+~~~~~~
+
+Edges are numbered from the strobe edge of the crossing (edge ``n`` ends
+cycle ``n - 1``).
+
+- Cycle 0. Our edge candidates are matched against our cross-chip entries
+  on the slot reads of the crossing, and qualified by admission and the
+  frame check.
+- Edge 1. Group A is launched from registers. Edge 2. Group B is launched.
+  Each group is held until the same edge of the next crossing.
+- Edges 3 and 4. The receiver takes group A at edge 3, and at edge 4 it
+  checks group A at the port against that capture and group B against its
+  CRC. The registers of both steps load only at those edges.
+- Cycle 3. The received ``PT`` and ``ISO`` fields of the capture of edge 3
+  are compared with our edge candidates, and the cross-chip vetoes and marks
+  are registered at edge 4.
+- Cycle 4. They are qualified by the word being good and join the local
+  veto and isolation mark of the candidate when its key is formed (slice 3
+  in the large build, slices 2 and 3 in the small one).
+
+The board budget, from the launch edge of one chip to the capture edge of
+the other, is two ``clk_sys`` periods, including the skew between the two
+chips' clocks. We split it into half a period inside the sender (from the
+clock to the port), one period on the board and half a period inside the
+receiver (from the port to the capture register). The unit and top-level
+SDC therefore set an output delay of 1.5 periods and an input delay of 1.5
+periods on the exchange ports, with a multicycle of two for setup (and one
+for hold) on the paths to and from them. The multicycle holds because each
+group is held for the whole crossing and captured two edges after its launch
+edge. Nothing else is relaxed.
+
+Exchange good
+~~~~~~~~~~~~~
+
+The word of an end is *good* in a crossing when all of these hold:
+
+- ``XCH_EN`` of that end is set,
+- the crossing is not the first after the release of ``rst_sys_n``,
+- ``MARK`` is 1 and ``END`` is the opposite end (1 at our lower end, 0 at our
+  upper end),
+- ``BCID`` equals our frame BCID of the crossing,
+- group A at edge 4 equals group A at edge 3,
+- ``CRC`` at edge 4 equals the CRC of group A.
+
+The ``MARK``, ``END`` and ``BCID`` checks use group A of edge 3, which the
+second check makes equal to that of edge 4. When the
+word of an end is not good, no cross-chip veto or mark of that end is applied
+in that crossing. A muon at that end can then be kept by both chips, and an
+edge candidate can be flagged isolated wrongly. A neighbour in reset or not
+yet running, a neighbour at another ``TRIG_AGE`` or bunch count, a board
+that connects two upper ends, a strobe one cycle late and a bit error on the
+board all end here. A neighbour whose strobe is one cycle early gives good
+words, because both captures fall inside its held word.
+
+Each end reports its state:
+
+- *Exchange used*, set when the word is good, in TX1 word 0 (bit 45 lower
+  end, bit 46 upper end) and in the level-1 record of the crossing.
+- ``STICKY.XL_ERR`` or ``XU_ERR``, set in every crossing in which ``XCH_EN``
+  is set and the word is not good, except the first crossing after the
+  release of ``rst_sys_n``. The flags are in ``IRQ_STATUS`` bits 11 and 12.
+- ``XCH_CNT``, a 16-bit count per end of those crossings, saturating at
+  65535.
+
+A bad crossing is counted, and its flag set, at the edge that ends its
+cycle 4. While the neighbour starts up, both chips count bad crossings, so
+software clears ``XCH_CNT`` and the flags once both chips run.
+
+Control
+~~~~~~~
+
+``XCH_CFG.XL_EN`` and ``XU_EN`` enable the ends. The value held in cycle 0
+of a crossing is used for the whole crossing. With it clear, that end's
+output is zero from the launch edges of that crossing, its input is ignored,
+its exchange-used bit is 0 and nothing is counted.
+
+``xl_tx_data`` and ``xu_tx_data`` are zero in reset and until the launch
+edges of the first crossing after the first BCR. The inputs are ignored
+while ``rst_sys_n`` is asserted and in the first crossing after its release.
 
 Register file
 -------------
@@ -1184,12 +1464,13 @@ Global registers
      - ``STICKY``
      - W1C
      - 0
-     - ``BCR_PHASE`` 0, ``BCR_ORBIT`` 1
+     - ``BCR_PHASE`` 0, ``BCR_ORBIT`` 1, ``XL_ERR`` 2 and ``XU_ERR`` 3 (a bad
+       exchange word at the lower and the upper end, see Candidate exchange)
    * - ``0x0034``
      - ``IRQ_MASK``
      - RW
      - 0
-     - 10:0, as ``IRQ_STATUS``
+     - 12:0, as ``IRQ_STATUS``
    * - ``0x0038``
      - ``IRQ_STATUS``
      - RO
@@ -1198,7 +1479,7 @@ Global registers
        ``CRC_ERR`` 2, ``BCID_ERR`` 3, ``RX_ERR`` 4, ``LINK_DOWN`` 5,
        ``CAL_STICKY`` not zero 6, ``L1_STICKY.OVERFLOW`` 7,
        ``L1_STICKY.CORRECTED`` 8, ``L1_STICKY.UNCORRECTABLE`` 9,
-       ``L1_STICKY.PARITY`` 10
+       ``L1_STICKY.PARITY`` 10, ``STICKY.XL_ERR`` 11, ``STICKY.XU_ERR`` 12
    * - ``0x0040`` to ``0x004C``
      - ``LINK_UP[0..3]``
      - RO
@@ -1225,6 +1506,19 @@ Global registers
      - 0
      - 3:0, lowest ``pt`` of a partner that makes a candidate not isolated
        (see Trigger path)
+   * - ``0x006C``
+     - ``XCH_CFG``
+     - RW
+     - 0
+     - ``XL_EN`` 0 and ``XU_EN`` 1, exchange at the lower and the upper end
+       enabled (see Candidate exchange)
+   * - ``0x0070``
+     - ``XCH_CNT``
+     - RO, write clears
+     - 0
+     - crossings with a bad exchange word at the lower end 15:0 and at the
+       upper end 31:16, each saturating at 65535. Any write with a strobe set
+       clears both.
 
 Per-link registers
 ~~~~~~~~~~~~~~~~~~
@@ -1315,6 +1609,14 @@ Entry ``e`` of boundary ``b`` of the boundary table is at
 ``t`` (0 barrel, 1 endcap) is at ``0x5800 + 4 * (t * ISO_SELF + e)``, RW,
 reset 0: ``ROI_1`` 7:0, ``ROI_2`` 15:8, ``EN`` 16. Both tables are read back
 as written.
+
+Cross-chip tables
+~~~~~~~~~~~~~~~~~
+
+Overlap entry ``e`` of edge boundary ``k`` of end ``x`` (0 lower, 1 upper) is
+at ``0x5C00 + 4 * ((4*x + k) * OVL_PAIRS + e)``, and isolation entry ``e`` at
+``0x5C80 + 4 * ((4*x + k) * ISO_PAIRS + e)``. Both are RW with reset 0:
+``ROI_LOCAL`` 7:0 and ``EN`` 16. They are read back as written.
 
 Calibration registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1515,6 +1817,20 @@ Requests that meet
        cycle. A write completing in cycle 0 is used by that crossing, and one
        completing in cycles 1 to 10 by the next. The marks of a crossing come
        from one set of values, those held in its cycle 0.
+   * - ``XCH_CFG``, cross-chip table or ``ISO_PT_MIN`` write and the
+       exchange
+     - The write is used from the first cycle 0 at or after its completing
+       cycle. A write completing in cycle 0 is used by that crossing, and one
+       completing in cycles 1 to 10 by the next. The word sent, the use of
+       the word received, the exchange-used bits and the counting of a
+       crossing all come from the values held in its cycle 0.
+   * - ``XCH_CNT`` write and a bad crossing counted in its completing cycle
+     - The counter is cleared and the bad crossing is lost from the count.
+       Its ``STICKY`` flag is set. A bad crossing counted in the first access
+       cycle is counted after the clear.
+   * - W1C write of ``STICKY.XL_ERR`` or ``XU_ERR`` and a bad crossing counted
+       in the first access or the completing cycle of the write
+     - The flag stays set.
    * - APB write of ``LNK_CFG`` and a calibration engine write of the same
        link in the same cycle
      - The cycle is the completing cycle of the APB write. The APB write
@@ -2038,9 +2354,10 @@ The data bits of a record word are packed from bit 0 up as follows.
      - candidate pairs 0 to ``PAIRS0 - 1``, the multiplicities (45 bits, laid
        out as TX1 word 0 bits 44:0), the frame BCID (12 bits), in the small
        build the used-link map (``NL`` bits, link ``l`` at bit ``l`` of the
-       map)
-     - 473
-     - 225
+       map), and the exchange-used bits of the lower and the upper end (2
+       bits, lower end first)
+     - 475
+     - 227
    * - 1
      - candidate pairs ``PAIRS0`` to 7, in the large build the used-link map
      - 104
@@ -2054,7 +2371,7 @@ all zero.
 
 Data bits 0 to 246 of a word are placed in column 0 bits 0 to 246, and data
 bits 247 and up in column 1 from bit 0 up. Only word 0 of the large build
-has such bits (226 of them). Column bits 0 to 246 beyond the data of the word
+has such bits (228 of them). Column bits 0 to 246 beyond the data of the word
 are written zero. Column bits 247 to 255 hold the check bits of the code.
 
 Window
@@ -2196,7 +2513,7 @@ cycles large.
    * - 0 to 7
      - TX0 words 0 to 7 of the crossing
    * - 8
-     - TX1 word 0 (frame BCID and multiplicities)
+     - TX1 word 0 (frame BCID, exchange-used bits and multiplicities)
    * - 9
      - TX1 word 1 (used-link map, links 0 to 63)
    * - 10 (large only)

@@ -59,6 +59,8 @@ localparam integer SMP_TX_CAND_W = 32;  // field of one sorted candidate in TX0
 localparam integer SMP_TX_IDX_LSB = 16;
 localparam integer SMP_TX_IDX_W = 9;
 localparam integer SMP_TX_NOT_ISO = 25;
+localparam integer SMP_TX1_XL_USED = 45;  // TX1 word 0, exchange used at the lower end
+localparam integer SMP_TX1_XU_USED = 46;
 
 // APB
 localparam integer SMP_APB_AW = 16;
@@ -72,3 +74,22 @@ localparam integer SMP_RBUS_AW = 10;
 // ISOLATION TABLES, entries of the same format as the overlap table
 localparam integer SMP_ISO_PAIRS = 2;  // entries per boundary
 localparam integer SMP_ISO_SELF = 2;  // same-link entries per link type
+
+// CANDIDATE EXCHANGE
+localparam integer SMP_XCH_ENDS = 2;  // 0 lower end (sector 0), 1 upper end (sector H-1)
+localparam integer SMP_XCH_BOUNDS = 4;  // edge boundaries per end: barrel 0, barrel 1, endcap 0, endcap 1
+localparam integer SMP_XCH_CAND = 12;  // edge candidates per end
+localparam integer SMP_XCH_NCAND = SMP_XCH_ENDS * SMP_XCH_CAND;
+localparam integer SMP_XCH_OVL_ENTRIES = SMP_XCH_BOUNDS * SMP_OVL_PAIRS;  // per end
+localparam integer SMP_XCH_ISO_ENTRIES = SMP_XCH_BOUNDS * SMP_ISO_PAIRS;
+localparam integer SMP_XCH_ENTRY_W = 9;  // ROI_LOCAL and EN as stored
+// exchange word: group A, then the CRC of group A as group B
+localparam integer SMP_XCH_PT_LSB = 0;  // 4 bits per overlap entry
+localparam integer SMP_XCH_ISO_LSB = SMP_XCH_PT_LSB + SMP_PT_W * SMP_XCH_OVL_ENTRIES;
+localparam integer SMP_XCH_BCID_LSB = SMP_XCH_ISO_LSB + SMP_XCH_ISO_ENTRIES;
+localparam integer SMP_XCH_MARK = SMP_XCH_BCID_LSB + SMP_BCID_W;
+localparam integer SMP_XCH_END = SMP_XCH_MARK + 1;
+localparam integer SMP_XCH_A_W = SMP_XCH_END + 1;  // 54
+localparam integer SMP_XCH_CRC_BYTES = (SMP_XCH_A_W + 7) / 8;  // 7, bits above group A taken as zero
+localparam integer SMP_XCH_CRC_LSB = SMP_XCH_A_W;
+localparam integer SMP_XCH_W = SMP_XCH_A_W + 8;  // 62

@@ -19,6 +19,8 @@ localparam [15:0] SMP_REG_LINK_FLAGGED = 16'h0050;  // four words
 localparam [15:0] SMP_REG_PRBS_TIME_LO = 16'h0060;
 localparam [15:0] SMP_REG_PRBS_TIME_HI = 16'h0064;
 localparam [15:0] SMP_REG_ISO_PT_MIN = 16'h0068;
+localparam [15:0] SMP_REG_XCH_CFG = 16'h006C;
+localparam [15:0] SMP_REG_XCH_CNT = 16'h0070;
 
 // ID: signature "SM", then the release number, major and minor. Release 1.1
 // reads 32'h534D_0101.
@@ -73,6 +75,12 @@ localparam [15:0] SMP_OVL_BASE = 16'h4000;
 localparam [15:0] SMP_ISO_BASE = 16'h5000;
 localparam [15:0] SMP_ISO_SELF_BASE = 16'h5800;
 
+// CROSS-CHIP TABLES, overlap entries at SMP_XCH_OVL_BASE + 4 * ((4 * end +
+// boundary) * OVL_PAIRS + entry), isolation entries at SMP_XCH_ISO_BASE + 4 *
+// ((4 * end + boundary) * ISO_PAIRS + entry)
+localparam [15:0] SMP_XCH_OVL_BASE = 16'h5C00;
+localparam [15:0] SMP_XCH_ISO_BASE = 16'h5C80;
+
 // TIM_CFG
 localparam integer SMP_TIM_CFG_PHASE_LSB = 0;
 // LINK_CFG
@@ -98,7 +106,12 @@ localparam integer SMP_IRQ_L1_OVERFLOW = 7;
 localparam integer SMP_IRQ_L1_CORRECTED = 8;
 localparam integer SMP_IRQ_L1_UNCORRECTABLE = 9;
 localparam integer SMP_IRQ_L1_PARITY = 10;
-localparam integer SMP_IRQ_W = 11;
+localparam integer SMP_IRQ_XL_ERR = 11;
+localparam integer SMP_IRQ_XU_ERR = 12;
+localparam integer SMP_IRQ_W = 13;
+// STICKY bits of the exchange
+localparam integer SMP_STICKY_XL_ERR = 2;
+localparam integer SMP_STICKY_XU_ERR = 3;
 
 // LNK_CFG
 localparam integer SMP_LNK_CFG_MASK = 0;
@@ -143,6 +156,15 @@ localparam integer SMP_OVL_ROI_B_LSB = 8;
 localparam integer SMP_OVL_EN = 16;
 // ISO_PT_MIN
 localparam integer SMP_ISO_PT_MIN_LSB = 0;
+// XCH_CFG
+localparam integer SMP_XCH_CFG_XL_EN = 0;
+localparam integer SMP_XCH_CFG_XU_EN = 1;
+// XCH_CNT
+localparam integer SMP_XCH_CNT_XL_LSB = 0;
+localparam integer SMP_XCH_CNT_XU_LSB = 16;
+// CROSS-CHIP ENTRY
+localparam integer SMP_XCH_ROI_LSB = 0;
+localparam integer SMP_XCH_EN = 16;
 // CAL_CFG
 localparam integer SMP_CAL_CFG_MODE = 0;  // 0 minimum latency, 1 target
 localparam integer SMP_CAL_CFG_OBSERVE_LSB = 8;
