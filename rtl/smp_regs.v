@@ -40,6 +40,7 @@ module smp_regs #(
     output [3*(NUM_BARREL+NUM_ENDCAP)-1:0] cfg_rd_offset,
     output [12*(NUM_BARREL+NUM_ENDCAP)-1:0] cfg_bcid_ofs,
     output [3:0] cfg_iso_pt_min,
+    output [1:0] cfg_xch_en,  // XU_EN, XL_EN
 
     // Commands
     output [NUM_BARREL+NUM_ENDCAP-1:0] reg_align_req,
@@ -60,15 +61,18 @@ module smp_regs #(
     input [4*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_sticky,
     input [16*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_count,
     input [14*(NUM_BARREL+NUM_ENDCAP)-1:0] lnk_bcid,
+    input [1:0] xch_bad,  // bad exchange word, upper and lower end
 
-    // Overlap and isolation table bus
+    // Overlap, isolation and cross-chip table bus
     output rbus_ovl_wr,
     output rbus_iso_wr,
+    output rbus_xch_wr,
     output [9:0] rbus_ovl_addr,
     output [16:0] rbus_ovl_wdata,
     output [2:0] rbus_ovl_wstrb,
     input [16:0] rbus_ovl_rdata,
     input [16:0] rbus_iso_rdata,
+    input [31:0] rbus_xch_rdata,
 
     // Unit register bus, shared address, data and byte mask
     output [9:0] rbus_addr,
@@ -114,6 +118,14 @@ module smp_regs #(
   localparam [15:0] SELF_OFFSET = SMP_ISO_SELF_BASE - SMP_ISO_BASE;
   localparam [10:0] SELF_FIRST = {1'b0, SELF_OFFSET[11:2]};  // word address in the region
   localparam [10:0] SELF_LIMIT = SELF_FIRST + SELF_ENTRIES[10:0];
+  localparam integer XCH_OVL_ENTRIES = 8 * OVL_PAIRS;  // four edge boundaries at each end
+  localparam integer XCH_ISO_ENTRIES = 8 * ISO_PAIRS;
+  localparam [15:0] XCH_OVL_OFFSET = SMP_XCH_OVL_BASE - SMP_ISO_BASE;
+  localparam [15:0] XCH_ISO_OFFSET = SMP_XCH_ISO_BASE - SMP_ISO_BASE;
+  localparam [10:0] XCH_OVL_FIRST = {1'b0, XCH_OVL_OFFSET[11:2]};
+  localparam [10:0] XCH_OVL_LIMIT = XCH_OVL_FIRST + XCH_OVL_ENTRIES[10:0];
+  localparam [10:0] XCH_ISO_FIRST = {1'b0, XCH_ISO_OFFSET[11:2]};
+  localparam [10:0] XCH_ISO_LIMIT = XCH_ISO_FIRST + XCH_ISO_ENTRIES[10:0];
 
   // BUILD and BUILD2 fields
   localparam integer BUILD_NB_LSB = 0;
@@ -154,6 +166,8 @@ module smp_regs #(
   localparam [4:0] A_PRBS_TIME_LO = SMP_REG_PRBS_TIME_LO[6:2];
   localparam [4:0] A_PRBS_TIME_HI = SMP_REG_PRBS_TIME_HI[6:2];
   localparam [4:0] A_ISO_PT_MIN = SMP_REG_ISO_PT_MIN[6:2];
+  localparam [4:0] A_XCH_CFG = SMP_REG_XCH_CFG[6:2];
+  localparam [4:0] A_XCH_CNT = SMP_REG_XCH_CNT[6:2];
   localparam [2:0] A_LINK_UP = SMP_REG_LINK_UP[6:4];  // four words each
   localparam [2:0] A_LINK_FLAGGED = SMP_REG_LINK_FLAGGED[6:4];
   localparam [2:0] A_LNK_CFG = SMP_LNK_CFG[4:2];
@@ -181,6 +195,7 @@ module smp_regs #(
   reg sel_lnk_r;
   reg sel_ovl_r;
   reg sel_iso_r;
+  reg sel_xch_r;
   reg sel_cal_r;
   reg sel_l1_r;
   reg [31:0] apb_prdata_r;
@@ -190,6 +205,9 @@ module smp_regs #(
   wire addr_ovl = apb_paddr[15:12] == REGION_OVL && {1'b0, apb_paddr[11:2]} < OVL_LIMIT;
   wire addr_iso = apb_paddr[15:12] == REGION_ISO && ({1'b0, apb_paddr[11:2]} < ISO_LIMIT ||
       ({1'b0, apb_paddr[11:2]} >= SELF_FIRST && {1'b0, apb_paddr[11:2]} < SELF_LIMIT));
+  wire addr_xch = apb_paddr[15:12] == REGION_ISO &&
+      (({1'b0, apb_paddr[11:2]} >= XCH_OVL_FIRST && {1'b0, apb_paddr[11:2]} < XCH_OVL_LIMIT) ||
+      ({1'b0, apb_paddr[11:2]} >= XCH_ISO_FIRST && {1'b0, apb_paddr[11:2]} < XCH_ISO_LIMIT));
   wire addr_cal = apb_paddr[15:12] == REGION_CAL;
   wire addr_l1 = apb_paddr[15:12] == REGION_L1;
 
@@ -211,6 +229,7 @@ module smp_regs #(
       sel_lnk_r <= 1'b0;
       sel_ovl_r <= 1'b0;
       sel_iso_r <= 1'b0;
+      sel_xch_r <= 1'b0;
       sel_cal_r <= 1'b0;
       sel_l1_r <= 1'b0;
     end else begin
@@ -225,6 +244,7 @@ module smp_regs #(
         sel_lnk_r   <= addr_lnk;
         sel_ovl_r   <= addr_ovl;
         sel_iso_r   <= addr_iso;
+        sel_xch_r   <= addr_xch;
         sel_cal_r   <= addr_cal;
         sel_l1_r    <= addr_l1;
       end
@@ -247,8 +267,10 @@ module smp_regs #(
   reg [3:0] iso_pt_min_r;
   reg [SMP_IRQ_W-1:0] irq_mask_r;
   reg [47:0] prbs_time_snap_r;  // PRBS_TIME_HI and PRBS_TIME_LO
-  reg [1:0] sticky_r;  // BCR_PHASE, BCR_ORBIT
+  reg [3:0] sticky_r;  // BCR_PHASE, BCR_ORBIT, XL_ERR, XU_ERR
   reg irq_r;
+  reg [1:0] xch_en_r;  // XU_EN, XL_EN
+  reg [31:0] xch_cnt_r;  // upper end 31:16, lower end 15:0
 
   // PER-LINK CONFIGURATION
   reg [SMP_NL-1:0] lnk_mask_r;
@@ -319,13 +341,15 @@ module smp_regs #(
   end
 
   wire [SMP_IRQ_W-1:0] irq_status = {
+    sticky_r[SMP_STICKY_XU_ERR],
+    sticky_r[SMP_STICKY_XL_ERR],
     l1_irq,
     cal_irq,
     sticky_any[SMP_LNK_STK_DOWN],
     sticky_any[SMP_LNK_STK_RX],
     sticky_any[SMP_LNK_STK_BCID],
     sticky_any[SMP_LNK_STK_CRC],
-    sticky_r
+    sticky_r[1:0]
   };
 
   // GLOBAL READ WORD
@@ -355,12 +379,20 @@ module smp_regs #(
         glb_word[SMP_TIM_STATUS_RUN] = tim_run;
         glb_word[SMP_TIM_STATUS_BC_LSB+:12] = tim_bc;
       end
-      A_STICKY: glb_word[1:0] = sticky_r;
+      A_STICKY: glb_word[3:0] = sticky_r;
       A_IRQ_MASK: glb_word[SMP_IRQ_W-1:0] = irq_mask_r;
       A_IRQ_STATUS: glb_word[SMP_IRQ_W-1:0] = irq_status;
       A_PRBS_TIME_LO: glb_word = prbs_time_snap_r[31:0];
       A_PRBS_TIME_HI: glb_word[15:0] = prbs_time_snap_r[47:32];
       A_ISO_PT_MIN: glb_word[SMP_ISO_PT_MIN_LSB+:4] = iso_pt_min_r;
+      A_XCH_CFG: begin
+        glb_word[SMP_XCH_CFG_XL_EN] = xch_en_r[0];
+        glb_word[SMP_XCH_CFG_XU_EN] = xch_en_r[1];
+      end
+      A_XCH_CNT: begin
+        glb_word[SMP_XCH_CNT_XL_LSB+:16] = xch_cnt_r[15:0];
+        glb_word[SMP_XCH_CNT_XU_LSB+:16] = xch_cnt_r[31:16];
+      end
       default: begin
         if (glb_addr[4:2] == A_LINK_UP) glb_word = link_up_all[32*glb_addr[1:0]+:32];
         if (glb_addr[4:2] == A_LINK_FLAGGED) glb_word = link_flagged_all[32*glb_addr[1:0]+:32];
@@ -409,16 +441,18 @@ module smp_regs #(
   end
 
   // READ DATA
-  // Both region-pair tables share one input of the read multiplexer, so the
-  // link and global words still pass the same number of inputs.
+  // The region-pair and cross-chip tables share one input of the read
+  // multiplexer, so the link and global words still pass the same number of
+  // inputs.
   wire [SMP_OVL_ENTRY_W-1:0] table_rdata = sel_iso_r ? rbus_iso_rdata : rbus_ovl_rdata;
-  wire [31:0] table_word = {{(32 - SMP_OVL_ENTRY_W) {1'b0}}, table_rdata};
+  wire [31:0] table_word = sel_xch_r ? rbus_xch_rdata :
+      {{(32 - SMP_OVL_ENTRY_W) {1'b0}}, table_rdata};
   reg [31:0] rdata;
   always @(*) begin
     case (1'b1)
       sel_glb_r: rdata = glb_word;
       sel_lnk_r: rdata = lnk_word;
-      sel_ovl_r, sel_iso_r: rdata = table_word;
+      sel_ovl_r, sel_iso_r, sel_xch_r: rdata = table_word;
       sel_cal_r: rdata = rbus_cal_rdata;
       sel_l1_r: rdata = rbus_l1_rdata;
       default: rdata = 32'd0;
@@ -448,6 +482,8 @@ module smp_regs #(
   wire wr_sticky = glb_wr && glb_addr == A_STICKY && apb_strb_r[0];
   wire wr_irq_mask = glb_wr && glb_addr == A_IRQ_MASK;
   wire wr_iso_pt_min = glb_wr && glb_addr == A_ISO_PT_MIN;
+  wire wr_xch_cfg = glb_wr && glb_addr == A_XCH_CFG;
+  wire wr_xch_cnt = glb_wr && glb_addr == A_XCH_CNT && apb_strb_r != 4'd0;
   wire wr_lnk_cfg = lnk_wr && lnk_reg == A_LNK_CFG;
   wire wr_lnk_cmd = lnk_wr && lnk_reg == A_LNK_CMD && apb_strb_r[0];
   wire wr_lnk_sticky = lnk_wr && lnk_reg == A_LNK_STICKY && apb_strb_r[0];
@@ -488,8 +524,8 @@ module smp_regs #(
   end
 
   // GLOBAL REGISTER UPDATE
-  wire [1:0] sticky_set = {tim_bcr_orbit_err, tim_bcr_phase_err};
-  wire [1:0] sticky_clr = wr_sticky ? apb_wdata_r[1:0] : 2'd0;
+  wire [3:0] sticky_set = {xch_bad, tim_bcr_orbit_err, tim_bcr_phase_err};
+  wire [3:0] sticky_clr = wr_sticky ? apb_wdata_r[3:0] : 4'd0;
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
@@ -500,8 +536,9 @@ module smp_regs #(
       lock_loss_r <= SMP_LOCK_LOSS_DEFAULT;
       iso_pt_min_r <= 4'd0;
       irq_mask_r <= {SMP_IRQ_W{1'b0}};
-      sticky_r <= 2'd0;
+      sticky_r <= 4'd0;
       irq_r <= 1'b0;
+      xch_en_r <= 2'd0;
     end else begin
       if (wr_tim_cfg && !refuse_tim_cfg) phase_adj_r <= new_phase_adj;
       if (wr_orbit_len && !refuse_orbit_len) orbit_len_r <= new_glb12;
@@ -510,10 +547,38 @@ module smp_regs #(
       if (wr_link_cfg && !refuse_link_cfg) lock_loss_r <= new_lock_loss;
       if (wr_irq_mask) irq_mask_r <= glb_merged[SMP_IRQ_W-1:0];
       if (wr_iso_pt_min) iso_pt_min_r <= glb_merged[SMP_ISO_PT_MIN_LSB+:4];
+      if (wr_xch_cfg) xch_en_r <= {glb_merged[SMP_XCH_CFG_XU_EN], glb_merged[SMP_XCH_CFG_XL_EN]};
       sticky_r <= (sticky_r & ~sticky_clr) | sticky_set;
       irq_r <= |(irq_status & irq_mask_r);
     end
   end
+
+  // EXCHANGE ERROR COUNTS
+  // A write clears both counts at the edge that ends its first access cycle
+  // and counts a bad crossing of that cycle after the clear. A bad crossing
+  // of the completing cycle is dropped, as for the level-1 error counts.
+  reg xch_clr_r;  // completing cycle of an XCH_CNT write
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) xch_clr_r <= 1'b0;
+    else xch_clr_r <= wr_xch_cnt;
+  end
+
+  genvar x;
+  generate
+    for (x = 0; x < 2; x = x + 1) begin : g_xch_cnt
+      wire [15:0] count = xch_cnt_r[16*x+:16];
+      always @(posedge clk_sys or negedge rst_sys_n) begin
+        if (!rst_sys_n) begin
+          xch_cnt_r[16*x+:16] <= 16'd0;
+        end else if (wr_xch_cnt) begin
+          xch_cnt_r[16*x+:16] <= {15'd0, xch_bad[x]};
+        end else if (xch_bad[x] && !xch_clr_r && count != 16'hFFFF) begin
+          xch_cnt_r[16*x+:16] <= count + 16'd1;
+        end
+      end
+    end
+  endgenerate
 
   // CROSSING COPIES
   // The trigger path labels a crossing with the TRIG_AGE that its admission
@@ -647,11 +712,12 @@ module smp_regs #(
     end
   end
 
-  // OVERLAP AND ISOLATION TABLE BUS
+  // REGION-PAIR AND CROSS-CHIP TABLE BUS
   // Data and byte strobes come straight from the access registers, so the
   // table write path does not pass through the read-back of the entry.
   assign rbus_ovl_wr = apb_wr & sel_ovl_r;
   assign rbus_iso_wr = apb_wr & sel_iso_r;
+  assign rbus_xch_wr = apb_wr & sel_xch_r;
   assign rbus_ovl_addr = apb_addr_r;
   assign rbus_ovl_wdata = apb_wdata_r[SMP_OVL_ENTRY_W-1:0];
   assign rbus_ovl_wstrb = apb_strb_r[2:0];
@@ -679,6 +745,7 @@ module smp_regs #(
   assign cfg_xing_orbit_len = xing_orbit_len_r;
   assign cfg_lock_loss = lock_loss_r;
   assign cfg_iso_pt_min = iso_pt_min_r;
+  assign cfg_xch_en = xch_en_r;
   assign cfg_mask = lnk_mask_r;
   assign cfg_auto = lnk_auto_r;
   assign cfg_prbs = lnk_prbs_r;

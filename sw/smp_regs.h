@@ -20,6 +20,8 @@
 #define SMP_REG_PRBS_TIME_LO 0x0060u /* PRBS time base at the last PRBS_SNAP, bits 31:0 */
 #define SMP_REG_PRBS_TIME_HI 0x0064u /* bits 47:32 in 15:0 */
 #define SMP_REG_ISO_PT_MIN 0x0068u
+#define SMP_REG_XCH_CFG 0x006Cu
+#define SMP_REG_XCH_CNT 0x0070u
 #define SMP_LINK_WORDS 4u
 #define SMP_LINK_WORD(base, l) ((base) + 4u * ((unsigned)(l) / 32u))
 #define SMP_LINK_BIT(l) (1u << ((unsigned)(l) % 32u))
@@ -98,7 +100,7 @@
 #define SMP_CMD_PRBS_SNAP_SHIFT 3 /* PRBS_TIME and the count of links in PRBS mode */
 #define SMP_CMD_PRBS_SNAP_MASK 0x00000008u
 
-/* STICKY (W1C), IRQ_MASK and IRQ_STATUS share these bits */
+/* IRQ_MASK and IRQ_STATUS, and STICKY (W1C) bits 1:0 */
 #define SMP_IRQ_BCR_PHASE_SHIFT 0
 #define SMP_IRQ_BCR_PHASE_MASK 0x00000001u
 #define SMP_IRQ_BCR_ORBIT_SHIFT 1
@@ -121,10 +123,20 @@
 #define SMP_IRQ_L1_UNCORRECTABLE_MASK 0x00000200u
 #define SMP_IRQ_L1_PARITY_SHIFT 10
 #define SMP_IRQ_L1_PARITY_MASK 0x00000400u
-#define SMP_IRQ_W 11
-#define SMP_IRQ_ALL_MASK 0x000007FFu
-#define SMP_STICKY_MASK 0x00000003u /* BCR_PHASE and BCR_ORBIT only */
+#define SMP_IRQ_XL_ERR_SHIFT 11 /* STICKY.XL_ERR */
+#define SMP_IRQ_XL_ERR_MASK 0x00000800u
+#define SMP_IRQ_XU_ERR_SHIFT 12 /* STICKY.XU_ERR */
+#define SMP_IRQ_XU_ERR_MASK 0x00001000u
+#define SMP_IRQ_W 13
+#define SMP_IRQ_ALL_MASK 0x00001FFFu
 #define SMP_IRQ_MASK_RESET 0x00000000u
+
+/* STICKY bits of the exchange (W1C), a bad exchange word at the lower and the upper end */
+#define SMP_STICKY_XL_ERR_SHIFT 2
+#define SMP_STICKY_XL_ERR_MASK 0x00000004u
+#define SMP_STICKY_XU_ERR_SHIFT 3
+#define SMP_STICKY_XU_ERR_MASK 0x00000008u
+#define SMP_STICKY_MASK 0x0000000Fu /* BCR_PHASE, BCR_ORBIT, XL_ERR and XU_ERR */
 
 /* PER-LINK REGISTERS, link l at SMP_LINK_BASE + l * SMP_LINK_STRIDE */
 #define SMP_LINK_BASE 0x1000u
@@ -395,5 +407,37 @@
 #define SMP_ISO_TYPE_BARREL 0u
 #define SMP_ISO_TYPE_ENDCAP 1u
 #define SMP_ISO_RESET 0x00000000u
+
+/* XCH_CFG, exchange enabled at the lower and the upper end */
+#define SMP_XCH_CFG_XL_EN_SHIFT 0
+#define SMP_XCH_CFG_XL_EN_MASK 0x00000001u
+#define SMP_XCH_CFG_XU_EN_SHIFT 1
+#define SMP_XCH_CFG_XU_EN_MASK 0x00000002u
+#define SMP_XCH_CFG_RESET 0x00000000u
+
+/* XCH_CNT, crossings with a bad exchange word per end, saturating at 65535.
+   Any write with a strobe set clears both counts. */
+#define SMP_XCH_CNT_XL_SHIFT 0
+#define SMP_XCH_CNT_XL_MASK 0x0000FFFFu
+#define SMP_XCH_CNT_XU_SHIFT 16
+#define SMP_XCH_CNT_XU_MASK 0xFFFF0000u
+#define SMP_XCH_CNT_MAX 65535u
+
+/* CROSS-CHIP TABLES, entry e of edge boundary k (0 to 3) at end x (0 lower, 1 upper),
+   overlap entries at SMP_XCH_OVL_BASE + 4 * ((4 * x + k) * OVL_PAIRS + e) and isolation
+   entries at SMP_XCH_ISO_BASE + 4 * ((4 * x + k) * ISO_PAIRS + e) */
+#define SMP_XCH_OVL_BASE 0x5C00u
+#define SMP_XCH_ISO_BASE 0x5C80u
+#define SMP_XCH_OVL_ENTRY(x, k, e, pairs) \
+  (SMP_XCH_OVL_BASE + 4u * ((4u * (unsigned)(x) + (unsigned)(k)) * (unsigned)(pairs) + (unsigned)(e)))
+#define SMP_XCH_ISO_ENTRY(x, k, e, pairs) \
+  (SMP_XCH_ISO_BASE + 4u * ((4u * (unsigned)(x) + (unsigned)(k)) * (unsigned)(pairs) + (unsigned)(e)))
+#define SMP_XCH_END_LOWER 0u
+#define SMP_XCH_END_UPPER 1u
+#define SMP_XCH_ROI_SHIFT 0 /* ROI_LOCAL */
+#define SMP_XCH_ROI_MASK 0x000000FFu
+#define SMP_XCH_EN_SHIFT 16
+#define SMP_XCH_EN_MASK 0x00010000u
+#define SMP_XCH_RESET 0x00000000u
 
 #endif

@@ -20,8 +20,10 @@ module smp_regs_m066_fv (
     input logic [4*24-1:0] lnk_sticky,
     input logic [16*24-1:0] lnk_count,
     input logic [14*24-1:0] lnk_bcid,
+    input logic [1:0] xch_bad,
     input logic [16:0] rbus_ovl_rdata,
     input logic [16:0] rbus_iso_rdata,
+    input logic [31:0] rbus_xch_rdata,
     input logic [31:0] rbus_cal_rdata,
     input logic rbus_cal_refuse,
     input logic cal_irq,
@@ -39,7 +41,7 @@ module smp_regs_m066_fv (
 );
 
   localparam int OUT_W = 32 + 1 + 1 + 1 + 4 + 5 * 12 + 4 + 5 * 24 + 2 * 3 * 24 + 12 * 24 + 4 +
-      3 * 24 + 4 * 24 + 24 + 1 + 1 + 10 + 17 + 3 + 10 + 32 + 32 + 1 + 1;
+      3 * 24 + 4 * 24 + 24 + 1 + 1 + 10 + 17 + 3 + 10 + 32 + 32 + 1 + 1 + 1 + 2;
 
   // RESET
   // The proof starts from reset, as the chip does, and reset is free later.
@@ -88,6 +90,7 @@ module smp_regs_m066_fv (
       .cfg_rd_offset     (OUT[366:295]), \
       .cfg_bcid_ofs      (OUT[654:367]), \
       .cfg_iso_pt_min    (OUT[658:655]), \
+      .cfg_xch_en        (OUT[961:960]), \
       .reg_align_req     (OUT[682:659]), \
       .reg_snap_req      (OUT[706:683]), \
       .reg_cnt_clr       (OUT[730:707]), \
@@ -104,6 +107,7 @@ module smp_regs_m066_fv (
       .lnk_sticky        (lnk_sticky), \
       .lnk_count         (lnk_count), \
       .lnk_bcid          (lnk_bcid), \
+      .xch_bad           (xch_bad), \
       .rbus_ovl_wr       (OUT[851]), \
       .rbus_iso_wr       (OUT[852]), \
       .rbus_ovl_addr     (OUT[862:853]), \
@@ -111,6 +115,8 @@ module smp_regs_m066_fv (
       .rbus_ovl_wstrb    (OUT[882:880]), \
       .rbus_ovl_rdata    (rbus_ovl_rdata), \
       .rbus_iso_rdata    (rbus_iso_rdata), \
+      .rbus_xch_wr       (OUT[959]), \
+      .rbus_xch_rdata    (rbus_xch_rdata), \
       .rbus_addr         (OUT[892:883]), \
       .rbus_wdata        (OUT[924:893]), \
       .rbus_wmask        (OUT[956:925]), \
@@ -141,9 +147,10 @@ module smp_regs_m066_fv (
   `define SMP_M066_STATE(u) { \
       u.apb_taken_r, u.apb_ready_r, u.apb_slverr_r, u.apb_write_r, \
       u.apb_wdata_r, u.apb_strb_r, u.apb_addr_r, u.apb_prdata_r, \
-      u.sel_glb_r, u.sel_lnk_r, u.sel_ovl_r, u.sel_cal_r, u.sel_l1_r, \
+      u.sel_glb_r, u.sel_lnk_r, u.sel_ovl_r, u.sel_xch_r, u.sel_cal_r, u.sel_l1_r, \
       u.phase_adj_r, u.orbit_len_r, u.bc_load_r, u.trig_age_r, u.lock_loss_r, \
       u.iso_pt_min_r, u.irq_mask_r, u.prbs_time_snap_r, u.sticky_r, u.irq_r, \
+      u.xch_en_r, u.xch_cnt_r, u.xch_clr_r, \
       u.trig_age_admit_r, u.xing_trig_age_r, u.xing_orbit_len_r, \
       u.lnk_mask_r, u.lnk_auto_r, u.lnk_prbs_r, u.lnk_prbs15_r, \
       u.lnk_wr_delay_r, u.lnk_rd_offset_r, u.lnk_bcid_ofs_r, u.lnk_admit_r, \

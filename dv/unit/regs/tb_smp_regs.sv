@@ -13,7 +13,9 @@ module tb_smp_regs #(
   localparam int ISO_SELF = 2;
   localparam int ISO_ENTRIES = NBOUND * ISO_PAIRS;
   localparam int SELF_ENTRIES = 2 * ISO_SELF;
-  localparam int TX_START = (NUM_BARREL == 32) ? 22 : 17;
+  localparam int TX_START = (NUM_BARREL == 32) ? 22 : 18;
+  localparam int XCH_OVL_ENTRIES = 8 * OVL_PAIRS;  // four edge boundaries at each end
+  localparam int XCH_ISO_ENTRIES = 8 * ISO_PAIRS;
   localparam realtime HALF_PERIOD = 1136.5;  // 440 MHz
   localparam realtime RELEASE_AT = 50;
   localparam realtime DRIVE_AT = 300;
@@ -40,6 +42,8 @@ module tb_smp_regs #(
   localparam logic [15:0] R_PRBS_TIME_LO = 16'h0060;
   localparam logic [15:0] R_PRBS_TIME_HI = 16'h0064;
   localparam logic [15:0] R_ISO_PT_MIN = 16'h0068;
+  localparam logic [15:0] R_XCH_CFG = 16'h006C;
+  localparam logic [15:0] R_XCH_CNT = 16'h0070;
   localparam logic [15:0] LINK_BASE = 16'h1000;
   localparam logic [15:0] O_CFG = 16'h00;
   localparam logic [15:0] O_CMD = 16'h04;
@@ -50,6 +54,9 @@ module tb_smp_regs #(
   localparam logic [15:0] OVL_BASE = 16'h4000;
   localparam logic [15:0] ISO_BASE = 16'h5000;
   localparam logic [15:0] ISO_SELF_BASE = 16'h5800;
+  localparam logic [15:0] XCH_OVL_BASE = 16'h5C00;
+  localparam logic [15:0] XCH_ISO_BASE = 16'h5C80;
+  localparam logic [31:0] XCH_ENTRY_FIELDS = 32'h0001_00FF;  // ROI_LOCAL, EN
   localparam logic [31:0] BUILD_VALUE = {
     4'(ISO_SELF), 4'(ISO_PAIRS), 8'(OVL_PAIRS), 8'(NUM_ENDCAP), 8'(NUM_BARREL)
   };
@@ -71,6 +78,15 @@ module tb_smp_regs #(
 
   function automatic logic [15:0] self_addr(int entry);
     return ISO_SELF_BASE + 16'(4 * entry);
+  endfunction
+
+  // Cross-chip entries, index (4 * end + boundary) * pairs + entry
+  function automatic logic [15:0] xov_addr(int entry);
+    return XCH_OVL_BASE + 16'(4 * entry);
+  endfunction
+
+  function automatic logic [15:0] xiso_addr(int entry);
+    return XCH_ISO_BASE + 16'(4 * entry);
   endfunction
 
   // DUT
@@ -105,6 +121,7 @@ module tb_smp_regs #(
   logic [3*NL-1:0] cfg_rd_offset;
   logic [12*NL-1:0] cfg_bcid_ofs;
   logic [3:0] cfg_iso_pt_min;
+  logic [1:0] cfg_xch_en;
   logic [NL-1:0] reg_align_req;
   logic [NL-1:0] reg_snap_req;
   logic [NL-1:0] reg_cnt_clr;
@@ -119,6 +136,10 @@ module tb_smp_regs #(
   logic [4*NL-1:0] lnk_sticky = '0;
   logic [16*NL-1:0] lnk_count = '0;
   logic [14*NL-1:0] lnk_bcid = '0;
+  logic [1:0] xch_pulse = '0;  // directed bad crossings, in cycle 4
+  logic [1:0] xch_random_pulse = '0;
+  logic [1:0] xch_xfer = '0;  // bad crossings placed in an access cycle
+  wire [1:0] xch_bad = xch_pulse | xch_random_pulse | xch_xfer;
   logic rbus_ovl_wr;
   logic rbus_iso_wr;
   logic [9:0] rbus_ovl_addr;
@@ -127,6 +148,8 @@ module tb_smp_regs #(
   wire [16:0] rbus_ovl_wmask = {rbus_ovl_wstrb[2], {8{rbus_ovl_wstrb[1]}}, {8{rbus_ovl_wstrb[0]}}};
   logic [16:0] rbus_ovl_rdata;
   logic [16:0] rbus_iso_rdata;
+  logic rbus_xch_wr;
+  logic [31:0] rbus_xch_rdata;
   logic [9:0] rbus_addr;
   logic [31:0] rbus_wdata;
   logic [31:0] rbus_wmask;
@@ -176,6 +199,7 @@ module tb_smp_regs #(
       .cfg_rd_offset    (cfg_rd_offset),
       .cfg_bcid_ofs     (cfg_bcid_ofs),
       .cfg_iso_pt_min   (cfg_iso_pt_min),
+      .cfg_xch_en       (cfg_xch_en),
       .reg_align_req    (reg_align_req),
       .reg_snap_req     (reg_snap_req),
       .reg_cnt_clr      (reg_cnt_clr),
@@ -192,13 +216,16 @@ module tb_smp_regs #(
       .lnk_sticky       (lnk_sticky),
       .lnk_count        (lnk_count),
       .lnk_bcid         (lnk_bcid),
+      .xch_bad          (xch_bad),
       .rbus_ovl_wr      (rbus_ovl_wr),
       .rbus_iso_wr      (rbus_iso_wr),
+      .rbus_xch_wr      (rbus_xch_wr),
       .rbus_ovl_addr    (rbus_ovl_addr),
       .rbus_ovl_wdata   (rbus_ovl_wdata),
       .rbus_ovl_wstrb   (rbus_ovl_wstrb),
       .rbus_ovl_rdata   (rbus_ovl_rdata),
       .rbus_iso_rdata   (rbus_iso_rdata),
+      .rbus_xch_rdata   (rbus_xch_rdata),
       .rbus_addr        (rbus_addr),
       .rbus_wdata       (rbus_wdata),
       .rbus_wmask       (rbus_wmask),
@@ -260,6 +287,7 @@ module tb_smp_regs #(
   // ones here, so the register file must not select them.
   logic [16:0] iso_mem[ISO_ENTRIES];
   logic [16:0] self_mem[SELF_ENTRIES];
+  int n_iso_strobes;  // cycles with rbus_iso_wr high
 
   function automatic logic [16:0] iso_stand_in(logic [9:0] word);
     if (!word[9] && int'(word) < ISO_ENTRIES) return iso_mem[int'(word)];
@@ -274,12 +302,51 @@ module tb_smp_regs #(
       for (int e = 0; e < ISO_ENTRIES; e++) iso_mem[e] <= '0;
       for (int e = 0; e < SELF_ENTRIES; e++) self_mem[e] <= '0;
     end else if (rbus_iso_wr) begin
+      n_iso_strobes <= n_iso_strobes + 1;
       if (!rbus_ovl_addr[9] && int'(rbus_ovl_addr) < ISO_ENTRIES)
         iso_mem[int'(rbus_ovl_addr)] <= (iso_mem[int'(rbus_ovl_addr)] & ~rbus_ovl_wmask) |
             (rbus_ovl_wdata & rbus_ovl_wmask);
       if (rbus_ovl_addr[9] && int'(rbus_ovl_addr[8:0]) < SELF_ENTRIES)
         self_mem[int'(rbus_ovl_addr[8:0])] <= (self_mem[int'(rbus_ovl_addr[8:0])] &
             ~rbus_ovl_wmask) | (rbus_ovl_wdata & rbus_ovl_wmask);
+    end
+  end
+
+  // CROSS-CHIP TABLE STAND-IN
+  // Overlap entries sit at word addresses 768 up and isolation entries at 800
+  // up, in the address of the table bus, and hold ROI_LOCAL and EN. Every
+  // other word reads all ones here, so the register file must not select it.
+  // xch_probe is ORed into the read-back of an entry to show that all 32 bits
+  // reach PRDATA.
+  logic [31:0] xov_mem[XCH_OVL_ENTRIES];
+  logic [31:0] xiso_mem[XCH_ISO_ENTRIES];
+  logic [31:0] xch_probe = '0;
+
+  function automatic logic [31:0] xch_stand_in(logic [9:0] word);
+    if (word >= 10'h300 && int'(word) < 'h300 + XCH_OVL_ENTRIES)
+      return xov_mem[int'(word)-'h300] | xch_probe;
+    if (word >= 10'h320 && int'(word) < 'h320 + XCH_ISO_ENTRIES)
+      return xiso_mem[int'(word)-'h320] | xch_probe;
+    return '1;
+  endfunction
+
+  assign rbus_xch_rdata = xch_stand_in(table_raddr);
+
+  wire [31:0] rbus_xch_wmask = {15'd0, rbus_ovl_wmask} & XCH_ENTRY_FIELDS;
+  int n_xch_strobes;  // cycles with rbus_xch_wr high
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      for (int e = 0; e < XCH_OVL_ENTRIES; e++) xov_mem[e] <= '0;
+      for (int e = 0; e < XCH_ISO_ENTRIES; e++) xiso_mem[e] <= '0;
+    end else if (rbus_xch_wr) begin
+      n_xch_strobes <= n_xch_strobes + 1;
+      if (rbus_ovl_addr >= 10'h300 && int'(rbus_ovl_addr) < 'h300 + XCH_OVL_ENTRIES)
+        xov_mem[int'(rbus_ovl_addr)-'h300] <= (xov_mem[int'(rbus_ovl_addr)-'h300] & ~rbus_xch_wmask) |
+            ({15'd0, rbus_ovl_wdata} & rbus_xch_wmask);
+      if (rbus_ovl_addr >= 10'h320 && int'(rbus_ovl_addr) < 'h320 + XCH_ISO_ENTRIES)
+        xiso_mem[int'(rbus_ovl_addr)-'h320] <= (xiso_mem[int'(rbus_ovl_addr)-'h320] &
+            ~rbus_xch_wmask) | ({15'd0, rbus_ovl_wdata} & rbus_xch_wmask);
     end
   end
 
@@ -309,8 +376,14 @@ module tb_smp_regs #(
   logic [11:0] m_trig_age;
   logic [3:0] m_lock_loss;
   logic [3:0] m_iso_pt_min;
-  logic [10:0] m_irq_mask;  // IRQ_MASK is SMP_IRQ_W wide
-  logic [1:0] m_sticky;
+  logic [12:0] m_irq_mask;  // IRQ_MASK is SMP_IRQ_W wide
+  logic [3:0] m_sticky;  // BCR_PHASE, BCR_ORBIT, XL_ERR, XU_ERR
+  logic [1:0] m_xch_en;
+  logic [15:0] m_xch_cnt[2];  // lower end, upper end
+  bit m_xch_cnt_done;  // XCH_CNT write completes in this cycle
+  logic [1:0] last_sticky_clear;  // XL_ERR and XU_ERR cleared at the last edge
+  logic [31:0] m_xov[XCH_OVL_ENTRIES];
+  logic [31:0] m_xiso[XCH_ISO_ENTRIES];
   logic [31:0] m_lnk_cfg[NL];
   // LNK_CFG as the configuration ports show it, two monitor steps behind the
   // register, because an accepted write is stored one cycle after its access.
@@ -345,8 +418,14 @@ module tb_smp_regs #(
     m_trig_age = 12'd0;
     m_lock_loss = 4'd4;
     m_iso_pt_min = 4'd0;
-    m_irq_mask = 11'd0;
-    m_sticky = 2'd0;
+    m_irq_mask = 13'd0;
+    m_sticky = 4'd0;
+    m_xch_en = 2'd0;
+    m_xch_cnt = '{16'd0, 16'd0};
+    m_xch_cnt_done = 1'b0;
+    last_sticky_clear = 2'd0;
+    for (int e = 0; e < XCH_OVL_ENTRIES; e++) m_xov[e] = '0;
+    for (int e = 0; e < XCH_ISO_ENTRIES; e++) m_xiso[e] = '0;
     m_irq = 1'b0;
     for (int l = 0; l < NL; l++) begin
       m_lnk_cfg[l] = LNK_CFG_RESET;
@@ -379,10 +458,12 @@ module tb_smp_regs #(
     return status;
   endfunction
 
-  function automatic logic [10:0] irq_status();
+  // XU_ERR 12, XL_ERR 11, the level-1 and calibration bits 10:6 (tied low
+  // here), the OR of the link flags 5:2, BCR_ORBIT 1 and BCR_PHASE 0
+  function automatic logic [12:0] irq_status();
     logic [3:0] any = '0;
     for (int l = 0; l < NL; l++) any |= lnk_sticky[4*l+:4];
-    return {5'b00000, any, m_sticky};
+    return {m_sticky[3:2], 5'b00000, any, m_sticky[1:0]};
   endfunction
 
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
@@ -406,12 +487,14 @@ module tb_smp_regs #(
         R_TRIG_AGE: return {20'd0, m_trig_age};
         R_LINK_CFG: return {28'd0, m_lock_loss};
         R_TIM_STATUS: return {4'd0, tim_bc, 15'd0, tim_run};
-        R_STICKY: return {30'd0, m_sticky};
-        R_IRQ_MASK: return {21'd0, m_irq_mask};
-        R_IRQ_STATUS: return {21'd0, irq_status()};
+        R_STICKY: return {28'd0, m_sticky};
+        R_IRQ_MASK: return {19'd0, m_irq_mask};
+        R_IRQ_STATUS: return {19'd0, irq_status()};
         R_PRBS_TIME_LO: return m_prbs_snap[31:0];
         R_PRBS_TIME_HI: return {16'd0, m_prbs_snap[47:32]};
         R_ISO_PT_MIN: return {28'd0, m_iso_pt_min};
+        R_XCH_CFG: return {30'd0, m_xch_en};
+        R_XCH_CNT: return {m_xch_cnt[1], m_xch_cnt[0]};
         default: ;
       endcase
       if (word >= R_LINK_UP && word < R_LINK_UP + 16'h10) begin
@@ -454,9 +537,17 @@ module tb_smp_regs #(
       entry = (int'(word) - int'(ISO_BASE)) / 4;
       if (entry < ISO_ENTRIES) return {15'd0, m_iso[entry]};
     end
-    if (word >= ISO_SELF_BASE && word < 16'h6000) begin
+    if (word >= ISO_SELF_BASE && word < XCH_OVL_BASE) begin
       entry = (int'(word) - int'(ISO_SELF_BASE)) / 4;
       if (entry < SELF_ENTRIES) return {15'd0, m_self[entry]};
+    end
+    if (word >= XCH_OVL_BASE && word < XCH_ISO_BASE) begin
+      entry = (int'(word) - int'(XCH_OVL_BASE)) / 4;
+      if (entry < XCH_OVL_ENTRIES) return m_xov[entry] | xch_probe;
+    end
+    if (word >= XCH_ISO_BASE && word < 16'h5D00) begin
+      entry = (int'(word) - int'(XCH_ISO_BASE)) / 4;
+      if (entry < XCH_ISO_ENTRIES) return m_xiso[entry] | xch_probe;
     end
     return '0;
   endfunction
@@ -474,7 +565,9 @@ module tb_smp_regs #(
   bit x_iso_wr;
   bit x_pt_min_wr;
   logic [NL-1:0] x_ofs_write;
-  logic [1:0] x_sticky_clear;
+  logic [3:0] x_sticky_clear;
+  bit x_xch_wr;
+  bit x_xch_cnt_clear;
   bit x_prbs_clear;
   bit x_prbs_snap;
   logic [NL-1:0] x_prbs_clr;
@@ -510,8 +603,10 @@ module tb_smp_regs #(
           x_prbs_clear = data[2];
           x_prbs_snap  = data[3];
         end
-        R_STICKY: if (strb[0]) x_sticky_clear = data[1:0];
-        R_IRQ_MASK: m_irq_mask = merged[10:0];
+        R_STICKY: if (strb[0]) x_sticky_clear = data[3:0];
+        R_IRQ_MASK: m_irq_mask = merged[12:0];
+        R_XCH_CFG: m_xch_en = merged[1:0];
+        R_XCH_CNT: x_xch_cnt_clear = strb != 4'd0;
         R_ISO_PT_MIN: begin
           m_iso_pt_min = merged[3:0];
           x_pt_min_wr  = 1'b1;
@@ -554,6 +649,23 @@ module tb_smp_regs #(
         x_table_data = data[16:0];
         x_table_mask = {{strb[2]}, {8{strb[1]}}, {8{strb[0]}}};
       end
+    end else if (word >= XCH_OVL_BASE && word < 16'h5D00) begin
+      if (word < XCH_ISO_BASE) begin
+        entry = (int'(word) - int'(XCH_OVL_BASE)) / 4;
+        if (entry < XCH_OVL_ENTRIES) begin
+          m_xov[entry] = merge(m_xov[entry], data, strb) & XCH_ENTRY_FIELDS;
+          x_xch_wr = 1'b1;
+        end
+      end else begin
+        entry = (int'(word) - int'(XCH_ISO_BASE)) / 4;
+        if (entry < XCH_ISO_ENTRIES) begin
+          m_xiso[entry] = merge(m_xiso[entry], data, strb) & XCH_ENTRY_FIELDS;
+          x_xch_wr = 1'b1;
+        end
+      end
+      x_table_entry = 10'((int'(word) - int'(ISO_BASE)) / 4);
+      x_table_data  = data[16:0];
+      x_table_mask  = {{strb[2]}, {8{strb[1]}}, {8{strb[0]}}};
     end else if (word >= ISO_BASE && word < 16'h6000) begin
       // Both tables take the word address of PADDR inside the region.
       entry = (int'(word) - int'(ISO_BASE)) / 4;
@@ -596,6 +708,13 @@ module tb_smp_regs #(
   bit m_pt_min_due;  // ISO_PT_MIN write completes in this cycle
   int n_align_pulses;
   int n_sticky_collisions;
+  int n_xch_writes;
+  int n_xch_reads;
+  int n_xch_cnt_reads;
+  int n_xch_first_meets;  // bad crossing in the first access cycle of a count clear
+  int n_xch_done_meets;  // and in its completing cycle
+  int n_xch_sticky_meets;  // in either cycle of a W1C of its flag
+  int n_xch_saturated;  // bad crossings seen by a full count
 
   task automatic transfer_reset();
     m_setup_seen = 1'b0;
@@ -620,7 +739,7 @@ module tb_smp_regs #(
 
   task automatic monitor_cycle();
     bit act;
-    logic [1:0] set;
+    logic [3:0] set;
     logic irq_next;
     logic [NL-1:0] admit_next;
     if (!rst_sys_n) begin
@@ -642,7 +761,9 @@ module tb_smp_regs #(
     x_table_wr = 1'b0;
     x_iso_wr = 1'b0;
     x_pt_min_wr = 1'b0;
-    x_sticky_clear = 2'd0;
+    x_sticky_clear = 4'd0;
+    x_xch_wr = 1'b0;
+    x_xch_cnt_clear = 1'b0;
     x_ofs_write = '0;
     x_prbs_clear = 1'b0;
     x_prbs_snap = 1'b0;
@@ -653,6 +774,7 @@ module tb_smp_regs #(
     check_config();
     `CHECK("cfg_xing_trig_age", cfg_xing_trig_age, m_xing_age)
     `CHECK("cfg_xing_orbit_len", cfg_xing_orbit_len, m_xing_orbit)
+    if (m_xch_cnt_done && xch_bad != 2'd0) n_xch_done_meets++;
 
     // Values registered at this edge, from the state before it
     read_expect = model_read(apb_paddr);
@@ -678,6 +800,8 @@ module tb_smp_regs #(
         n_reads++;
         if ((apb_paddr & 16'hF000) == OVL_BASE) n_table_reads++;
         if ((apb_paddr & 16'hF000) == ISO_BASE) n_iso_reads++;
+        if ((apb_paddr & 16'hFF00) == XCH_OVL_BASE) n_xch_reads++;
+        if ((apb_paddr & 16'hFFFC) == R_XCH_CNT) n_xch_cnt_reads++;
         `CHECK($sformatf("read data of 0x%04h", apb_paddr), apb_prdata, read_expect_prev)
       end
       m_setup_seen = 1'b0;
@@ -702,6 +826,8 @@ module tb_smp_regs #(
       if (x_err) n_refused++;
       if (x_table_wr) n_table_writes++;
       if (x_iso_wr) n_iso_writes++;
+      if (x_xch_wr) n_xch_writes++;
+      if (x_xch_cnt_clear && xch_bad != 2'd0) n_xch_first_meets++;
     end
     // The new ISO_PT_MIN is on its port in the completing cycle, and the old
     // one still in the cycle the write acts.
@@ -723,6 +849,11 @@ module tb_smp_regs #(
     `CHECK("reg_prbs_clr", reg_prbs_clr, x_prbs_clr)
     `CHECK("rbus_ovl_wr", rbus_ovl_wr, x_table_wr)
     `CHECK("rbus_iso_wr", rbus_iso_wr, x_iso_wr)
+    `CHECK("rbus_xch_wr", rbus_xch_wr, x_xch_wr)
+    if (x_xch_wr)
+      `CHECK("cross-chip table write", {
+             rbus_ovl_addr, rbus_ovl_wdata & rbus_ovl_wmask, rbus_ovl_wmask}, {
+             x_table_entry, x_table_data & x_table_mask, x_table_mask})
     if (x_iso_wr)
       `CHECK("isolation table write", {
              rbus_ovl_addr, rbus_ovl_wdata & rbus_ovl_wmask, rbus_ovl_wmask}, {
@@ -733,9 +864,24 @@ module tb_smp_regs #(
     n_align_pulses += $countones(reg_align_req);
 
     // Flag set and clear at the same edge: the set wins
-    set = {tim_bcr_orbit_err, tim_bcr_phase_err};
-    if ((set & x_sticky_clear) != 2'd0) n_sticky_collisions++;
+    set = {xch_bad, tim_bcr_orbit_err, tim_bcr_phase_err};
+    if ((set & x_sticky_clear) != 4'd0) n_sticky_collisions++;
+    if ((set[3:2] & (x_sticky_clear[3:2] | last_sticky_clear)) != 2'd0)
+      n_xch_sticky_meets++;
     m_sticky = (m_sticky & ~x_sticky_clear) | set;
+    last_sticky_clear = x_sticky_clear[3:2];
+
+    // Exchange error counts: a clear acts at the edge that ends the first
+    // access cycle and counts a bad crossing of that cycle after it. One in
+    // the completing cycle is lost.
+    for (int x = 0; x < 2; x++) begin
+      if (x_xch_cnt_clear) m_xch_cnt[x] = {15'd0, xch_bad[x]};
+      else if (!m_xch_cnt_done && xch_bad[x]) begin
+        if (m_xch_cnt[x] == 16'hFFFF) n_xch_saturated++;
+        else m_xch_cnt[x]++;
+      end
+    end
+    m_xch_cnt_done = x_xch_cnt_clear;
 
     // Snapshot before the clear and the count of this edge
     if (x_prbs_snap) m_prbs_snap = {m_prbs_xing, 3'b000};
@@ -752,6 +898,7 @@ module tb_smp_regs #(
 
   task automatic check_config();
     `CHECK("cfg_phase_adj", cfg_phase_adj, m_phase_adj)
+    `CHECK("cfg_xch_en", cfg_xch_en, m_xch_en)
     `CHECK("cfg_orbit_len", cfg_orbit_len, m_orbit_len)
     `CHECK("cfg_bc_load", cfg_bc_load, m_bc_load)
     `CHECK("cfg_trig_age", cfg_trig_age, m_trig_age)
@@ -789,9 +936,12 @@ module tb_smp_regs #(
 
   // One transfer starting in this cycle. The driver counts the access cycles
   // and flags the wait states of the transfer itself. Hardware sticky sets
-  // can be placed in its completing cycle.
+  // can be placed in its completing cycle. Bad exchange crossings can be
+  // placed in the first access cycle, the completing cycle or both.
   bit hw_phase_in_access;
   bit hw_orbit_in_access;
+  logic [1:0] xch_in_first = '0;
+  logic [1:0] xch_in_done = '0;
 
   task automatic apb_xfer(input bit write, input logic [15:0] addr, input logic [31:0] data,
                           input logic [3:0] strb, output logic [31:0] rdata, output bit err);
@@ -807,12 +957,14 @@ module tb_smp_regs #(
     apb_penable = 1'b1;
     tim_bcr_phase_err = hw_phase_in_access;
     tim_bcr_orbit_err = hw_orbit_in_access;
+    xch_xfer = xch_in_first;
     forever begin
       #(CHECK_AT - DRIVE_AT);
       if (apb_pready) break;
       waits++;
       if (waits > 4) fail("transfer never completes");
       next_cycle();
+      xch_xfer = xch_in_done;
     end
     rdata = apb_prdata;
     err   = apb_pslverr;
@@ -824,6 +976,9 @@ module tb_smp_regs #(
     tim_bcr_orbit_err = 1'b0;
     hw_phase_in_access = 1'b0;
     hw_orbit_in_access = 1'b0;
+    xch_xfer = '0;
+    xch_in_first = '0;
+    xch_in_done = '0;
   endtask
 
   task automatic wr(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
@@ -861,15 +1016,30 @@ module tb_smp_regs #(
 
   // CROSSING PHASE
   // Counts through the crossing in every cycle, so that writes meet every
-  // phase.
+  // phase. With xch_random set, each end reports a bad crossing in cycle 4
+  // at random.
+  bit xch_random = 1'b0;
+
   initial begin
     tim_phase = 4'd0;
     forever begin
       @(posedge clk_sys);
       #(DRIVE_AT);
       tim_phase = (tim_phase == 4'd10) ? 4'd0 : tim_phase + 4'd1;
+      xch_random_pulse = (xch_random && tim_phase == 4'd4) ? 2'($urandom) : 2'd0;
     end
   end
+
+  // Bad crossings of both ends, one per crossing in cycle 4
+  task automatic xch_crossings(int lower, int upper);
+    int n = (lower > upper) ? lower : upper;
+    for (int c = 0; c < n; c++) begin
+      while (tim_phase != 4'd4) next_cycle();
+      xch_pulse = {1'(c < upper), 1'(c < lower)};
+      next_cycle();
+      xch_pulse = '0;
+    end
+  endtask
 
   // LINK STATUS STIMULUS
   task automatic random_status();
@@ -908,6 +1078,8 @@ module tb_smp_regs #(
     rd_expect(R_IRQ_MASK, 32'd0);
     rd_expect(R_IRQ_STATUS, 32'd0);
     rd_expect(R_ISO_PT_MIN, 32'd0);
+    rd_expect(R_XCH_CFG, 32'd0);
+    rd_expect(R_XCH_CNT, 32'd0);
     for (int w = 0; w < 4; w++) begin
       rd_expect(R_LINK_UP + 16'(4 * w), 32'd0);
       rd_expect(R_LINK_FLAGGED + 16'(4 * w), 32'd0);
@@ -925,6 +1097,8 @@ module tb_smp_regs #(
     for (int e = 0; e < OVL_ENTRIES; e++) rd_expect(ovl_addr(e), 32'd0);
     for (int e = 0; e < ISO_ENTRIES; e++) rd_expect(iso_addr(e), 32'd0);
     for (int e = 0; e < SELF_ENTRIES; e++) rd_expect(self_addr(e), 32'd0);
+    for (int e = 0; e < XCH_OVL_ENTRIES; e++) rd_expect(xov_addr(e), 32'd0);
+    for (int e = 0; e < XCH_ISO_ENTRIES; e++) rd_expect(xiso_addr(e), 32'd0);
     // every other global address
     for (int a = 0; a < 16'h80; a += 4) rd(16'(a), unused_data);
   endtask
@@ -1057,7 +1231,7 @@ module tb_smp_regs #(
       link  = $urandom_range(NL - 1);
       entry = $urandom_range(OVL_ENTRIES - 1);
       case ($urandom_range(
-          6
+          8
       ))
         0: wr(R_IRQ_MASK, data, 4'($urandom));
         1: wr(link_addr(link, O_CFG), data & 32'h00FF_FFFF, 4'($urandom));
@@ -1065,6 +1239,10 @@ module tb_smp_regs #(
         3: wr(iso_addr($urandom_range(ISO_ENTRIES - 1)), data, 4'($urandom));
         4: wr(self_addr($urandom_range(SELF_ENTRIES - 1)), data, 4'($urandom));
         5: wr(R_ISO_PT_MIN, data, 4'($urandom));
+        6: wr(R_XCH_CFG, data, 4'($urandom));
+        7:
+        wr(($urandom_range(1) != 0) ? xov_addr($urandom_range(XCH_OVL_ENTRIES - 1)) :
+               xiso_addr($urandom_range(XCH_ISO_ENTRIES - 1)), data, 4'($urandom));
         default: wr(R_TIM_CFG, data & 32'hFFFF_FFF7, 4'($urandom));
       endcase
     end
@@ -1139,6 +1317,204 @@ module tb_smp_regs #(
     for (int e = 0; e < SELF_ENTRIES; e++) rd_expect(self_addr(e), 32'd0);
   endtask
 
+  // EXCHANGE REGISTERS
+  // Values named here come from the register tables and the rules for
+  // requests that meet. The monitor also checks every access and cycle
+  // against the model.
+  task automatic sc_exchange();
+    int strobes_before;
+    int iso_before;
+    logic [15:0] last_ovl;
+    logic [15:0] last_iso;
+    last_ovl = xov_addr(XCH_OVL_ENTRIES - 1);
+    last_iso = xiso_addr(XCH_ISO_ENTRIES - 1);
+    lnk_sticky = '0;
+    wr(R_STICKY, 32'hF);
+    wr(R_XCH_CNT, 32'd0);
+
+    // XCH_CFG holds XL_EN 0 and XU_EN 1, on the cfg_xch_en port too
+    for (int v = 0; v < 4; v++) begin
+      wr(R_XCH_CFG, 32'hFFFF_FFFC | 32'(v));
+      rd_expect(R_XCH_CFG, 32'(v));
+      if (cfg_xch_en !== 2'(v)) fail($sformatf("cfg_xch_en %b after XCH_CFG %0d", cfg_xch_en, v));
+    end
+    wr(R_XCH_CFG, 32'h0000_0000, 4'b1110);
+    rd_expect(R_XCH_CFG, 32'd3);
+    wr(R_XCH_CFG, 32'hFFFF_FF01, 4'b0001);
+    rd_expect(R_XCH_CFG, 32'd1);
+    wr(R_XCH_CFG, 32'h0000_0002, 4'b0000);
+    rd_expect(R_XCH_CFG, 32'd1);
+    wr(R_XCH_CFG, 32'h0000_0002);
+    rd_expect(R_XCH_CFG, 32'd2);
+
+    // XCH_CNT counts the bad crossings of the lower end in 15:0 and of the
+    // upper end in 31:16. A write with a strobe set clears both, and one with
+    // every strobe low changes nothing.
+    xch_crossings(5, 3);
+    rd_expect(R_XCH_CNT, {16'd3, 16'd5});
+    rd_expect(R_STICKY, 32'h0000_000C);
+    wr(R_XCH_CNT, 32'hFFFF_FFFF, 4'b0000);
+    rd_expect(R_XCH_CNT, {16'd3, 16'd5});
+    wr(R_XCH_CNT, 32'd0, 4'b0100);
+    rd_expect(R_XCH_CNT, 32'd0);
+
+    // Saturation at 65535. The bad-crossing input is held high here, one
+    // count per cycle, so the limit is reached in a short run. A read while
+    // it counts is checked by the monitor.
+    xch_pulse = 2'b11;
+    repeat (65400) next_cycle();
+    xch_pulse = 2'b01;
+    rd(R_XCH_CNT, unused_data);
+    repeat (300) next_cycle();
+    xch_pulse = 2'b00;
+    rd_expect(R_XCH_CNT, {16'd65400, 16'hFFFF});
+    xch_crossings(0, 134);
+    rd_expect(R_XCH_CNT, {16'd65534, 16'hFFFF});
+    xch_crossings(0, 1);
+    rd_expect(R_XCH_CNT, 32'hFFFF_FFFF);
+    xch_crossings(3, 3);
+    rd_expect(R_XCH_CNT, 32'hFFFF_FFFF);
+    wr(R_XCH_CNT, 32'd0, 4'b0001);
+    rd_expect(R_XCH_CNT, 32'd0);
+
+    // A clear meeting bad crossings. One in the first access cycle is counted
+    // after the clear, and one in the completing cycle is lost. Either sets
+    // its flag.
+    for (int k = 0; k < 4; k++) begin
+      logic [1:0] first;
+      logic [1:0] done;
+      case (k)
+        0: {first, done} = {2'b11, 2'b00};
+        1: {first, done} = {2'b00, 2'b11};
+        2: {first, done} = {2'b11, 2'b11};
+        default: {first, done} = {2'b01, 2'b10};
+      endcase
+      wr(R_XCH_CNT, 32'd0);
+      xch_crossings(2, 4);
+      wr(R_STICKY, 32'hF);
+      rd_expect(R_STICKY, 32'd0);
+      rd_expect(R_XCH_CNT, {16'd4, 16'd2});
+      xch_in_first = first;
+      xch_in_done = done;
+      wr(R_XCH_CNT, 32'd0);
+      rd_expect(R_XCH_CNT, {15'd0, first[1], 15'd0, first[0]});
+      rd_expect(R_STICKY, {28'd0, first | done, 2'b00});
+    end
+
+    // STICKY.XL_ERR and XU_ERR: set by a bad crossing, cleared by a W1C on
+    // byte 0, and kept set by a bad crossing in the first access or the
+    // completing cycle of the clear
+    wr(R_STICKY, 32'hF);
+    xch_crossings(1, 0);
+    rd_expect(R_STICKY, 32'h4);
+    xch_crossings(0, 1);
+    rd_expect(R_STICKY, 32'hC);
+    wr(R_STICKY, 32'h4);
+    rd_expect(R_STICKY, 32'h8);
+    wr(R_STICKY, 32'h8, 4'b1110);
+    rd_expect(R_STICKY, 32'h8);
+    wr(R_STICKY, 32'h8);
+    rd_expect(R_STICKY, 32'h0);
+    for (int k = 0; k < 3; k++) begin
+      xch_crossings(1, 1);
+      rd_expect(R_STICKY, 32'hC);
+      xch_in_first = (k != 1) ? 2'b11 : 2'b00;
+      xch_in_done = (k != 0) ? 2'b11 : 2'b00;
+      wr(R_STICKY, 32'hC);
+      rd_expect(R_STICKY, 32'hC);
+      wr(R_STICKY, 32'hC);
+      rd_expect(R_STICKY, 32'h0);
+    end
+    xch_crossings(1, 1);
+    xch_in_done = 2'b01;
+    wr(R_STICKY, 32'hC);
+    rd_expect(R_STICKY, 32'h4);
+
+    // IRQ_STATUS bits 11 and 12 and their mask bits
+    wr(R_STICKY, 32'hF);
+    wr(R_IRQ_MASK, 32'hFFFF_FFFF);
+    rd_expect(R_IRQ_MASK, 32'h0000_1FFF);
+    wr(R_IRQ_MASK, 32'h0000_0800);
+    rd_expect(R_IRQ_STATUS, 32'h0);
+    xch_crossings(0, 1);
+    idle(2);
+    rd_expect(R_IRQ_STATUS, 32'h0000_1000);
+    if (irq !== 1'b0) fail("irq from XU_ERR with only XL_ERR enabled");
+    xch_crossings(1, 0);
+    idle(2);
+    rd_expect(R_IRQ_STATUS, 32'h0000_1800);
+    if (irq !== 1'b1) fail("no irq from XL_ERR");
+    wr(R_IRQ_MASK, 32'h0000_1000);
+    wr(R_STICKY, 32'h4);
+    idle(2);
+    if (irq !== 1'b1) fail("no irq from XU_ERR");
+    wr(R_STICKY, 32'h8);
+    idle(2);
+    rd_expect(R_IRQ_STATUS, 32'h0);
+    if (irq !== 1'b0) fail("irq after both exchange flags were cleared");
+    wr(R_IRQ_MASK, 32'h0);
+
+    // Cross-chip entries hold ROI_LOCAL 7:0 and EN 16. The first and last
+    // entry of each table sit where the map puts them, and each write of an
+    // entry is one strobe of rbus_xch_wr and none of rbus_iso_wr.
+    strobes_before = n_xch_strobes;
+    iso_before = n_iso_strobes;
+    wr(16'h5C00, 32'hFFFF_FFFF);
+    rd_expect(16'h5C00, 32'h0001_00FF);
+    wr(16'h5C00 + 16'(4 * (XCH_OVL_ENTRIES - 1)), 32'h0001_2345);
+    rd_expect(last_ovl, 32'h0001_0045);
+    wr(16'h5C80, 32'h0000_00A5);
+    rd_expect(16'h5C80, 32'h0000_00A5);
+    wr(16'h5C80 + 16'(4 * (XCH_ISO_ENTRIES - 1)), 32'hFFFE_0077);
+    rd_expect(last_iso, 32'h0000_0077);
+    rd_expect(16'h5C00, 32'h0001_00FF);
+    if (n_xch_strobes != strobes_before + 4) fail("cross-chip entry writes are not one strobe each");
+    // Byte strobes change only the bytes under them.
+    wr(last_ovl, 32'h0000_0000, 4'b0100);
+    rd_expect(last_ovl, 32'h0000_0045);
+    wr(last_ovl, 32'h0001_00BB, 4'b1010);
+    rd_expect(last_ovl, 32'h0000_0045);
+    wr(last_ovl, 32'h0001_00BB, 4'b0101);
+    rd_expect(last_ovl, 32'h0001_00BB);
+    // Every entry, at the address of its end, boundary and entry
+    for (int x = 0; x < 2; x++) begin
+      for (int k = 0; k < 4; k++) begin
+        for (int e = 0; e < OVL_PAIRS; e++)
+        wr(16'h5C00 + 16'(4 * ((4 * x + k) * OVL_PAIRS + e)), $urandom);
+        for (int e = 0; e < ISO_PAIRS; e++)
+        wr(16'h5C80 + 16'(4 * ((4 * x + k) * ISO_PAIRS + e)), $urandom);
+      end
+    end
+    for (int e = 0; e < XCH_OVL_ENTRIES; e++) rd(xov_addr(e), unused_data);
+    for (int e = 0; e < XCH_ISO_ENTRIES; e++) rd(xiso_addr(e), unused_data);
+    // The words between and after the entries read zero and ignore writes.
+    strobes_before = n_xch_strobes;
+    for (int a = 'h5C00; a < 'h5D00; a += 4) begin
+      if (a < int'(xov_addr(XCH_OVL_ENTRIES)) || a >= 'h5C80 && a < int'(xiso_addr(XCH_ISO_ENTRIES)))
+        continue;
+      wr(16'(a), 32'hFFFF_FFFF);
+      rd_expect(16'(a), 32'd0);
+    end
+    if (n_xch_strobes != strobes_before) fail("a write outside the cross-chip entries strobed rbus_xch_wr");
+    if (n_iso_strobes != iso_before) fail("a cross-chip write strobed rbus_iso_wr");
+    // PRDATA takes all 32 bits of the read-back.
+    wr(16'h5C00, 32'h0001_00FF);
+    xch_probe = 32'hFFFE_FF00;
+    rd_expect(16'h5C00, 32'hFFFF_FFFF);
+    rd(last_iso, unused_data);
+    xch_probe = '0;
+
+    // A reset clears XCH_CFG, XCH_CNT, the flags and the entries.
+    wr(R_XCH_CFG, 32'd3);
+    xch_crossings(2, 1);
+    reset_block($urandom_range(0, 3));
+    rd_expect(R_XCH_CFG, 32'd0);
+    rd_expect(R_XCH_CNT, 32'd0);
+    rd_expect(R_STICKY, 32'd0);
+    for (int e = 0; e < XCH_OVL_ENTRIES; e++) rd_expect(xov_addr(e), 32'd0);
+    for (int e = 0; e < XCH_ISO_ENTRIES; e++) rd_expect(xiso_addr(e), 32'd0);
+  endtask
+
   task automatic sc_unmapped();
     logic [15:0] addr;
     logic [31:0] data;
@@ -1146,7 +1522,8 @@ module tb_smp_regs #(
         16'h000C,
         16'h002C,
         16'h003C,
-        16'h006C,
+        16'h0074,
+        16'h0078,
         16'h007C,
         16'h0080,
         16'h0FFC,
@@ -1160,6 +1537,12 @@ module tb_smp_regs #(
         iso_addr(ISO_ENTRIES),
         16'h57FC,
         self_addr(SELF_ENTRIES),
+        16'h5BFC,
+        xov_addr(XCH_OVL_ENTRIES),
+        16'h5C7C,
+        xiso_addr(XCH_ISO_ENTRIES),
+        16'h5CFC,
+        16'h5D00,
         16'h5FFC
     };
     foreach (holes[i]) begin
@@ -1185,7 +1568,7 @@ module tb_smp_regs #(
       wr(iso_addr(e), 32'hFFFF_FFFF);
       rd_expect(iso_addr(e), 32'd0);
     end
-    for (int e = SELF_ENTRIES; e < 512; e += 29) begin
+    for (int e = SELF_ENTRIES; e < 256; e += 29) begin
       wr(self_addr(e), 32'hFFFF_FFFF);
       rd_expect(self_addr(e), 32'd0);
     end
@@ -1505,8 +1888,10 @@ module tb_smp_regs #(
       end
       hw_phase_in_access = $urandom_range(7) == 0;
       hw_orbit_in_access = $urandom_range(7) == 0;
+      xch_in_first = ($urandom_range(7) == 0) ? 2'($urandom) : 2'd0;
+      xch_in_done  = ($urandom_range(7) == 0) ? 2'($urandom) : 2'd0;
       case ($urandom_range(
-          11
+          12
       ))
         0, 1, 2: addr = random_link_addr();
         3: addr = ovl_addr($urandom_range(OVL_ENTRIES + 20));
@@ -1515,6 +1900,7 @@ module tb_smp_regs #(
         addr = ($urandom_range(1) != 0) ? iso_addr($urandom_range(ISO_ENTRIES + 20)) :
             self_addr($urandom_range(SELF_ENTRIES + 4));
         6: addr = R_ISO_PT_MIN;
+        7: addr = XCH_OVL_BASE + 16'(4 * $urandom_range(63));
         default: addr = 16'(4 * $urandom_range(31));
       endcase
       data = $urandom;
@@ -1546,13 +1932,16 @@ module tb_smp_regs #(
     sc_refusals();
     sc_strobes();
     sc_isolation();
+    sc_exchange();
     sc_unmapped();
     sc_fan_out();
     sc_prbs();
     sc_status();
     sc_reset_cases();
     sc_engine_meet();
+    xch_random = 1'b1;
     sc_random();
+    xch_random = 1'b0;
     idle(4);
 
     for (int e = 0; e < OVL_ENTRIES; e++)
@@ -1561,14 +1950,24 @@ module tb_smp_regs #(
     if (iso_mem[e] !== m_iso[e]) fail($sformatf("isolation entry %0d differs", e));
     for (int e = 0; e < SELF_ENTRIES; e++)
     if (self_mem[e] !== m_self[e]) fail($sformatf("same-link entry %0d differs", e));
+    for (int e = 0; e < XCH_OVL_ENTRIES; e++)
+    if (xov_mem[e] !== m_xov[e]) fail($sformatf("cross-chip overlap entry %0d differs", e));
+    for (int e = 0; e < XCH_ISO_ENTRIES; e++)
+    if (xiso_mem[e] !== m_xiso[e]) fail($sformatf("cross-chip isolation entry %0d differs", e));
     $display("cycles %0d, links %0d, table entries %0d", cyc, NL, OVL_ENTRIES);
     $display("reads %0d, writes %0d, refused %0d, table reads %0d, table writes %0d, sticky collisions %0d",
              n_reads, n_writes, n_refused, n_table_reads, n_table_writes, n_sticky_collisions);
     $display("isolation table reads %0d, writes %0d, ISO_PT_MIN writes %0d", n_iso_reads,
              n_iso_writes, n_pt_min_writes);
+    $display("cross-chip table reads %0d, writes %0d, XCH_CNT reads %0d, saturated counts %0d",
+             n_xch_reads, n_xch_writes, n_xch_cnt_reads, n_xch_saturated);
+    $display("bad crossings meeting a count clear in its first access cycle %0d, completing cycle %0d, a flag W1C %0d",
+             n_xch_first_meets, n_xch_done_meets, n_xch_sticky_meets);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
     if (n_refused == 0 || n_table_reads == 0 || n_table_writes == 0 || n_sticky_collisions == 0 ||
-        n_iso_reads == 0 || n_iso_writes == 0 || n_pt_min_writes == 0)
+        n_iso_reads == 0 || n_iso_writes == 0 || n_pt_min_writes == 0 || n_xch_reads == 0 ||
+        n_xch_writes == 0 || n_xch_cnt_reads == 0 || n_xch_saturated == 0 ||
+        n_xch_first_meets == 0 || n_xch_done_meets == 0 || n_xch_sticky_meets == 0)
       fail("a counted event never happened");
     $display("PASS: smp_regs");
     $finish;
