@@ -46,8 +46,9 @@ test-link: test-link-build
 test-sync-buf: test-sync-buf-build
 	cd $(LINK_OUT)/test-sync-buf && ./Vtb_smp_sync_buf $(LINK_RUN_FLAGS) $(call COVER_FILE,test-sync-buf)
 
-# Unbounded proofs (k-induction) for both link types, and cover traces that
-# show the assumptions leave the window edges reachable.
+# Unbounded proofs (k-induction) for both link types with the slot read of
+# each build, and cover traces that show the assumptions leave the window
+# edges reachable.
 formal-sync-buf:
 	@rm -rf $(LINK_OUT)/formal-sync-buf
 	@mkdir -p $(LINK_OUT)/formal-sync-buf
@@ -55,10 +56,10 @@ formal-sync-buf:
 	  sync_buf.sby > ../../$(LINK_OUT)/formal-sync-buf/sby.log 2>&1; \
 	grep -E "DONE|ERROR" ../../$(LINK_OUT)/formal-sync-buf/sby.log
 	@tasks=$$(grep -c "DONE (PASS" $(LINK_OUT)/formal-sync-buf/sby.log); \
-	if [ "$$tasks" -eq 4 ] && ! grep -qE "DONE \((FAIL|UNKNOWN|ERROR|TIMEOUT)" $(LINK_OUT)/formal-sync-buf/sby.log; then \
+	if [ "$$tasks" -eq 8 ] && ! grep -qE "DONE \((FAIL|UNKNOWN|ERROR|TIMEOUT)" $(LINK_OUT)/formal-sync-buf/sby.log; then \
 	  echo "PASS: formal-sync-buf"; \
 	else \
-	  echo "FAIL: formal-sync-buf $$tasks of 4 tasks passed"; exit 1; \
+	  echo "FAIL: formal-sync-buf $$tasks of 8 tasks passed"; exit 1; \
 	fi
 
 # Mutant M023 against the design, with eqy (EQY_MUTANT in the Makefile).

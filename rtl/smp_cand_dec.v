@@ -13,6 +13,8 @@ module smp_cand_dec #(
     lnk_frame_good,
     ovl_veto,
     ovl_not_iso,
+    xch_veto,
+    xch_not_iso,
     dec_admit_q,
     dec_slice_rec_q,
     dec_used_q
@@ -24,6 +26,7 @@ module smp_cand_dec #(
   localparam integer KPS = SMP_KPS;
   localparam integer REC_W = SMP_REC_W;
   localparam integer BARREL_KEYS = SMP_CAND_BARREL * SMP_NB_SLICE;  // per slice, ahead of endcap
+  localparam [1:0] SLICE_STEP = 2'd1 - SMP_SLICE_START[1:0];  // phase to next slice
 
   input clk_sys;
   input rst_sys_n;
@@ -35,9 +38,54 @@ module smp_cand_dec #(
   input [SMP_NL-1:0] lnk_frame_good;
   input [SMP_NCAND-1:0] ovl_veto;
   input [SMP_NCAND-1:0] ovl_not_iso;
+  input [SMP_XCH_NCAND-1:0] xch_veto;  // edge candidates, from cycle 4
+  input [SMP_XCH_NCAND-1:0] xch_not_iso;
   output reg [SMP_NL-1:0] dec_admit_q;
   output [KPS*REC_W-1:0] dec_slice_rec_q;
   output reg [SMP_NL-1:0] dec_used_q;
+
+  // SLICE ORDER
+  // Each type lists its links in link order with its four edge links moved
+  // to the end, and slice k takes the k-th quarter of each list. The edge
+  // keys then come last, when the cross-chip vetoes are known.
+  function integer slice_link;
+    input integer first;  // first link of the type
+    input integer count;  // links of the type
+    input integer position;  // in the list
+    integer half;
+    begin
+      half = count / 2;
+      if (position >= count - 4) begin
+        case (position - (count - 4))
+          0: slice_link = first;
+          1: slice_link = first + half - 1;
+          2: slice_link = first + half;
+          default: slice_link = first + count - 1;
+        endcase
+      end else if (position < half - 2) begin
+        slice_link = first + 1 + position;
+      end else begin
+        slice_link = first + 3 + position;
+      end
+    end
+  endfunction
+
+  // Edge candidate j of a link slot, -1 for a link that is not an edge link
+  function integer edge_cand;
+    input integer link;
+    input integer slot;
+    begin
+      if (link == SMP_XCH_LINK_L0) edge_cand = slot;
+      else if (link == SMP_XCH_LINK_L1) edge_cand = 2 + slot;
+      else if (link == SMP_XCH_LINK_L2) edge_cand = 4 + slot;
+      else if (link == SMP_XCH_LINK_L3) edge_cand = 8 + slot;
+      else if (link == SMP_XCH_LINK_U0) edge_cand = SMP_XCH_CAND + slot;
+      else if (link == SMP_XCH_LINK_U1) edge_cand = SMP_XCH_CAND + 2 + slot;
+      else if (link == SMP_XCH_LINK_U2) edge_cand = SMP_XCH_CAND + 4 + slot;
+      else if (link == SMP_XCH_LINK_U3) edge_cand = SMP_XCH_CAND + 8 + slot;
+      else edge_cand = -1;
+    end
+  endfunction
 
   // Barrel words already sit at their candidate index, and endcap words follow.
   wire [16*SMP_NCAND-1:0] dec_cand = {lnk_rd_cand_e, lnk_rd_cand_b};
@@ -45,13 +93,13 @@ module smp_cand_dec #(
   reg [1:0] dec_slice_q;  // slice formed in this cycle
 
   // SLICE SELECT
-  // Slice k is formed in cycle 1 + k. The select is registered because it
-  // fans out to every record bit.
+  // Slice k is formed in cycle SMP_SLICE_START + k. The select is registered
+  // because it fans out to every record bit.
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
       dec_slice_q <= 2'd0;
     end else begin
-      dec_slice_q <= tim_phase[1:0];
+      dec_slice_q <= tim_phase[1:0] + SLICE_STEP;
     end
   end
 
@@ -80,22 +128,36 @@ module smp_cand_dec #(
       reg  [  REC_W-1:0] rec_q;
 
       for (slice = 0; slice < SMP_NUM_SLICES; slice = slice + 1) begin : g_slice
-        localparam integer LINK = (pos < BARREL_KEYS) ?
-            slice * SMP_NB_SLICE + pos / SMP_CAND_BARREL :
-            NUM_BARREL + slice * SMP_NE_SLICE + (pos - BARREL_KEYS) / SMP_CAND_ENDCAP;
-        localparam integer INDEX = (pos < BARREL_KEYS) ?
-            SMP_CAND_BARREL * LINK + pos % SMP_CAND_BARREL :
-            SMP_CAND_BARREL * NUM_BARREL + SMP_CAND_ENDCAP * (LINK - NUM_BARREL) +
+        localparam integer LINK = (pos < BARREL_KEYS) ? slice_link(
+            0, NUM_BARREL, slice * SMP_NB_SLICE + pos / SMP_CAND_BARREL
+        ) : slice_link(
+            NUM_BARREL, NUM_ENDCAP, slice * SMP_NE_SLICE + (pos - BARREL_KEYS) / SMP_CAND_ENDCAP
+        );
+        localparam integer SLOT = (pos < BARREL_KEYS) ? pos % SMP_CAND_BARREL :
             (pos - BARREL_KEYS) % SMP_CAND_ENDCAP;
+        localparam integer INDEX = (pos < BARREL_KEYS) ? SMP_CAND_BARREL * LINK + SLOT :
+            SMP_CAND_BARREL * NUM_BARREL + SMP_CAND_ENDCAP * (LINK - NUM_BARREL) + SLOT;
+        localparam integer EDGE = edge_cand(LINK, SLOT);
 
         wire [15:0] word = dec_cand[16*INDEX+:16];
         wire [SMP_PT_W-1:0] pt = word[SMP_PT_LSB+:SMP_PT_W];
-        wire valid = (|pt) & dec_link_used[LINK] & ~ovl_veto[INDEX];
+        wire veto;
+        wire not_iso;
+
+        if (EDGE >= 0) begin : g_edge
+          assign veto = ovl_veto[INDEX] | xch_veto[EDGE];
+          assign not_iso = ovl_not_iso[INDEX] | xch_not_iso[EDGE];
+        end else begin : g_inner
+          assign veto = ovl_veto[INDEX];
+          assign not_iso = ovl_not_iso[INDEX];
+        end
+
+        wire valid = (|pt) & dec_link_used[LINK] & ~veto;
 
         assign rec[REC_W*slice+:REC_W] = valid ? {
           pt,
           ~INDEX[SMP_IDX_W-1:0],
-          ovl_not_iso[INDEX],
+          not_iso,
           word[SMP_CFLAGS_LSB+:SMP_CFLAGS_W],
           word[SMP_ROI_LSB+:SMP_ROI_W]
         } : {REC_W{1'b0}};
@@ -104,6 +166,14 @@ module smp_cand_dec #(
       always @(posedge clk_sys) rec_q <= rec[REC_W*dec_slice_q+:REC_W];
 
       assign dec_slice_rec_q[REC_W*pos+:REC_W] = rec_q;
+    end
+  endgenerate
+
+  // An edge key formed before cycle 4 would miss the cross-chip vetoes.
+  generate
+    if ((SMP_SLICE_START + (NUM_BARREL - 4) / SMP_NB_SLICE < 4) ||
+        (SMP_SLICE_START + (NUM_ENDCAP - 4) / SMP_NE_SLICE < 4)) begin : g_slice_error
+      $error("smp_cand_dec: edge keys formed before the cross-chip vetoes are known");
     end
   endgenerate
 

@@ -21,6 +21,7 @@ module smp_frame_mon #(
     input sbf_down_set,
     input sbf_prbs_lock,
     output fmn_frame_good,
+    output fmn_frame_pass,
     output [2:0] fmn_err_evt,
     output [3:0] fmn_sticky,
     output [13:0] fmn_bcid,
@@ -55,14 +56,16 @@ module smp_frame_mon #(
 
   // FRAME GOOD
   // Taken only while the link is up, so frames left in the slots of a link
-  // that is down never pass.
+  // that is down never pass. The exchange sender uses the check as it is
+  // formed in cycle 0, before this register.
   reg fmn_frame_good_r;
+  wire fmn_pass = fmn_frame_ok && fmn_bcid_ok && sbf_up;
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
       fmn_frame_good_r <= 1'b0;
     end else if (tim_strobe) begin
-      fmn_frame_good_r <= fmn_frame_ok && fmn_bcid_ok && sbf_up;
+      fmn_frame_good_r <= fmn_pass;
     end
   end
 
@@ -127,6 +130,7 @@ module smp_frame_mon #(
   localparam [3:0] EVENT_PHASE = 4'd1;
 
   assign fmn_frame_good = fmn_frame_good_r;
+  assign fmn_frame_pass = fmn_pass;
   assign fmn_err_evt = (tim_phase == EVENT_PHASE) ? fmn_check_q : 3'b000;
   assign fmn_sticky = fmn_sticky_r;
   assign fmn_bcid = fmn_latch_valid_r ? {1'b1, fmn_latch_ok_r, fmn_latch_bcid_r} : 14'd0;

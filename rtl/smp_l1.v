@@ -18,6 +18,7 @@ module smp_l1 #(
     srt_top_rec_q,
     mlt_count_q,
     dec_used_q,
+    xch_used,
     rbus_addr,
     rbus_wdata,
     rbus_wmask,
@@ -38,15 +39,15 @@ module smp_l1 #(
 
   localparam integer REC_W = SMP_REC_W;
   localparam integer PAIR_W = 2 * REC_W;
-  localparam integer INFO_W = SMP_BCID_W + SMP_MULT_VEC_W;
+  localparam integer INFO_W = SMP_BCID_W + SMP_MULT_VEC_W + SMP_XCH_ENDS;
   localparam integer PAIRS = SMP_NUM_OUT / 2;
 
   // MEMORY WORD
   // A record is two words. A 256-bit macro column holds 247 data bits and
-  // their check bits. Word 0 takes as many pairs as fit beside the BCID and
-  // multiplicities, and word 1 the rest. The used-link map follows the pairs
-  // of word 1 if they leave room for it, and the BCID in word 0 otherwise.
-  // One column is enough when both words fit it this way.
+  // their check bits. Word 0 takes as many pairs as fit beside the BCID,
+  // multiplicities and exchange-used bits, and word 1 the rest. The used-link
+  // map follows the pairs of word 1 if they leave room for it, and the BCID
+  // in word 0 otherwise. One column is enough when both words fit it this way.
   localparam integer COL_W = 256;
   localparam integer DATA_W = 247;
   localparam integer FIT_PAIRS0 = ((DATA_W - INFO_W) / PAIR_W > PAIRS) ? PAIRS :
@@ -101,6 +102,7 @@ module smp_l1 #(
   input [SMP_NUM_OUT*REC_W-1:0] srt_top_rec_q;
   input [SMP_MULT_VEC_W-1:0] mlt_count_q;
   input [SMP_NL-1:0] dec_used_q;
+  input [SMP_XCH_ENDS-1:0] xch_used;
   input [SMP_RBUS_AW-1:0] rbus_addr;
   input [31:0] rbus_wdata;
   input [31:0] rbus_wmask;
@@ -432,6 +434,7 @@ module smp_l1 #(
       .srt_top_rec_q(srt_top_rec_q),
       .mlt_count_q  (mlt_count_q),
       .dec_used_q   (dec_used_q),
+      .xch_used     (xch_used),
       .l1_on_q      (l1_on_q),
       .l1_xing_q    (l1_xing_q),
       .l1_pm_rd     (l1_pm_rd),

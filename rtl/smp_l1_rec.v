@@ -15,6 +15,7 @@ module smp_l1_rec #(
     srt_top_rec_q,
     mlt_count_q,
     dec_used_q,
+    xch_used,
     l1_on_q,
     l1_xing_q,
     l1_pm_rd,
@@ -37,7 +38,7 @@ module smp_l1_rec #(
   localparam integer DATA_ALL_W = COLS * DATA_W;  // data bits of a word over its columns
   localparam integer PAIRS = SMP_NUM_OUT / 2;
   localparam USED0 = PAIR_W * (PAIRS - PAIRS0) + SMP_NL > DATA_ALL_W;  // used-link map in word 0
-  localparam integer WORD0_W = PAIR_W * PAIRS0 + INFO_W + (USED0 ? SMP_NL : 0);
+  localparam integer WORD0_W = PAIR_W * PAIRS0 + INFO_W + (USED0 ? SMP_NL : 0) + SMP_XCH_ENDS;
   localparam integer WORD1_W = PAIR_W * (PAIRS - PAIRS0) + (USED0 ? 0 : SMP_NL);
 
   // WRITE CYCLES, counted from the strobe of the record's crossing
@@ -48,11 +49,12 @@ module smp_l1_rec #(
 
   // HOLD WINDOWS OF THE INPUTS
   // The sorter result holds for one crossing from the cycle before TX_START,
-  // the multiplicities up to cycle 16, the used links up to cycle 12, and the
-  // frame BCID is taken from the values of cycle 10.
+  // the multiplicities up to cycle SMP_SLICE_START + 15, the used links up to
+  // cycle 12, and the frame BCID and the exchange-used bits are taken from
+  // the values of cycle 10.
   localparam integer SRT_FIRST = SMP_TX_START - 1;
   localparam integer SRT_LAST = SRT_FIRST + XING - 1;
-  localparam integer MULT_LAST = 16;
+  localparam integer MULT_LAST = SMP_SLICE_START + 15;
   localparam integer USED_LAST = 12;
   localparam integer BCID_LAST = 10;
   localparam SRT0_LIVE = (SRT_FIRST <= WR0_CYCLE) && (SRT_LAST >= WR0_CYCLE);
@@ -77,6 +79,7 @@ module smp_l1_rec #(
   input [SMP_NUM_OUT*REC_W-1:0] srt_top_rec_q;
   input [SMP_MULT_VEC_W-1:0] mlt_count_q;
   input [SMP_NL-1:0] dec_used_q;
+  input [SMP_XCH_ENDS-1:0] xch_used;  // {upper, lower}
   input l1_on_q;
   input [XING_AW-1:0] l1_xing_q;
   input l1_pm_rd;
@@ -105,10 +108,12 @@ module smp_l1_rec #(
   wire [SMP_MULT_VEC_W-1:0] rec_mult;
   wire [SMP_NL-1:0] rec_used;
   wire [SMP_BCID_W-1:0] rec_bcid_wr;
+  wire [SMP_XCH_ENDS-1:0] rec_xch;
 
   reg [MULT_STAGES*SMP_MULT_VEC_W-1:0] rec_mult_q;
   reg [USED_STAGES*SMP_NL-1:0] rec_used_q;
   reg [BCID_STAGES*SMP_BCID_W-1:0] rec_bcid_q;
+  reg [BCID_STAGES*SMP_XCH_ENDS-1:0] rec_xch_q;
   integer stage;
 
   always @(posedge clk_sys) begin
@@ -126,9 +131,12 @@ module smp_l1_rec #(
       end
     end
     if (tim_run && (tim_phase == BCID_LOAD_PHASE)) begin
-      rec_bcid_q[0+:SMP_BCID_W] <= rec_bcid;
+      rec_bcid_q[0+:SMP_BCID_W]  <= rec_bcid;
+      rec_xch_q[0+:SMP_XCH_ENDS] <= xch_used;
       for (stage = 1; stage < BCID_STAGES; stage = stage + 1) begin
         rec_bcid_q[stage*SMP_BCID_W+:SMP_BCID_W] <= rec_bcid_q[(stage-1)*SMP_BCID_W+:SMP_BCID_W];
+        rec_xch_q[stage*SMP_XCH_ENDS+:SMP_XCH_ENDS] <=
+            rec_xch_q[(stage-1)*SMP_XCH_ENDS+:SMP_XCH_ENDS];
       end
     end
   end
@@ -136,6 +144,7 @@ module smp_l1_rec #(
   assign rec_mult = rec_mult_q[(MULT_STAGES-1)*SMP_MULT_VEC_W+:SMP_MULT_VEC_W];
   assign rec_used = rec_used_q[(USED_STAGES-1)*SMP_NL+:SMP_NL];
   assign rec_bcid_wr = rec_bcid_q[(BCID_STAGES-1)*SMP_BCID_W+:SMP_BCID_W];
+  assign rec_xch = rec_xch_q[(BCID_STAGES-1)*SMP_XCH_ENDS+:SMP_XCH_ENDS];
 
   genvar pair;
   generate
@@ -157,27 +166,33 @@ module smp_l1_rec #(
   // RECORD WORDS
   // Word 0 holds the first PAIRS0 candidate pairs, the multiplicities and the
   // frame BCID, word 1 the other pairs. The used-link map goes after the
-  // pairs of word 1 when it fits there, and after the BCID otherwise.
+  // pairs of word 1 when it fits there, and after the BCID otherwise. The
+  // exchange-used bits end word 0, lower end first.
   wire [DATA_ALL_W-1:0] rec_data0;
   wire [DATA_ALL_W-1:0] rec_data1;
 
   generate
     if (USED0) begin : g_used_word0
       assign rec_data0 = {
-        {(DATA_ALL_W - WORD0_W) {1'b0}}, rec_used, rec_bcid_wr, rec_mult, rec_srt[PAIR_W*PAIRS0-1:0]
+        {(DATA_ALL_W - WORD0_W) {1'b0}},
+        rec_xch,
+        rec_used,
+        rec_bcid_wr,
+        rec_mult,
+        rec_srt[PAIR_W*PAIRS0-1:0]
       };
       assign rec_data1 = {
         {(DATA_ALL_W - WORD1_W) {1'b0}}, rec_srt[SMP_NUM_OUT*REC_W-1:PAIR_W*PAIRS0]
       };
     end else if (PAIRS0 < PAIRS) begin : g_used_word1
       assign rec_data0 = {
-        {(DATA_ALL_W - WORD0_W) {1'b0}}, rec_bcid_wr, rec_mult, rec_srt[PAIR_W*PAIRS0-1:0]
+        {(DATA_ALL_W - WORD0_W) {1'b0}}, rec_xch, rec_bcid_wr, rec_mult, rec_srt[PAIR_W*PAIRS0-1:0]
       };
       assign rec_data1 = {
         {(DATA_ALL_W - WORD1_W) {1'b0}}, rec_used, rec_srt[SMP_NUM_OUT*REC_W-1:PAIR_W*PAIRS0]
       };
     end else begin : g_used_alone
-      assign rec_data0 = {{(DATA_ALL_W - WORD0_W) {1'b0}}, rec_bcid_wr, rec_mult, rec_srt};
+      assign rec_data0 = {{(DATA_ALL_W - WORD0_W) {1'b0}}, rec_xch, rec_bcid_wr, rec_mult, rec_srt};
       assign rec_data1 = {{(DATA_ALL_W - SMP_NL) {1'b0}}, rec_used};
     end
   endgenerate

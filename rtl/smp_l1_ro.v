@@ -44,6 +44,7 @@ module smp_l1_ro #(
   localparam integer INFO_W = SMP_BCID_W + SMP_MULT_VEC_W;
   localparam USED0 = PAIR_W * (PAIRS - PAIRS0) + SMP_NL > COLS * DATA_W;  // used-link map in word 0
   localparam integer USED_LSB = USED0 ? PAIR_W * PAIRS0 + INFO_W : PAIR_W * (PAIRS - PAIRS0);
+  localparam integer XCH_LSB = PAIR_W * PAIRS0 + INFO_W + (USED0 ? SMP_NL : 0);  // after the map
   localparam integer WORD1_FIRST = (PAIRS0 < PAIRS) ? PAIRS0 : USED_BEAT;  // first beat of word 1
   localparam [3:0] WORD1_BEAT = WORD1_FIRST[3:0];
 
@@ -201,7 +202,8 @@ module smp_l1_ro #(
 
   assign ro_info_beat = {
     ro_rbits[PAIR_W*PAIRS0+SMP_MULT_VEC_W+:SMP_BCID_W],
-    {(TX1_BCID_LSB - SMP_MULT_VEC_W) {1'b0}},
+    {(TX1_BCID_LSB - SMP_TX1_XU_USED - 1) {1'b0}},
+    ro_rbits[XCH_LSB+:SMP_XCH_ENDS],
     ro_rbits[PAIR_W*PAIRS0+:SMP_MULT_VEC_W]
   };
   assign ro_used_words = {{(USED_W - SMP_NL) {1'b0}}, ro_rbits[USED_LSB+:SMP_NL]};

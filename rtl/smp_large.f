@@ -25,3 +25,4 @@ rtl/smp_sync.v
 rtl/smp_sync_buf.v
 rtl/smp_timing.v
 rtl/smp_top.v
+rtl/smp_xchg.v

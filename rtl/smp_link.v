@@ -39,6 +39,7 @@ module smp_link #(
     output lnk_align_req,
     output [((LINK_TYPE != 0) ? 64 : 32)-1:0] lnk_rd_cand,
     output lnk_frame_good,
+    output lnk_frame_pass,  // frame check of cycle 0, not registered
     output [2:0] lnk_err_evt,
     output lnk_up,
     output [8:0] lnk_status,
@@ -162,6 +163,7 @@ module smp_link #(
       .sbf_down_set     (sbf_down_set),
       .sbf_prbs_lock    (sbf_prbs_lock),
       .fmn_frame_good   (lnk_frame_good),
+      .fmn_frame_pass   (lnk_frame_pass),
       .fmn_err_evt      (lnk_err_evt),
       .fmn_sticky       (lnk_sticky),
       .fmn_bcid         (lnk_bcid),

@@ -62,8 +62,11 @@ module smp_mult #(
   endfunction
 
   // SCHEDULE
-  // Slice k is presented in cycle 2 + k. The enables are registered one
-  // cycle ahead.
+  // Slice k is presented in cycle SMP_SLICE_START + 1 + k. The enables are
+  // registered one cycle ahead.
+  localparam [3:0] FIRST_PHASE = SMP_SLICE_START[3:0];
+  localparam [3:0] LAST_PHASE = FIRST_PHASE + 4'd3;
+
   reg mlt_first_q;  // slice 0
   reg mlt_acc_en_q;  // slices 0 to 2
   reg mlt_last_q;  // slice 3
@@ -74,9 +77,9 @@ module smp_mult #(
       mlt_acc_en_q <= 1'b0;
       mlt_last_q   <= 1'b0;
     end else begin
-      mlt_first_q  <= tim_run && (tim_phase == 4'd1);
-      mlt_acc_en_q <= tim_run && (tim_phase >= 4'd1) && (tim_phase <= 4'd3);
-      mlt_last_q   <= tim_run && (tim_phase == 4'd4);
+      mlt_first_q  <= tim_run && (tim_phase == FIRST_PHASE);
+      mlt_acc_en_q <= tim_run && (tim_phase >= FIRST_PHASE) && (tim_phase < LAST_PHASE);
+      mlt_last_q   <= tim_run && (tim_phase == LAST_PHASE);
     end
   end
 

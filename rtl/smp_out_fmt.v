@@ -14,6 +14,7 @@ module smp_out_fmt #(
     srt_top_rec_q,
     mlt_count_q,
     dec_used_q,
+    xch_used,
     tx0_data,
     tx0_sof,
     tx1_data,
@@ -42,10 +43,10 @@ module smp_out_fmt #(
   localparam integer TX1_BCID_LSB = 52;
 
   // INPUT WINDOWS
-  // The multiplicities hold up to cycle 16 after the strobe and the used
-  // links up to cycle 12. Where a word is loaded later, they are copied in
-  // that last cycle.
-  localparam integer MULT_LAST = 16;
+  // The multiplicities hold up to cycle SMP_SLICE_START + 15 after the strobe
+  // and the used links up to cycle 12. Where a word is loaded later, they are
+  // copied in that last cycle.
+  localparam integer MULT_LAST = SMP_SLICE_START + 15;
   localparam integer USED_LAST = 12;
   localparam MULT_HOLD = (LOAD_START + TX1_MULT_WORD) > MULT_LAST;
   localparam USED_HOLD = (LOAD_START + TX1_USED_WORD + 1) > USED_LAST;
@@ -54,7 +55,8 @@ module smp_out_fmt #(
   localparam [3:0] MULT_LOAD_PHASE = MULT_LOAD_CYCLE[3:0];
   localparam [3:0] USED_LOAD_PHASE = USED_LOAD_CYCLE[3:0];
 
-  // The BCID is copied at the end of its crossing and kept for two more.
+  // The BCID and the exchange-used bits are copied at the end of their
+  // crossing and kept for two more.
   localparam [3:0] BCID_LOAD_PHASE = SMP_PHASE_LAST[3:0];
   localparam integer TX1_BCID_AGE = (LOAD_START + TX1_MULT_WORD) / XING;
   localparam integer TX0_BCID_AGE = (LOAD_START + TX0_INFO_WORD) / XING;
@@ -72,6 +74,7 @@ module smp_out_fmt #(
   input [SMP_NUM_OUT*REC_W-1:0] srt_top_rec_q;
   input [SMP_MULT_VEC_W-1:0] mlt_count_q;
   input [SMP_NL-1:0] dec_used_q;
+  input [SMP_XCH_ENDS-1:0] xch_used;  // {upper, lower}, cycles 4 to 14
   output [SMP_TX_W-1:0] tx0_data;
   output tx0_sof;
   output [SMP_TX_W-1:0] tx1_data;
@@ -169,15 +172,20 @@ module smp_out_fmt #(
       fmt_age_diff[SMP_BCID_W-1:0] + cfg_orbit_len : fmt_age_diff[SMP_BCID_W-1:0];
   reg [SMP_BCID_W-1:0] fmt_bcid1_q;  // crossing before the current one
   reg [SMP_BCID_W-1:0] fmt_bcid2_q;  // two crossings back
+  reg [SMP_XCH_ENDS-1:0] fmt_xch1_q;
+  reg [SMP_XCH_ENDS-1:0] fmt_xch2_q;
 
   always @(posedge clk_sys) begin
     if (tim_run && (tim_phase == BCID_LOAD_PHASE)) begin
       fmt_bcid1_q <= fmt_bcid;
       fmt_bcid2_q <= fmt_bcid1_q;
+      fmt_xch1_q  <= xch_used;
+      fmt_xch2_q  <= fmt_xch1_q;
     end
   end
 
   wire [SMP_BCID_W-1:0] fmt_tx1_bcid = (TX1_BCID_AGE == 1) ? fmt_bcid1_q : fmt_bcid2_q;
+  wire [SMP_XCH_ENDS-1:0] fmt_tx1_xch = (TX1_BCID_AGE == 1) ? fmt_xch1_q : fmt_xch2_q;
   wire [SMP_BCID_W-1:0] fmt_tx0_bcid = (TX0_BCID_AGE == 1) ? fmt_bcid1_q : fmt_bcid2_q;
 
   // MULTIPLICITIES AND USED LINKS
@@ -243,7 +251,7 @@ module smp_out_fmt #(
         {{(SMP_TX_W - 8) {1'b0}}, fmt_crc0_q});
 
     fmt_tx1_word = ({SMP_TX_W{fmt_word[TX1_MULT_WORD]}} &
-        {fmt_tx1_bcid, {(TX1_BCID_LSB - SMP_MULT_VEC_W) {1'b0}}, fmt_mult}) |
+        {fmt_tx1_bcid, {(TX1_BCID_LSB - SMP_TX1_XU_USED - 1) {1'b0}}, fmt_tx1_xch, fmt_mult}) |
         ({SMP_TX_W{fmt_word[TX1_USED_WORD]}} & fmt_used_words[SMP_TX_W-1:0]) |
         ({SMP_TX_W{fmt_word[TX1_USED_WORD+1]}} & fmt_used_words[SMP_TX_W+:SMP_TX_W]) |
         ({SMP_TX_W{fmt_word[CRC_WORD]}} & {{(SMP_TX_W - 8) {1'b0}}, fmt_crc1_q});

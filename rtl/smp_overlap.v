@@ -375,7 +375,7 @@ module smp_overlap #(
     end
   endgenerate
 
-  // VETO AND MARKS, CYCLES 1 TO 4
+  // VETO AND MARKS, CYCLES 1 TO SLICE_START + 3
   // A boundary hit vetoes or marks only while the other candidate's link is
   // admitted in this crossing and has a good frame.
   wire [SMP_NL-1:0] ovl_used = dec_admit_q & lnk_frame_good;

@@ -1,9 +1,10 @@
 // Selection of the NOUT highest candidate records of a crossing, four slices per crossing.
 module smp_sort #(
-    parameter integer KPS   = 88,  // keys per slice
-    parameter integer NOUT  = 16,  // power of two
+    parameter integer KPS = 88,  // keys per slice
+    parameter integer NOUT = 16,  // power of two
     parameter integer REC_W = 25,
-    parameter integer KEY_W = 13
+    parameter integer KEY_W = 13,
+    parameter integer SLICE_START = 1  // cycle in which the keys of slice 0 are formed
 ) (
     input clk_sys,
     input rst_sys_n,
@@ -30,11 +31,11 @@ module smp_sort #(
       MX_DEPTH * (MX_DEPTH + 1) / 2;
 
   // SCHEDULE
-  // Slice k enters in cycle 2 + k. The first merge takes slices 0 and 1 two
-  // cycles before slices 2 and 3, and its result for 0 and 1 is held until
-  // the second pair arrives.
-  localparam integer PAIR_CYCLE = 3 + (SLICE_LEVELS + MERGE_LEVELS) / 2;  // hold register loads
-  localparam integer TOP_CYCLE = 5 + (SLICE_LEVELS + 2 * MERGE_LEVELS - 1) / 2;  // final loads
+  // Slice k enters in cycle SLICE_START + 1 + k. The first merge takes slices
+  // 0 and 1 two cycles before slices 2 and 3, and its result for 0 and 1 is
+  // held until the second pair arrives.
+  localparam integer PAIR_CYCLE = SLICE_START + 2 + (SLICE_LEVELS + MERGE_LEVELS) / 2;  // hold loads
+  localparam integer TOP_CYCLE = SLICE_START + 4 + (SLICE_LEVELS + 2 * MERGE_LEVELS - 1) / 2;
   localparam integer PAIR_LOAD_PHASE = (PAIR_CYCLE + SMP_CYC_PER_XING - 1) % SMP_CYC_PER_XING;
   localparam integer TOP_LOAD_PHASE = (TOP_CYCLE + SMP_CYC_PER_XING - 1) % SMP_CYC_PER_XING;
 

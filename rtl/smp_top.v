@@ -38,6 +38,12 @@ module smp_top #(
     output wire [63:0] tx1_data,
     output wire        tx1_sof,
 
+    // CANDIDATE EXCHANGE
+    output wire [61:0] xl_tx_data,
+    output wire [61:0] xu_tx_data,
+    input  wire [61:0] xl_rx_data,
+    input  wire [61:0] xu_rx_data,
+
     // READOUT
     output wire [63:0] ro_tdata,
     output wire        ro_tvalid,
@@ -80,13 +86,16 @@ module smp_top #(
   wire [             4*SMP_NL-1:0] reg_sticky_clr;
   wire [               SMP_NL-1:0] reg_prbs_clr;
   wire [                      3:0] cfg_iso_pt_min;
+  wire [         SMP_XCH_ENDS-1:0] cfg_xch_en;
   wire                             rbus_ovl_wr;
   wire                             rbus_iso_wr;
+  wire                             rbus_xch_wr;
   wire [          SMP_RBUS_AW-1:0] rbus_ovl_addr;
   wire [      SMP_OVL_ENTRY_W-1:0] rbus_ovl_wdata;
   wire [                      2:0] rbus_ovl_wstrb;
   wire [      SMP_OVL_ENTRY_W-1:0] rbus_ovl_rdata;
   wire [      SMP_OVL_ENTRY_W-1:0] rbus_iso_rdata;
+  wire [                     31:0] rbus_xch_rdata;
   wire [          SMP_RBUS_AW-1:0] rbus_addr;
   wire [                     31:0] rbus_wdata;
   wire [                     31:0] rbus_wmask;
@@ -131,6 +140,7 @@ module smp_top #(
   // LINKS
   wire [               SMP_NL-1:0] lnk_align_req;
   wire [               SMP_NL-1:0] lnk_frame_good;
+  wire [               SMP_NL-1:0] lnk_frame_pass;
   wire [             3*SMP_NL-1:0] lnk_err_evt;
   wire [               SMP_NL-1:0] lnk_up;
   wire [             9*SMP_NL-1:0] lnk_status;
@@ -146,6 +156,10 @@ module smp_top #(
   // TRIGGER PATH
   wire [            SMP_NCAND-1:0] ovl_veto;
   wire [            SMP_NCAND-1:0] ovl_not_iso;
+  wire [        SMP_XCH_NCAND-1:0] xch_veto;
+  wire [        SMP_XCH_NCAND-1:0] xch_not_iso;
+  wire [         SMP_XCH_ENDS-1:0] xch_used;
+  wire [         SMP_XCH_ENDS-1:0] xch_bad;
   wire [    SMP_KPS*SMP_REC_W-1:0] dec_slice_rec_q;
   wire [               SMP_NL-1:0] dec_used_q;
   wire [SMP_NUM_OUT*SMP_REC_W-1:0] srt_top_rec_q;
@@ -189,6 +203,7 @@ module smp_top #(
       .cfg_rd_offset     (cfg_rd_offset),
       .cfg_bcid_ofs      (cfg_bcid_ofs),
       .cfg_iso_pt_min    (cfg_iso_pt_min),
+      .cfg_xch_en        (cfg_xch_en),
       .reg_align_req     (reg_align_req),
       .reg_snap_req      (reg_snap_req),
       .reg_cnt_clr       (reg_cnt_clr),
@@ -205,6 +220,7 @@ module smp_top #(
       .lnk_sticky        (lnk_sticky),
       .lnk_count         (lnk_count),
       .lnk_bcid          (lnk_bcid),
+      .xch_bad           (xch_bad),
       .rbus_ovl_wr       (rbus_ovl_wr),
       .rbus_ovl_addr     (rbus_ovl_addr),
       .rbus_ovl_wdata    (rbus_ovl_wdata),
@@ -212,6 +228,8 @@ module smp_top #(
       .rbus_ovl_rdata    (rbus_ovl_rdata),
       .rbus_iso_wr       (rbus_iso_wr),
       .rbus_iso_rdata    (rbus_iso_rdata),
+      .rbus_xch_wr       (rbus_xch_wr),
+      .rbus_xch_rdata    (rbus_xch_rdata),
       .rbus_addr         (rbus_addr),
       .rbus_wdata        (rbus_wdata),
       .rbus_wmask        (rbus_wmask),
@@ -307,6 +325,7 @@ module smp_top #(
           .lnk_align_req  (lnk_align_req[link]),
           .lnk_rd_cand    (rd_cand),
           .lnk_frame_good (lnk_frame_good[link]),
+          .lnk_frame_pass (lnk_frame_pass[link]),
           .lnk_err_evt    (lnk_err_evt[3*link+:3]),
           .lnk_up         (lnk_up[link]),
           .lnk_status     (lnk_status[9*link+:9]),
@@ -404,6 +423,40 @@ module smp_top #(
       .rbus_iso_rdata(rbus_iso_rdata)
   );
 
+  // CANDIDATE EXCHANGE
+  smp_xchg #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP)
+  ) u_xchg (
+      .clk_sys       (clk_sys),
+      .rst_sys_n     (sys_rst_n),
+      .tim_run       (tim_run),
+      .tim_phase     (tim_phase),
+      .tim_bc        (tim_bc),
+      .cfg_trig_age  (cfg_xing_trig_age),
+      .cfg_orbit_len (cfg_xing_orbit_len),
+      .lnk_rd_cand_b (lnk_rd_cand_b),
+      .lnk_rd_cand_e (lnk_rd_cand_e),
+      .dec_admit_q   (dec_admit_q),
+      .lnk_frame_pass(lnk_frame_pass),
+      .cfg_iso_pt_min(cfg_iso_pt_min),
+      .cfg_xch_en    (cfg_xch_en),
+      .apb_paddr     (apb_paddr[SMP_RBUS_AW+1:2]),
+      .rbus_xch_wr   (rbus_xch_wr),
+      .rbus_ovl_addr (rbus_ovl_addr),
+      .rbus_ovl_wdata(rbus_ovl_wdata),
+      .rbus_ovl_wstrb(rbus_ovl_wstrb),
+      .rbus_xch_rdata(rbus_xch_rdata),
+      .xl_tx_data    (xl_tx_data),
+      .xu_tx_data    (xu_tx_data),
+      .xl_rx_data    (xl_rx_data),
+      .xu_rx_data    (xu_rx_data),
+      .xch_veto      (xch_veto),
+      .xch_not_iso   (xch_not_iso),
+      .xch_used      (xch_used),
+      .xch_bad       (xch_bad)
+  );
+
   // CANDIDATE DECODER
   smp_cand_dec #(
       .NUM_BARREL(NUM_BARREL),
@@ -419,6 +472,8 @@ module smp_top #(
       .lnk_frame_good (lnk_frame_good),
       .ovl_veto       (ovl_veto),
       .ovl_not_iso    (ovl_not_iso),
+      .xch_veto       (xch_veto),
+      .xch_not_iso    (xch_not_iso),
       .dec_admit_q    (dec_admit_q),
       .dec_slice_rec_q(dec_slice_rec_q),
       .dec_used_q     (dec_used_q)
@@ -426,10 +481,11 @@ module smp_top #(
 
   // SORTER
   smp_sort #(
-      .KPS  (SMP_KPS),
-      .NOUT (SMP_NUM_OUT),
-      .REC_W(SMP_REC_W),
-      .KEY_W(SMP_KEY_W)
+      .KPS        (SMP_KPS),
+      .NOUT       (SMP_NUM_OUT),
+      .REC_W      (SMP_REC_W),
+      .KEY_W      (SMP_KEY_W),
+      .SLICE_START(SMP_SLICE_START)
   ) u_sort (
       .clk_sys        (clk_sys),
       .rst_sys_n      (sys_rst_n),
@@ -467,6 +523,7 @@ module smp_top #(
       .srt_top_rec_q(srt_top_rec_q),
       .mlt_count_q  (mlt_count_q),
       .dec_used_q   (dec_used_q),
+      .xch_used     (xch_used),
       .tx0_data     (tx0_data),
       .tx0_sof      (tx0_sof),
       .tx1_data     (tx1_data),
@@ -492,6 +549,7 @@ module smp_top #(
       .srt_top_rec_q (srt_top_rec_q),
       .mlt_count_q   (mlt_count_q),
       .dec_used_q    (dec_used_q),
+      .xch_used      (xch_used),
       .rbus_addr     (rbus_addr),
       .rbus_wdata    (rbus_wdata),
       .rbus_wmask    (rbus_wmask),

@@ -95,6 +95,38 @@ smp_sys_outputs $apb_outputs
 set readout_outputs {ro_tdata ro_tvalid ro_tlast busy}
 smp_sys_outputs $readout_outputs
 
+# The exchange ports meet the registers of the neighbouring chip on clk_sys.
+# The board budget from the launch edge of one chip to the capture edge of
+# the other is two periods, including the clock skew between the chips. Half
+# a period goes to the clock-to-port time of the sender, one period to the
+# board and half a period to the port-to-register time of the receiver, so
+# both delays are 1.5 periods. The minimum delays are those of the other
+# ports, 5% of the period, and the board absorbs the skew between the chips
+# in its minimum delay.
+# Each group is launched from registers, held for the whole crossing and
+# captured two edges after its launch edge. Setup is therefore checked at
+# the second edge (multicycle of 2) and hold stays at the launch edge
+# (multicycle of 1).
+set xch_fraction 1.5
+set xch_inputs {xl_rx_data xu_rx_data}
+set xch_outputs {xl_tx_data xu_tx_data}
+set xch_max [expr {$xch_fraction * $sys_period}]
+set xch_min [expr {$io_min_fraction * $sys_period}]
+foreach name $xch_inputs {
+  set ports [get_ports $name]
+  set_input_delay -max $xch_max -clock [get_clocks clk_sys] $ports
+  set_input_delay -min $xch_min -clock [get_clocks clk_sys] $ports
+  set_multicycle_path 2 -setup -from $ports
+  set_multicycle_path 1 -hold -from $ports
+}
+foreach name $xch_outputs {
+  set ports [get_ports $name]
+  set_output_delay -max $xch_max -clock [get_clocks clk_sys] $ports
+  set_output_delay -min [expr {-$xch_min}] -clock [get_clocks clk_sys] $ports
+  set_multicycle_path 2 -setup -to $ports
+  set_multicycle_path 1 -hold -to $ports
+}
+
 # A port left out of the groups above would go untimed, so it stops the run.
 proc smp_check_grouped { kind ports names } {
   foreach port $ports {
@@ -106,8 +138,9 @@ proc smp_check_grouped { kind ports names } {
 }
 
 smp_check_grouped input [all_inputs -no_clocks] \
-  [concat $link_inputs $reset_inputs $ttc_inputs $apb_inputs $readout_inputs]
-smp_check_grouped output [all_outputs] [concat $tx_outputs $apb_outputs $readout_outputs]
+  [concat $link_inputs $reset_inputs $ttc_inputs $apb_inputs $readout_inputs $xch_inputs]
+smp_check_grouped output [all_outputs] \
+  [concat $tx_outputs $apb_outputs $readout_outputs $xch_outputs]
 
 # Reset assertion is asynchronous and release passes smp_rst_sync in each domain.
 set_false_path -from [get_ports {rst_sys_n lnk_rst_n*}]

@@ -3,7 +3,8 @@ module smp_sort_chk #(
     parameter int NOUT = 16,
     parameter int REC_W = 25,
     parameter int KEY_W = 13,
-    parameter int TOP_CYCLE = 20  // cycle after the strobe in which the final register loads
+    parameter int TOP_CYCLE = 20,  // cycle after the strobe in which the final register loads
+    parameter int SLICE_START = 1  // cycle in which the keys of slice 0 are formed
 ) (
     input logic                  clk_sys,
     input logic                  rst_sys_n,
@@ -14,7 +15,7 @@ module smp_sort_chk #(
 );
 
   localparam int NUM_SLICES = 4;
-  localparam int FIRST_SLICE_PHASE = 2;
+  localparam int FIRST_SLICE_PHASE = SLICE_START + 1;  // slice 0 on the input
   localparam int NCAND = NUM_SLICES * KPS;
   localparam int DEPTH = 4;  // crossings kept, more than the path holds
   localparam int SLOT_W = $clog2(DEPTH);

@@ -27,7 +27,8 @@ module smp_sync_buf_chk #(
     input logic [16*NUM_CAND+24:0] sbf_wr_bit_en,
     input logic [2:0] sbf_rd_ptr_r,
     input logic sbf_snap_req_r,
-    input logic sbf_snap_pend
+    input logic sbf_snap_pend,
+    input int slot_read_last = 4  // last cycle of the slot read, SLICE_START + 3 of the build
 );
 
   // WRITE POINTER
@@ -158,12 +159,12 @@ module smp_sync_buf_chk #(
   // READS THAT MEET A WRITE
   // The system cycle is counted from tim_last. For an alignment whose
   // offset lies in the usable window, no write may reach the slot being read
-  // in cycles 0 to 4. The window is the bin arithmetic of the minimum-latency
-  // rule, taken in time from the pulse strobe: the arming word is sampled
-  // (4 + d) to (7 + d) word periods after it, plus the pulse path budget for
-  // a link edge that takes the pulse one edge late. Times are measured rather
-  // than counted in window positions, because such a link may calibrate on
-  // the late edge and run on the early one.
+  // in cycles 0 to slot_read_last. The window is the bin arithmetic of the
+  // minimum-latency rule, taken in time from the pulse strobe: the arming
+  // word is sampled (4 + d) to (7 + d) word periods after it, plus the pulse
+  // path budget for a link edge that takes the pulse one edge late. Times are
+  // measured rather than counted in window positions, because such a link may
+  // calibrate on the late edge and run on the early one.
   // The slot-to-system constraint charges the same budget, so the end-of-frame
   // write of the frame being read is allowed up to 0.30 ns after the strobe
   // edge. It is captured at the end of cycle 0 like any earlier write.
@@ -205,9 +206,10 @@ module smp_sync_buf_chk #(
     link_edge_time <= $realtime;
   end
 
+  // The read ends (slot_read_last + 1) * 8/11 word periods after the strobe.
   function automatic bit usable(int delay, int offset, realtime arm_time);
     int n_min = (16 + delay + 7) / 8;
-    int n_max = (11 * (76 + delay - NUM_CAND) - 40) / 88;
+    int n_max = (11 * (76 + delay - NUM_CAND) - 8 * (slot_read_last + 1)) / 88;
     int n = (8 - offset) % 8;
     if (n < n_min) n += 8;
     return arm_time >= (4 + delay) * WORD_PERIOD &&
@@ -218,7 +220,7 @@ module smp_sync_buf_chk #(
     return sys_cycle == 0 && sbf_wr_bit_en == EOF_BIT_EN && $realtime - strobe_time <= PULSE_BUDGET;
   endfunction
 
-  wire chk_in_read = sys_cycle <= 4;
+  wire chk_in_read = sys_cycle <= slot_read_last;
   wire chk_enable = (start_seq == issue_seq) && usable(chk_delay, chk_offset, chk_arm_time);
   wire chk_meet = |sbf_wr_bit_en && sbf_wr_ptr_r == sbf_rd_ptr_r && chk_in_read && chk_enable;
 

@@ -43,7 +43,13 @@ module smp_top #(
     output wire        ro_tvalid,
     input  wire        ro_tready,
     output wire        ro_tlast,
-    output wire        busy
+    output wire        busy,
+
+    // CANDIDATE EXCHANGE
+    output wire [61:0] xl_tx_data,
+    output wire [61:0] xu_tx_data,
+    input  wire [61:0] xl_rx_data,
+    input  wire [61:0] xu_rx_data
 );
 
   // The netlist is synthesized for the small build only.
@@ -88,7 +94,11 @@ module smp_top #(
       .ro_tvalid   (ro_tvalid),
       .ro_tready   (ro_tready),
       .ro_tlast    (ro_tlast),
-      .busy        (busy)
+      .busy        (busy),
+      .xl_tx_data  (xl_tx_data),
+      .xu_tx_data  (xu_tx_data),
+      .xl_rx_data  (xl_rx_data),
+      .xu_rx_data  (xu_rx_data)
   );
 
 endmodule

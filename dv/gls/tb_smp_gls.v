@@ -45,6 +45,8 @@ module tb_smp_gls;
   reg ro_tready;
   wire ro_tlast;
   wire busy;
+  wire [61:0] xl_tx_data;
+  wire [61:0] xu_tx_data;
 
   smp_top #(
       .NUM_BARREL(NUM_BARREL),
@@ -80,7 +82,11 @@ module tb_smp_gls;
       .ro_tvalid   (ro_tvalid),
       .ro_tready   (ro_tready),
       .ro_tlast    (ro_tlast),
-      .busy        (busy)
+      .busy        (busy),
+      .xl_tx_data  (xl_tx_data),
+      .xu_tx_data  (xu_tx_data),
+      .xl_rx_data  (62'd0),
+      .xu_rx_data  (62'd0)
   );
 
   // LINKS
@@ -193,6 +199,8 @@ module tb_smp_gls;
       if (irq === 1'bx || irq === 1'bz) report_x("irq");
       if (apb_pready === 1'bx || apb_pready === 1'bz) report_x("apb_pready");
       if (apb_pslverr === 1'bx || apb_pslverr === 1'bz) report_x("apb_pslverr");
+      if ((^xl_tx_data) === 1'bx) report_x("xl_tx_data");
+      if ((^xu_tx_data) === 1'bx) report_x("xu_tx_data");
 
       // frame words from each start flag
       if (tx0_sof === 1'b1) begin

@@ -15,6 +15,7 @@ module smp_l1_rec #(
     srt_top_rec_q,
     mlt_count_q,
     dec_used_q,
+    xch_used,
     l1_on_q,
     l1_xing_q,
     l1_pm_rd,
@@ -34,6 +35,7 @@ module smp_l1_rec #(
   input [SMP_NUM_OUT*SMP_REC_W-1:0] srt_top_rec_q;
   input [SMP_MULT_VEC_W-1:0] mlt_count_q;
   input [SMP_NL-1:0] dec_used_q;
+  input [SMP_XCH_ENDS-1:0] xch_used;
   input l1_on_q;
   input [XING_AW-1:0] l1_xing_q;
   input l1_pm_rd;

@@ -52,6 +52,7 @@ module smp_l1_m042_fv (
       .srt_top_rec_q ('0), \
       .mlt_count_q   ('0), \
       .dec_used_q    ('0), \
+      .xch_used      ('0), \
       .rbus_addr     (rbus_addr), \
       .rbus_wdata    (rbus_wdata), \
       .rbus_wmask    (rbus_wmask), \

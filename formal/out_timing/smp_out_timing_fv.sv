@@ -19,7 +19,9 @@ module smp_out_timing_fv #(
     input logic [44:0] mlt_count_a,
     input logic [44:0] mlt_count_b,
     input logic [103:0] dec_used_a,
-    input logic [103:0] dec_used_b
+    input logic [103:0] dec_used_b,
+    input logic [1:0] xch_used_a,
+    input logic [1:0] xch_used_b
 );
 
   `include "smp_defs.vh"
@@ -53,6 +55,7 @@ module smp_out_timing_fv #(
       .srt_top_rec_q(srt_top_rec_a[16*SMP_REC_W-1:0]),
       .mlt_count_q  (mlt_count_a),
       .dec_used_q   (dec_used_a[SMP_NL-1:0]),
+      .xch_used     (xch_used_a),
       .tx0_data     (tx0_data_a),
       .tx0_sof      (tx0_sof_a),
       .tx1_data     (tx1_data_a),
@@ -74,6 +77,7 @@ module smp_out_timing_fv #(
       .srt_top_rec_q(srt_top_rec_b[16*SMP_REC_W-1:0]),
       .mlt_count_q  (mlt_count_b),
       .dec_used_q   (dec_used_b[SMP_NL-1:0]),
+      .xch_used     (xch_used_b),
       .tx0_data     (tx0_data_b),
       .tx0_sof      (tx0_sof_b),
       .tx1_data     (tx1_data_b),

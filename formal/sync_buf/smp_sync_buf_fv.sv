@@ -1,7 +1,15 @@
-// Proof harness of smp_sync_buf: no write reaches the slot being read in cycles 0 to 4, for any offset in the usable window.
+// Proof harness of smp_sync_buf: no write reaches the slot being read before the last slice, for any offset in the usable window.
 module smp_sync_buf_fv #(
-    parameter NUM_CAND = 2
+    parameter NUM_CAND = 2,
+    parameter NUM_BARREL = 32,
+    parameter NUM_ENDCAP = 72
 ) ();
+
+  `include "smp_build.vh"
+
+  // The slot is read up to the end of the cycle in which the last slice
+  // takes its keys, cycle 4 in the large build and 5 in the small one.
+  localparam integer READ_LAST = SMP_SLICE_START + 3;
 
   // TIME BASE
   // One global step is 1/88 of a crossing: eleven steps per link word and
@@ -61,9 +69,11 @@ module smp_sync_buf_fv #(
   // usable window follows from the bin arithmetic: the frame in slot 0 has
   // its end-of-frame word written at E + (11 + d + j) word periods, with E
   // within one word after the pulse and j from 2 to 4. The slot is read
-  // from the strobe to the end of cycle 4, 40/11 word periods later.
+  // from the strobe to the end of cycle READ_LAST, 8 * (READ_LAST + 1) / 11
+  // word periods later.
+  localparam [11:0] READ_STEPS = 8 * (READ_LAST + 1);
   wire [3:0] n_min = (delay == 3'd0) ? 4'd2 : 4'd3;
-  wire [11:0] n_max_num = 12'd11 * (12'd76 + {9'd0, delay} - NUM_CAND) - 12'd40;
+  wire [11:0] n_max_num = 12'd11 * (12'd76 + {9'd0, delay} - NUM_CAND) - READ_STEPS;
   wire [11:0] n_max_full = n_max_num / 12'd88;
   wire [3:0] n_max = n_max_full[3:0];
   wire [3:0] offset_full = 4'd8 - n_read;
@@ -229,10 +239,11 @@ module smp_sync_buf_fv #(
   // PROPERTY
   // Values are those before the next global step. A link edge at that step
   // writes the slot when any write enable is set. The read of a crossing
-  // lasts from its strobe edge to the edge that ends cycle 4. A write at the
-  // strobe edge itself is allowed, one at the edge that ends cycle 4 is not.
+  // lasts from its strobe edge to the edge that ends cycle READ_LAST. A write
+  // at the strobe edge itself is allowed, one at the edge that ends cycle
+  // READ_LAST is not.
   wire write_next = lnk_rise_next && wr_any;
-  wire in_read = xing_age != 3'd0 && phase <= 4'd4;
+  wire in_read = xing_age != 3'd0 && phase <= READ_LAST[3:0];
 
   always @* begin
     if (rst_n) a_no_meet : assert (!(write_next && wr_addr == rd_addr && in_read));

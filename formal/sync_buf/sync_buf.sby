@@ -1,11 +1,17 @@
 # k-induction at depth 1. The helper invariants give every register of the
 # pulse, arm, write pointer and read pointer paths as a function of the time
-# base, so the proof covers every later crossing.
+# base, so the proof covers every later crossing. Each link type is proved
+# with the slot read of each build, which lasts one cycle longer in the small
+# build.
 [tasks]
-barrel_proof proof barrel
-endcap_proof proof endcap
-barrel_reach reach barrel
-endcap_reach reach endcap
+barrel_large_proof proof barrel_large
+endcap_large_proof proof endcap_large
+barrel_small_proof proof barrel_small
+endcap_small_proof proof endcap_small
+barrel_large_reach reach barrel_large
+endcap_large_reach reach endcap_large
+barrel_small_reach reach barrel_small
+endcap_small_reach reach endcap_small
 
 [options]
 proof: mode prove
@@ -19,14 +25,17 @@ smtbmc yices
 
 [script]
 read_verilog -formal smp_sync_buf_fv_time.v
-barrel: read_slang -I . -G NUM_CAND=2 smp_sync_buf.v smp_sync.v smp_ram_2c_fv.v smp_sync_buf_fv.sv --top smp_sync_buf_fv
-endcap: read_slang -I . -G NUM_CAND=4 smp_sync_buf.v smp_sync.v smp_ram_2c_fv.v smp_sync_buf_fv.sv --top smp_sync_buf_fv
+barrel_large: read_slang -I . -G NUM_CAND=2 -G NUM_BARREL=32 -G NUM_ENDCAP=72 smp_sync_buf.v smp_sync.v smp_ram_2c_fv.v smp_sync_buf_fv.sv --top smp_sync_buf_fv
+endcap_large: read_slang -I . -G NUM_CAND=4 -G NUM_BARREL=32 -G NUM_ENDCAP=72 smp_sync_buf.v smp_sync.v smp_ram_2c_fv.v smp_sync_buf_fv.sv --top smp_sync_buf_fv
+barrel_small: read_slang -I . -G NUM_CAND=2 -G NUM_BARREL=8 -G NUM_ENDCAP=16 smp_sync_buf.v smp_sync.v smp_ram_2c_fv.v smp_sync_buf_fv.sv --top smp_sync_buf_fv
+endcap_small: read_slang -I . -G NUM_CAND=4 -G NUM_BARREL=8 -G NUM_ENDCAP=16 smp_sync_buf.v smp_sync.v smp_ram_2c_fv.v smp_sync_buf_fv.sv --top smp_sync_buf_fv
 prep -top smp_sync_buf_fv
 
 [files]
 ../../rtl/smp_sync_buf.v
 ../../rtl/smp_sync.v
 ../../rtl/include/smp_defs.vh
+../../rtl/include/smp_build.vh
 ../../rtl/include/smp_regmap.vh
 smp_ram_2c_fv.v
 smp_sync_buf_fv.sv

@@ -8,7 +8,7 @@ include $(SMP_ROOT)/syn/common.mk
 # UNITS
 # Every unit of smp_top at the parameters of the build. Links of one type are
 # the same netlist, so one barrel and one endcap link stand for all of them.
-SMP_UNITS := timing regs link_barrel link_endcap calib cand_dec overlap sort mult out_fmt l1
+SMP_UNITS := timing regs link_barrel link_endcap calib cand_dec overlap xchg sort mult out_fmt l1
 
 module_timing := smp_timing
 module_regs := smp_regs
@@ -17,6 +17,7 @@ module_link_endcap := smp_link
 module_calib := smp_calib
 module_cand_dec := smp_cand_dec
 module_overlap := smp_overlap
+module_xchg := smp_xchg
 module_sort := smp_sort
 module_mult := smp_mult
 module_out_fmt := smp_out_fmt
@@ -27,8 +28,8 @@ links_small := NUM_BARREL 8 NUM_ENDCAP 16
 links_large := NUM_BARREL 32 NUM_ENDCAP 72
 bounds_small := 40
 bounds_large := 176
-sort_small := KPS 20 NOUT 16 REC_W 24 KEY_W 11
-sort_large := KPS 88 NOUT 16 REC_W 26 KEY_W 13
+sort_small := KPS 20 NOUT 16 REC_W 24 KEY_W 11 SLICE_START 2
+sort_large := KPS 88 NOUT 16 REC_W 26 KEY_W 13 SLICE_START 1
 LINK_PARAMS := $(links_$(SMP_UNIT_BUILD))
 
 params_timing := $(LINK_PARAMS)
@@ -38,6 +39,7 @@ params_link_endcap := LINK_TYPE 1
 params_calib := $(LINK_PARAMS)
 params_cand_dec := $(LINK_PARAMS)
 params_overlap := $(LINK_PARAMS) OVL_PAIRS 2 ISO_PAIRS 2 ISO_SELF 2
+params_xchg := $(LINK_PARAMS)
 params_sort := $(sort_$(SMP_UNIT_BUILD))
 params_mult := $(LINK_PARAMS)
 params_out_fmt := $(LINK_PARAMS)
@@ -59,10 +61,11 @@ export SDC_FILE = $(SMP_ROOT)/syn/unit/unit.sdc
 # Units of registers and short paths place at 50% and a density of 0.60. The
 # calibration engine, the overlap removal and the sorter are wide multiplexers
 # and compare trees whose routing is the limit, so they start at 40% and 0.55. The
-# register file and the candidate decoder are bound by their pins (2,133 and
-# 1,923) rather than their cells, and their die must be large enough to
-# place every pin two tracks apart on its edge. The level-1 unit leaves room
-# for its two macros and their halos.
+# register file, the candidate decoder and the exchange unit are bound by
+# their pins (2,316, 2,071 and 1,878 at the small build's parameters) rather
+# than their cells, and their die must be large enough to place every pin two
+# tracks apart on its edge. The level-1 unit leaves room for its two macros
+# and their halos.
 utilization_default := 50
 density_default := 0.60
 utilization_calib := 40
@@ -75,6 +78,8 @@ utilization_regs := 25
 density_regs := 0.55
 utilization_cand_dec := 10
 density_cand_dec := 0.55
+utilization_xchg := 30
+density_xchg := 0.55
 utilization_l1 := 35
 density_l1 := 0.55
 

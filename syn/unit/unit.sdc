@@ -63,8 +63,8 @@ proc smp_block_outputs { ports clock period } {
 #        access phase
 #   70%  read-back data and the alignment request, which collects register
 #        requests
-#   80%  frame error events and write refusals, which the receiver only
-#        selects and registers
+#   80%  frame error events, the frame check of cycle 0 and write refusals,
+#        which the receiver only selects, gates and registers
 # For hold, a driver keeps its output for at least 20 ps after the edge, less
 # than the clock-to-output time of a register at the fast corner, and a
 # receiver counts on exactly that.
@@ -76,10 +76,11 @@ set unit_fractions {
   cal_cfg_mask 0.45 cal_cfg_wr_delay 0.45 cal_cfg_rd_offset 0.45 cal_cfg_bcid_ofs 0.45
   ovl_veto 0.45 ovl_not_iso 0.45
   lnk_rd_cand 0.60 lnk_rd_cand_b 0.60 lnk_rd_cand_e 0.60 rbus_ovl_rdata 0.60 rbus_iso_rdata 0.60
+  rbus_xch_rdata 0.60
   reg_align_req 0.65 reg_snap_req 0.65 reg_cnt_clr 0.65 reg_sticky_clr 0.65 reg_prbs_clr 0.65
-  rbus_cal_wr 0.65 rbus_l1_wr 0.65 rbus_ovl_wr 0.65 rbus_iso_wr 0.65
+  rbus_cal_wr 0.65 rbus_l1_wr 0.65 rbus_ovl_wr 0.65 rbus_iso_wr 0.65 rbus_xch_wr 0.65
   tim_align_req 0.70 rbus_cal_rdata 0.70 rbus_l1_rdata 0.70
-  lnk_err_evt 0.80 rbus_cal_refuse 0.80 rbus_l1_refuse 0.80
+  lnk_err_evt 0.80 lnk_frame_pass 0.80 rbus_cal_refuse 0.80 rbus_l1_refuse 0.80
 }
 set unit_hold 20.0
 
@@ -127,7 +128,7 @@ proc smp_unit_outputs { ports name } {
 }
 
 # Inter-unit signals carry the prefix of the unit that drives them.
-set unit_prefixes {tim cfg reg rbus cal lnk dec ovl srt mlt l1}
+set unit_prefixes {tim cfg reg rbus cal lnk dec ovl srt mlt l1 xch}
 
 proc smp_port_names { ports } {
   set names {}
@@ -150,6 +151,17 @@ set readout_outputs {ro_tdata ro_tvalid ro_tlast busy}
 # The alignment pulse has its own budget below.
 set pulse_ports {tim_align_pulse}
 
+# EXCHANGE PORTS
+# The board budget of an exchange word, from the launch edge in one chip to
+# the capture edge in the other, is two periods including the skew between
+# the two chips' clocks. Half a period is inside the sender, one period on
+# the board and half a period inside the receiver, so both directions take
+# an external delay of 1.5 periods. The earliest change is that of every
+# block port.
+set xch_inputs {xl_rx_data xu_rx_data}
+set xch_outputs {xl_tx_data xu_tx_data}
+set xch_max_fraction 1.5
+
 set block_inputs [concat $ttc_inputs $apb_inputs $readout_inputs]
 set block_outputs [concat $tx_outputs $apb_outputs $readout_outputs]
 
@@ -165,6 +177,9 @@ foreach name [smp_port_names [all_inputs -no_clocks]] {
     smp_block_inputs $ports [get_clocks lnk_clk] $link_period
   } elseif {[lsearch -exact $block_inputs $name] >= 0} {
     smp_block_inputs $ports [get_clocks clk_sys] $sys_period
+  } elseif {[lsearch -exact $xch_inputs $name] >= 0} {
+    smp_input_delays $ports [get_clocks clk_sys] [expr {$xch_max_fraction * $sys_period}] \
+      [expr {$io_min_fraction * $sys_period}]
   } elseif {[lsearch -exact $pulse_ports $name] >= 0} {
     continue
   } elseif {[lsearch -exact $reset_inputs $name] >= 0 || [lsearch -exact $unit_prefixes $prefix] >= 0} {
@@ -181,6 +196,9 @@ foreach name [smp_port_names [all_outputs]] {
   set prefix [lindex [split $name _] 0]
   if {[lsearch -exact $block_outputs $name] >= 0} {
     smp_block_outputs $ports [get_clocks clk_sys] $sys_period
+  } elseif {[lsearch -exact $xch_outputs $name] >= 0} {
+    smp_output_delays $ports [get_clocks clk_sys] [expr {$xch_max_fraction * $sys_period}] \
+      [expr {$io_min_fraction * $sys_period}]
   } elseif {[lsearch -exact $pulse_ports $name] >= 0} {
     continue
   } elseif {[lsearch -exact $unit_prefixes $prefix] >= 0} {
@@ -211,6 +229,25 @@ proc smp_check_grouped { kind names grouped } {
 
 smp_check_grouped input [smp_port_names [all_inputs -no_clocks]] $grouped_inputs
 smp_check_grouped output [smp_port_names [all_outputs]] $grouped_outputs
+
+# Each group of an exchange word is held from its launch edge for a whole
+# crossing and taken by the other chip two edges after that edge, so the
+# paths from and to the exchange ports take two periods for setup. Hold
+# stays at the launch edge, since a group changes only there.
+foreach name $xch_inputs {
+  set ports [get_ports -quiet $name]
+  if {[llength $ports] > 0} {
+    set_multicycle_path -setup 2 -from $ports
+    set_multicycle_path -hold 1 -from $ports
+  }
+}
+foreach name $xch_outputs {
+  set ports [get_ports -quiet $name]
+  if {[llength $ports] > 0} {
+    set_multicycle_path -setup 2 -to $ports
+    set_multicycle_path -hold 1 -to $ports
+  }
+}
 
 # Link reset assertion is asynchronous and its release passes smp_rst_sync.
 # The system reset reaches the link clock only through that synchronizer too.

@@ -10,6 +10,9 @@ module tb_smp_cand_dec #(
   localparam int KPS = NCAND / 4;
   localparam int IDX_W = (NCAND > 256) ? 9 : (NCAND > 128) ? 8 : (NCAND > 64) ? 7 : 6;
   localparam int REC_W = 17 + IDX_W;
+  localparam int SLICE_START = (NUM_BARREL == 32) ? 1 : 2;  // cycle of the slice 0 keys
+  localparam int FIRST = SLICE_START + 1;  // slice 0 on the output
+  localparam int XCH_FIRST = 4;  // first cycle of the cross-chip vetoes
   localparam int RANDOM_XINGS = 300;
   localparam int MAX_CYCLES = 8000;
   localparam string NAME = (NUM_BARREL == 32) ? "cand_dec large" : "cand_dec small";
@@ -24,6 +27,8 @@ module tb_smp_cand_dec #(
   logic [NL-1:0] lnk_frame_good = '0;
   logic [NCAND-1:0] ovl_veto = '0;
   logic [NCAND-1:0] ovl_not_iso = '0;
+  logic [23:0] xch_veto = '0;
+  logic [23:0] xch_not_iso = '0;
   wire [NL-1:0] dec_admit_q;
   wire [KPS*REC_W-1:0] dec_slice_rec_q;
   wire [NL-1:0] dec_used_q;
@@ -47,6 +52,8 @@ module tb_smp_cand_dec #(
       .lnk_frame_good (lnk_frame_good),
       .ovl_veto       (ovl_veto),
       .ovl_not_iso    (ovl_not_iso),
+      .xch_veto       (xch_veto),
+      .xch_not_iso    (xch_not_iso),
       .dec_admit_q    (dec_admit_q),
       .dec_slice_rec_q(dec_slice_rec_q),
       .dec_used_q     (dec_used_q)
@@ -58,12 +65,16 @@ module tb_smp_cand_dec #(
   logic [NL-1:0] xing_good;
   logic [NCAND-1:0] xing_veto;
   logic [NCAND-1:0] xing_not_iso;
+  logic [23:0] xing_xch_veto;
+  logic [23:0] xing_xch_not_iso;
   logic [NL-1:0] prev_used;
   bit prev_used_valid = 1'b0;
   int cycle = 0;
   int records_checked = 0;
   int valid_seen = 0;
   int not_iso_seen = 0;
+  int xch_vetoed_seen = 0;  // edge candidates dropped by the exchange alone
+  int xch_marked_seen = 0;  // and marked by it alone
   string step_name = "reset";
 
   task automatic fail(input string reason);
@@ -80,22 +91,101 @@ module tb_smp_cand_dec #(
   end
 
   // REFERENCE
-  // Slice k takes its barrel links, then its endcap links, in link order,
-  // each link with its slots in order.
+  // The slice tables of the specification, barrel links then endcap links of
+  // slice k in the order listed, each link with its slots in order.
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic void push_range(ref int links[$], input int first, input int last);
+    for (int l = first; l <= last; l++) links.push_back(l);
+  endfunction
+
+  function automatic void slice_links(input int k, output int links[$]);
+    links = {};
+    if (NUM_BARREL == 32) begin
+      case (k)
+        0: begin
+          push_range(links, 1, 8);
+          push_range(links, 33, 50);
+        end
+        1: begin
+          push_range(links, 9, 14);
+          push_range(links, 17, 18);
+          push_range(links, 51, 66);
+          push_range(links, 69, 70);
+        end
+        2: begin
+          push_range(links, 19, 26);
+          push_range(links, 71, 88);
+        end
+        default: begin
+          push_range(links, 27, 30);
+          links.push_back(0);
+          push_range(links, 15, 16);
+          links.push_back(31);
+          push_range(links, 89, 102);
+          links.push_back(32);
+          push_range(links, 67, 68);
+          links.push_back(103);
+        end
+      endcase
+    end else begin
+      case (k)
+        0: begin
+          push_range(links, 1, 2);
+          push_range(links, 9, 12);
+        end
+        1: begin
+          push_range(links, 5, 6);
+          push_range(links, 13, 14);
+          push_range(links, 17, 18);
+        end
+        2: begin
+          links.push_back(0);
+          links.push_back(3);
+          push_range(links, 19, 22);
+        end
+        default: begin
+          links.push_back(4);
+          links.push_back(7);
+          links.push_back(8);
+          push_range(links, 15, 16);
+          links.push_back(23);
+        end
+      endcase
+    end
+  endfunction
+
   function automatic void slice_cands(input int k, output int cands[$]);
+    int links[$];
     int index;
     cands = {};
-    for (int link = 0; link < NL; link++) begin
-      if (link < NUM_BARREL) begin
-        if (link * 4 / NUM_BARREL != k) continue;
-        for (int s = 0; s < 2; s++) cands.push_back(2 * link + s);
+    slice_links(k, links);
+    foreach (links[i]) begin
+      if (links[i] < NUM_BARREL) begin
+        for (int s = 0; s < 2; s++) cands.push_back(2 * links[i] + s);
       end else begin
-        if ((link - NUM_BARREL) * 4 / NUM_ENDCAP != k) continue;
-        index = 2 * NUM_BARREL + 4 * (link - NUM_BARREL);
+        index = 2 * NUM_BARREL + 4 * (links[i] - NUM_BARREL);
         for (int s = 0; s < 4; s++) cands.push_back(index + s);
       end
     end
+  endfunction
+
+  // Edge candidate j = 12 * end + {0, 2, 4, 8}[k] + slot of the edge link of
+  // boundary k, -1 for a candidate of another link.
+  function automatic int edge_of(int cand);
+    int hb = NUM_BARREL / 2;
+    int he = NUM_ENDCAP / 2;
+    int edge_links[2][4] = '{
+        '{0, hb, NUM_BARREL, NUM_BARREL + he},
+        '{hb - 1, NUM_BARREL - 1, NUM_BARREL + he - 1, NL - 1}
+    };
+    int base[4] = '{0, 2, 4, 8};
+    int link = link_of(cand);
+    int slot = (link < NUM_BARREL) ? cand - 2 * link :
+        cand - 2 * NUM_BARREL - 4 * (link - NUM_BARREL);
+    for (int x = 0; x < 2; x++) begin
+      for (int k = 0; k < 4; k++) if (edge_links[x][k] == link) return 12 * x + base[k] + slot;
+    end
+    return -1;
   endfunction
 
   function automatic int link_of(int cand);
@@ -114,11 +204,17 @@ module tb_smp_cand_dec #(
     logic [15:0] word;
     logic [8:0] index;
     int link;
+    int j;
+    logic veto;
+    logic not_iso;
     word = cand_word[cand];
     link = link_of(cand);
     index = 9'(cand);
-    if (word[11:8] == 0 || !xing_ok[link] || !xing_good[link] || xing_veto[cand]) return '0;
-    return {word[11:8], ~index[IDX_W-1:0], xing_not_iso[cand], word[15:12], word[7:0]};
+    j = edge_of(cand);
+    veto = xing_veto[cand] || (j >= 0 && xing_xch_veto[j]);
+    not_iso = xing_not_iso[cand] || (j >= 0 && xing_xch_not_iso[j]);
+    if (word[11:8] == 0 || !xing_ok[link] || !xing_good[link] || veto) return '0;
+    return {word[11:8], ~index[IDX_W-1:0], not_iso, word[15:12], word[7:0]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -126,6 +222,10 @@ module tb_smp_cand_dec #(
     logic [NCAND-1:0] bits;
     foreach (bits[c]) bits[c] = 1'($urandom);
     return bits;
+  endfunction
+
+  function automatic logic [23:0] random_edges();
+    return 24'($urandom);
   endfunction
 
   // Three in four links are set.
@@ -147,10 +247,16 @@ module tb_smp_cand_dec #(
     slice_cands(k, cands);
     if (cands.size() != KPS) fail($sformatf("slice %0d has %0d candidates", k, cands.size()));
     for (int p = 0; p < KPS; p++) begin
+      int j = edge_of(cands[p]);
       want = record(cands[p]);
       records_checked++;
       if (want != 0) valid_seen++;
       if (want[12]) not_iso_seen++;
+      if (j >= 0 && want == 0 && xing_xch_veto[j] && !xing_veto[cands[p]] &&
+          cand_word[cands[p]][11:8] != 0 && xing_ok[link_of(cands[p])] &&
+          xing_good[link_of(cands[p])])
+        xch_vetoed_seen++;
+      if (j >= 0 && want[12] && !xing_not_iso[cands[p]]) xch_marked_seen++;
       if (dec_slice_rec_q[REC_W*p+:REC_W] !== want) begin
         fail($sformatf("slice %0d position %0d (candidate %0d): record %h, expected %h", k, p,
                        cands[p], dec_slice_rec_q[REC_W*p+:REC_W], want));
@@ -167,9 +273,9 @@ module tb_smp_cand_dec #(
   // One crossing, starting with cycle 10 of the one before. Admission is
   // presented in that cycle 10 only and is noise in every other cycle, so a
   // use of lnk_ok outside the end-of-cycle-10 sample shows. Slots change at
-  // the strobe edge, frame_good at the end of cycle 0. The veto and the
-  // isolation marks are only defined in cycles 1 to 4, so other cycles get
-  // noise.
+  // the strobe edge, frame_good at the end of cycle 0. The overlap veto and
+  // the isolation marks are only defined in cycles 1 to SLICE_START + 3, and
+  // the cross-chip ones from cycle 4, so other cycles get noise.
   task automatic crossing();
     step();
     tim_phase = 4'd10;
@@ -185,6 +291,8 @@ module tb_smp_cand_dec #(
     lnk_ok = mostly_set();
     ovl_veto = random_cands();
     ovl_not_iso = random_cands();
+    xch_veto = random_edges();
+    xch_not_iso = random_edges();
     #10;
     if (dec_admit_q !== xing_ok) fail($sformatf("admission %h, expected %h", dec_admit_q, xing_ok));
     if (prev_used_valid) check_used(prev_used, 0);
@@ -193,11 +301,13 @@ module tb_smp_cand_dec #(
       tim_phase = phase[3:0];
       lnk_ok = mostly_set();
       if (phase == 1) lnk_frame_good = xing_good;
-      ovl_veto = (phase <= 4) ? xing_veto : random_cands();
-      ovl_not_iso = (phase <= 4) ? xing_not_iso : random_cands();
+      ovl_veto = (phase < FIRST + 3) ? xing_veto : random_cands();
+      ovl_not_iso = (phase < FIRST + 3) ? xing_not_iso : random_cands();
+      xch_veto = (phase >= XCH_FIRST) ? xing_xch_veto : random_edges();
+      xch_not_iso = (phase >= XCH_FIRST) ? xing_xch_not_iso : random_edges();
       #10;
       if (dec_admit_q !== xing_ok) fail($sformatf("cycle %0d: admission changed", phase));
-      if (phase >= 2 && phase <= 5) check_slice(phase - 2);
+      if (phase >= FIRST && phase < FIRST + 4) check_slice(phase - FIRST);
       if (phase == 1 && prev_used_valid) check_used(prev_used, 1);
       if (phase >= 2) check_used(xing_ok & xing_good, phase);
     end
@@ -214,6 +324,8 @@ module tb_smp_cand_dec #(
     xing_good = mostly_set();
     xing_veto = random_cands() & random_cands();
     xing_not_iso = random_cands();
+    xing_xch_veto = random_edges() & random_edges();
+    xing_xch_not_iso = random_edges();
     crossing();
   endtask
 
@@ -233,8 +345,30 @@ module tb_smp_cand_dec #(
     xing_good = '1;
     xing_veto = '0;
     xing_not_iso = '0;
+    xing_xch_veto = '0;
+    xing_xch_not_iso = '0;
     crossing();
     crossing();
+
+    // CROSS-CHIP VETO AND MARKS
+    // Each bit drops or marks exactly its edge candidate.
+    step_name = "cross-chip vetoes";
+    xing_xch_veto = '1;
+    crossing();
+    xing_xch_veto = 24'h5A_C3_96;
+    crossing();
+    xing_xch_veto = '0;
+    step_name = "cross-chip marks";
+    xing_xch_not_iso = '1;
+    crossing();
+    xing_xch_not_iso = 24'hA5_3C_69;
+    crossing();
+    step_name = "cross-chip veto and mark together";
+    xing_xch_veto = 24'h0F_0F_0F;
+    xing_xch_not_iso = 24'h33_33_33;
+    crossing();
+    xing_xch_veto = '0;
+    xing_xch_not_iso = '0;
 
     // ISOLATION MARKS
     // The mark of a valid candidate is its own bit, and a dropped candidate
@@ -300,8 +434,13 @@ module tb_smp_cand_dec #(
 
     if (valid_seen < RANDOM_XINGS * KPS) fail($sformatf("only %0d valid records", valid_seen));
     if (not_iso_seen < valid_seen / 4) fail($sformatf("only %0d records not isolated", not_iso_seen));
+    if (xch_vetoed_seen < 24 || xch_marked_seen < 24)
+      fail($sformatf("only %0d cross-chip vetoes and %0d marks seen", xch_vetoed_seen,
+                     xch_marked_seen));
     $display("%s: %0d records checked, %0d valid, %0d not isolated", NAME, records_checked,
              valid_seen, not_iso_seen);
+    $display("%s: %0d edge candidates vetoed and %0d marked by the exchange alone", NAME,
+             xch_vetoed_seen, xch_marked_seen);
     $display("PASS: %s", NAME);
     $finish(0);
   end

@@ -14,9 +14,11 @@ module tb_smp_l1 #(
   localparam int NL = SMP_NL;
   localparam int REC_W = SMP_REC_W;
   localparam int IDX_W = SMP_IDX_W;
+  localparam int SLICE_START = (NUM_BARREL == 32) ? 1 : 2;  // cycle of the slice 0 keys
   localparam int SORT_FIRST = SMP_TX_START - 1;  // first cycle of the sorter result
-  localparam int MULT_FIRST = 6;  // multiplicities hold from cycle 6 to 16
+  localparam int MULT_FIRST = SLICE_START + 5;  // multiplicities hold for one crossing from here
   localparam int USED_FIRST = 2;  // used links hold from cycle 2 to 12
+  localparam int XCH_FIRST = 4;  // exchange-used bits hold from cycle 4 to 14
   localparam int XING = 11;
   localparam int RB = (NL > 64) ? 11 : 10;
   localparam int FILL_XINGS = 130;
@@ -33,7 +35,8 @@ module tb_smp_l1 #(
   localparam int PAIRS0 = LARGE ? 8 : 3;
   localparam int USED_WORD = LARGE ? 1 : 0;  // record word of the used-link map
   localparam int USED_LSB = (USED_WORD == 0) ? PAIR_W * PAIRS0 + INFO_W : PAIR_W * (8 - PAIRS0);
-  localparam int WORD0_W = LARGE ? 473 : 225;  // data bits of each word
+  localparam int XCH_LSB = PAIR_W * PAIRS0 + INFO_W + ((USED_WORD == 0) ? NL : 0);  // ends word 0
+  localparam int WORD0_W = LARGE ? 475 : 227;  // data bits of each word
   localparam int WORD1_W = LARGE ? 104 : 240;
   localparam int COLS = PM_W / 256;
   localparam int DATA_W = 247;  // data bits of every codeword
@@ -68,6 +71,7 @@ module tb_smp_l1 #(
   logic [16*REC_W-1:0] srt_top_rec_q = '0;
   logic [44:0] mlt_count_q = '0;
   logic [NL-1:0] dec_used_q = '0;
+  logic [1:0] xch_used = '0;
   logic [9:0] rbus_addr = '0;
   logic [31:0] rbus_wdata = '0;
   logic [31:0] rbus_wmask = '0;
@@ -104,6 +108,7 @@ module tb_smp_l1 #(
       .srt_top_rec_q (srt_top_rec_q),
       .mlt_count_q   (mlt_count_q),
       .dec_used_q    (dec_used_q),
+      .xch_used      (xch_used),
       .rbus_addr     (rbus_addr),
       .rbus_wdata    (rbus_wdata),
       .rbus_wmask    (rbus_wmask),
@@ -200,6 +205,11 @@ module tb_smp_l1 #(
     return {mix(n, 100)[12:0], mix(n, 101)};
   endfunction
 
+  // {upper, lower}
+  function automatic logic [1:0] xch_of(input int n);
+    return mix(n, 300)[1:0];
+  endfunction
+
   function automatic logic [NL-1:0] used_of(input int n);
     logic [127:0] v = {mix(n, 200), mix(n, 201), mix(n, 202), mix(n, 203)};
     return v[NL-1:0];
@@ -236,7 +246,7 @@ module tb_smp_l1 #(
     if (n < 0) return '0;
     used = 128'(used_of(n));
     if (beat < 8) return {cand_field(cand_rec(n, 2 * beat + 1)), cand_field(cand_rec(n, 2 * beat))};
-    if (beat == 8) return {frame_bcid(n), 7'd0, mult_of(n)};
+    if (beat == 8) return {frame_bcid(n), 5'd0, xch_of(n), mult_of(n)};
     if (beat == 9) return used[63:0];
     return used[127:64];
   endfunction
@@ -257,6 +267,8 @@ module tb_smp_l1 #(
     mlt_count_q = (n < 0) ? {13'($urandom), 32'($urandom)} : mult_of(n);
     n = source_xing(USED_FIRST);
     dec_used_q = (n < 0) ? NL'({$urandom, $urandom, $urandom, $urandom}) : used_of(n);
+    n = source_xing(XCH_FIRST);
+    xch_used = (n < 0) ? 2'($urandom) : xch_of(n);
   endtask
 
   // RECORD WORDS
@@ -274,6 +286,7 @@ module tb_smp_l1 #(
       end
     end
     if (w == USED_WORD) d[USED_LSB+:NL] = used_of(n);
+    if (w == 0) d[XCH_LSB+:2] = xch_of(n);
     return d;
   endfunction
 
@@ -292,7 +305,7 @@ module tb_smp_l1 #(
       return {cand_field(word_cand(w0, w1, 2 * beat + 1)), cand_field(word_cand(w0, w1, 2 * beat))};
     end
     if (beat == 8) begin
-      return {w0[PAIRS0*PAIR_W+SMP_MULT_VEC_W+:SMP_BCID_W], 7'd0,
+      return {w0[PAIRS0*PAIR_W+SMP_MULT_VEC_W+:SMP_BCID_W], 5'd0, w0[XCH_LSB+:2],
               w0[PAIRS0*PAIR_W+:SMP_MULT_VEC_W]};
     end
     used = (USED_WORD == 0) ? 128'(w0[USED_LSB+:NL]) : 128'(w1[USED_LSB+:NL]);
@@ -1422,7 +1435,7 @@ module tb_smp_l1 #(
     quiet = 1'b1;
 
     // The word sizes of the specification must match the fields packed
-    if (WORD0_W != PAIR_W * PAIRS0 + INFO_W + ((USED_WORD == 0) ? NL : 0) ||
+    if (WORD0_W != PAIR_W * PAIRS0 + INFO_W + ((USED_WORD == 0) ? NL : 0) + 2 ||
         WORD1_W != PAIR_W * (8 - PAIRS0) + ((USED_WORD == 1) ? NL : 0)) begin
       error("record word sizes do not match the packed fields");
     end

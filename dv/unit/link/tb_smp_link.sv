@@ -70,6 +70,7 @@ module tb_smp_link;
   wire [31:0] rd_cand_b;
   wire [63:0] rd_cand_e;
   wire [NLINK-1:0] lnk_frame_good;
+  wire [NLINK-1:0] lnk_frame_pass;  // check of cycle 0, before the frame_good register
   wire [NLINK-1:0] lnk_up;
   wire [8:0] lnk_status[NLINK];
   wire [3:0] lnk_sticky[NLINK];
@@ -154,6 +155,7 @@ module tb_smp_link;
       .lnk_align_req  (lnk_align_req[0]),
       .lnk_rd_cand    (rd_cand_b),
       .lnk_frame_good (lnk_frame_good[0]),
+      .lnk_frame_pass (lnk_frame_pass[0]),
       .lnk_err_evt    (lnk_err_evt[0]),
       .lnk_up         (lnk_up[0]),
       .lnk_status     (lnk_status[0]),
@@ -199,6 +201,7 @@ module tb_smp_link;
       .lnk_align_req  (lnk_align_req[1]),
       .lnk_rd_cand    (rd_cand_e),
       .lnk_frame_good (lnk_frame_good[1]),
+      .lnk_frame_pass (lnk_frame_pass[1]),
       .lnk_err_evt    (lnk_err_evt[1]),
       .lnk_up         (lnk_up[1]),
       .lnk_status     (lnk_status[1]),
@@ -295,6 +298,7 @@ module tb_smp_link;
   int expect_code[NLINK];  // model of CODE_ERR and FRAME_ERR
   int expect_frame[NLINK];
   int reentries = 0;  // PRBS mode left while locked and entered before frame lock
+  int pass_checks = 0;  // frame checks compared in cycle 0
 
   task automatic fail(input string reason);
     $display("FAIL: test-link %s", reason);
@@ -495,7 +499,8 @@ module tb_smp_link;
   endtask
 
   // Reads of crossings x_from..x_to: the frame of age age[l], complete, and
-  // frame_good unless the model gave that frame a fault.
+  // frame_good unless the model gave that frame a fault. The unregistered
+  // check is already there late in cycle 0.
   task automatic check_reads(int l, longint x_from, longint x_to, output int bad_frames);
     bad_frames = 0;
     for (longint x = x_from; x <= x_to; x++) begin
@@ -507,6 +512,16 @@ module tb_smp_link;
       c = rd_cand(l);
       if (ft != FAULT_MISPLACED && c !== expected_cand(l, f))
         error($sformatf("link %0d xing %0d: wrong candidates", l, x));
+      if (lnk_frame_pass[l] !== good_exp)
+        error($sformatf(
+              "link %0d xing %0d: frame check %b in cycle 0, expected %b (fault %s)",
+              l,
+              x,
+              lnk_frame_pass[l],
+              good_exp,
+              ft.name()
+              ));
+      pass_checks++;
       wait_until(cycle_end(x, 0) + 64'd100_000);
       if (lnk_frame_good[l] !== good_exp)
         error($sformatf(
@@ -624,6 +639,8 @@ module tb_smp_link;
     x = u_tim.xing + 2;
     wait_xing(x);
     u_tim.bcr_req = 1'b1;
+    wait_until(cycle_end(x + 1, 0) - 64'd400_000);
+    if (lnk_frame_pass[l]) error($sformatf("link %0d: frame check passed with a wrong BCID", l));
     wait_until(cycle_end(x + 1, 1));
     if (lnk_frame_good[l]) error($sformatf("link %0d: frame_good with a wrong BCID", l));
     if (lnk_sticky[l] !== 4'b0010)
@@ -1331,6 +1348,8 @@ module tb_smp_link;
     end
 
     $display("cover: prbs_reentry_before_frame_lock %0d", reentries);
+    $display("frame checks compared in cycle 0: %0d", pass_checks);
+    if (pass_checks == 0) error("no frame check compared in cycle 0");
     if (errors != 0) fail($sformatf("%0d errors", errors));
     $display("PASS: test-link");
     $finish;

@@ -10,6 +10,8 @@ module tb_smp_mult #(
   localparam int IDX_W = (NCAND > 256) ? 9 : (NCAND > 128) ? 8 : (NCAND > 64) ? 7 : 6;
   localparam int REC_W = 17 + IDX_W;
   localparam int PT_LSB = 13 + IDX_W;
+  localparam int SLICE_START = (NUM_BARREL == 32) ? 1 : 2;  // cycle of the slice 0 keys
+  localparam int FIRST = SLICE_START + 1;  // slice 0 on the bus
   localparam int RANDOM_XINGS = 300;
   localparam int MAX_CYCLES = 12000;
   localparam string NAME = (NUM_BARREL == 32) ? "mult large" : "mult small";
@@ -106,19 +108,19 @@ module tb_smp_mult #(
     end
   endtask
 
-  // One crossing. Slice k is on the bus in cycle 2 + k and noise in every
-  // other cycle. The counts of the previous crossing must hold up to cycle
-  // 5, and this crossing's from cycle 6.
+  // One crossing. Slice k is on the bus in cycle SLICE_START + 1 + k and
+  // noise in every other cycle. The counts of the previous crossing must hold
+  // up to cycle SLICE_START + 4, and this crossing's from the cycle after.
   task automatic crossing();
     want_now = expected();
     if (want_now == {15{3'd7}}) saturated_seen++;
     for (int phase = 0; phase < 11; phase++) begin
       step();
       tim_phase = phase[3:0];
-      dec_slice_rec_q = (phase >= 2 && phase <= 5) ? slice_bus(phase - 2) : noise();
+      dec_slice_rec_q = (phase >= FIRST && phase < FIRST + 4) ? slice_bus(phase - FIRST) : noise();
       #10;
-      if (phase <= 5 && prev_valid) check(want_prev, phase + 11);
-      if (phase >= 6) check(want_now, phase);
+      if (phase < FIRST + 4 && prev_valid) check(want_prev, phase + 11);
+      if (phase >= FIRST + 4) check(want_now, phase);
     end
     windows_checked++;
     want_prev = want_now;

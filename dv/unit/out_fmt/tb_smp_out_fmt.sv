@@ -9,8 +9,11 @@ module tb_smp_out_fmt #(
   localparam int NCAND = 2 * NUM_BARREL + 4 * NUM_ENDCAP;
   localparam int IDX_W = (NCAND > 256) ? 9 : (NCAND > 128) ? 8 : (NCAND > 64) ? 7 : 6;
   localparam int REC_W = 17 + IDX_W;
-  localparam int TX_START = (NUM_BARREL == 32) ? 22 : 17;
+  localparam int TX_START = (NUM_BARREL == 32) ? 22 : 18;
+  localparam int SLICE_START = (NUM_BARREL == 32) ? 1 : 2;
   localparam int SORT_DONE = TX_START - 1;  // first cycle of the sorter result
+  localparam int MULT_DONE = SLICE_START + 5;  // first cycle of the multiplicities
+  localparam int XCH_DONE = 4;  // first cycle of the exchange-used bits
   localparam int XING = 11;
   localparam int MAX_XINGS = 256;
   localparam int MAX_CYCLES = 20000;
@@ -30,6 +33,7 @@ module tb_smp_out_fmt #(
   logic [16*REC_W-1:0] srt_top_rec_q = '0;
   logic [44:0] mlt_count_q = '0;
   logic [NL-1:0] dec_used_q = '0;
+  logic [1:0] xch_used = '0;
   wire [63:0] tx0_data;
   wire tx0_sof;
   wire [63:0] tx1_data;
@@ -55,6 +59,7 @@ module tb_smp_out_fmt #(
       .srt_top_rec_q(srt_top_rec_q),
       .mlt_count_q  (mlt_count_q),
       .dec_used_q   (dec_used_q),
+      .xch_used     (xch_used),
       .tx0_data     (tx0_data),
       .tx0_sof      (tx0_sof),
       .tx1_data     (tx1_data),
@@ -72,11 +77,13 @@ module tb_smp_out_fmt #(
   logic [44:0] xing_mult[MAX_XINGS];
   logic [NL-1:0] xing_used[MAX_XINGS];
   logic [11:0] xing_bc[MAX_XINGS];
+  logic [1:0] xing_xch[MAX_XINGS];  // {upper, lower}
   int cycle = 0;
   int frames_checked = 0;
   int not_iso_checked = 0;  // candidate fields checked with NOT_ISO set
   int words_checked = 0;
   int wraps_seen = 0;
+  int xch_seen[4] = '{default: 0};  // frames with each value of the exchange-used bits
   string step_name = "reset";
 
   task automatic fail(input string reason);
@@ -140,7 +147,7 @@ module tb_smp_out_fmt #(
     tx0[9] = '0;
     tx0[10] = {56'd0, frame_crc(tx0)};
     used = 128'(xing_used[x]);
-    tx1[0] = {frame_bcid(x), 7'd0, xing_mult[x]};
+    tx1[0] = {frame_bcid(x), 5'd0, xing_xch[x][1], xing_xch[x][0], xing_mult[x]};
     tx1[1] = used[63:0];
     tx1[2] = used[127:64];
     for (int w = 3; w < 10; w++) tx1[w] = '0;
@@ -178,6 +185,7 @@ module tb_smp_out_fmt #(
       xing_recs[x] = random_recs();
       xing_mult[x] = 45'({$urandom, $urandom});
       xing_used[x] = NL'({$urandom, $urandom, $urandom, $urandom});
+      xing_xch[x] = 2'($urandom);
       if (x > 0) begin
         xing_bc[x] = (xing_bc[x-1] + 1 == cfg_orbit_len) ? 12'd0 : xing_bc[x-1] + 1;
         if ($urandom_range(63) < bcr_in_64) xing_bc[x] = 12'($urandom_range(int'(cfg_orbit_len) - 1));
@@ -190,6 +198,7 @@ module tb_smp_out_fmt #(
     srt_top_rec_q = {16{REC_W'({$urandom, $urandom})}};
     mlt_count_q = 45'({$urandom, $urandom});
     dec_used_q = NL'({$urandom, $urandom, $urandom, $urandom});
+    xch_used = 2'($urandom);
     tim_bc = 12'($urandom);
   endtask
 
@@ -208,8 +217,9 @@ module tb_smp_out_fmt #(
     tim_strobe = (t % XING) == 0;
     tim_bc = xing_bc[t/XING];
     srt_top_rec_q = (t >= SORT_DONE) ? xing_recs[(t-SORT_DONE)/XING] : {16{REC_W'($urandom)}};
-    mlt_count_q = (t >= 6) ? xing_mult[(t-6)/XING] : 45'({$urandom, $urandom});
+    mlt_count_q = (t >= MULT_DONE) ? xing_mult[(t-MULT_DONE)/XING] : 45'({$urandom, $urandom});
     dec_used_q = (t >= 2) ? xing_used[(t-2)/XING] : NL'({$urandom, $urandom, $urandom, $urandom});
+    xch_used = (t >= XCH_DONE) ? xing_xch[(t-XCH_DONE)/XING] : 2'($urandom);
   endtask
 
   task automatic check_cycle(input int t);
@@ -225,6 +235,7 @@ module tb_smp_out_fmt #(
     expected_frames(x, tx0, tx1);
     words_checked++;
     if (w == 0) frames_checked++;
+    if (w == 0) xch_seen[xing_xch[x]]++;
     if (tx0_sof !== (w == 0) || tx1_sof !== (w == 0)) begin
       fail($sformatf("crossing %0d word %0d: sof %b %b", x, w, tx0_sof, tx1_sof));
     end
@@ -335,6 +346,9 @@ module tb_smp_out_fmt #(
 
     if (wraps_seen == 0) fail("no BCID below the frame age");
     if (not_iso_checked == 0) fail("no candidate field with NOT_ISO set");
+    foreach (xch_seen[v]) begin
+      if (xch_seen[v] == 0) fail($sformatf("no frame with exchange-used bits %0d", v));
+    end
     $display("%s: %0d frames, %0d words checked, %0d fields with NOT_ISO", NAME, frames_checked,
              words_checked, not_iso_checked);
     $display("PASS: %s", NAME);

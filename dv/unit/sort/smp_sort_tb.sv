@@ -15,6 +15,7 @@ module smp_sort_tb #(
   localparam int REC_W = SMP_REC_W;
   localparam int XING = SMP_CYC_PER_XING;
   localparam int RESULT_CYCLE = SMP_TX_START - 1;  // the output formatter adds the last cycle
+  localparam int FIRST_SLICE = SMP_SLICE_START + 1;  // cycle of slice 0 on the input
   localparam int HOLD_LAST = RESULT_CYCLE + XING - 1;  // last cycle a result is held
   localparam int MAX_RESETS = 2;
   localparam longint WATCHDOG = 64'(NX) * XING + 2000;
@@ -44,10 +45,11 @@ module smp_sort_tb #(
   end
 
   smp_sort #(
-      .KPS  (KPS),
-      .NOUT (NOUT),
-      .REC_W(REC_W),
-      .KEY_W(SMP_KEY_W)
+      .KPS        (KPS),
+      .NOUT       (NOUT),
+      .REC_W      (REC_W),
+      .KEY_W      (SMP_KEY_W),
+      .SLICE_START(SMP_SLICE_START)
   ) u_dut (
       .clk_sys        (clk_sys),
       .rst_sys_n      (rst_sys_n),
@@ -162,8 +164,8 @@ module smp_sort_tb #(
     if ($fgets(line, fd) != 0) fail("names file longer than the stimulus");
     $fclose(fd);
 
-    // The power-up reset ends with the phase at 2, so slice 0 of crossing 0
-    // enters in the first cycle after reset. The first reset in traffic
+    // The power-up reset ends with the phase of slice 0, so slice 0 of
+    // crossing 0 enters in the first cycle after reset. The first reset in traffic
     // restarts with a strobe in its first cycle, the second after a few idle
     // cycles.
     rst_sys_n = 1'b0;
@@ -174,9 +176,9 @@ module smp_sort_tb #(
     repeat (5) @(posedge clk_sys);
     rst_sys_n <= 1'b1;
     running = 1'b1;
-    phase = 2;
+    phase = FIRST_SLICE;
     cur_xing = 0;
-    xing_start[0] = -2;
+    xing_start[0] = -longint'(FIRST_SLICE);
     next_xing = 1;
     $display("sort tb: KPS %0d, REC_W %0d, result cycle %0d, %0d crossings", KPS, REC_W, RESULT_CYCLE,
              NX);
@@ -216,8 +218,9 @@ module smp_sort_tb #(
       end
 
       tim_phase <= running ? 4'(phase) : 4'd0;
-      if (running && phase >= 2 && phase < 2 + NUM_SLICES)
-        dec_slice_rec_q <= (cur_xing >= 0) ? slice_of(cur_xing, phase - 2) : free_slice(phase - 2);
+      if (running && phase >= FIRST_SLICE && phase < FIRST_SLICE + NUM_SLICES)
+        dec_slice_rec_q <= (cur_xing >= 0) ? slice_of(cur_xing, phase - FIRST_SLICE) :
+            free_slice(phase - FIRST_SLICE);
       else dec_slice_rec_q <= garbage();
 
       @(negedge clk_sys);
@@ -280,7 +283,8 @@ bind smp_sort smp_sort_chk #(
     .NOUT(NOUT),
     .REC_W(REC_W),
     .KEY_W(KEY_W),
-    .TOP_CYCLE(TOP_CYCLE)
+    .TOP_CYCLE(TOP_CYCLE),
+    .SLICE_START(SLICE_START)
 ) u_smp_sort_chk (
     .clk_sys        (clk_sys),
     .rst_sys_n      (rst_sys_n),

@@ -66,6 +66,7 @@ module tb_smp_sync_buf;
   wire [31:0] rd_cand_b;
   wire [63:0] rd_cand_e;
   wire [NLINK-1:0] lnk_frame_good;
+  wire [NLINK-1:0] lnk_frame_pass;  // the frame check before its register, not used here
   wire [NLINK-1:0] lnk_up;
   wire [8:0] lnk_status[NLINK];
   wire [3:0] lnk_sticky[NLINK];
@@ -150,6 +151,7 @@ module tb_smp_sync_buf;
       .lnk_align_req  (lnk_align_req[0]),
       .lnk_rd_cand    (rd_cand_b),
       .lnk_frame_good (lnk_frame_good[0]),
+      .lnk_frame_pass (lnk_frame_pass[0]),
       .lnk_err_evt    (lnk_err_evt[0]),
       .lnk_up         (lnk_up[0]),
       .lnk_status     (lnk_status[0]),
@@ -195,6 +197,7 @@ module tb_smp_sync_buf;
       .lnk_align_req  (lnk_align_req[1]),
       .lnk_rd_cand    (rd_cand_e),
       .lnk_frame_good (lnk_frame_good[1]),
+      .lnk_frame_pass (lnk_frame_pass[1]),
       .lnk_err_evt    (lnk_err_evt[1]),
       .lnk_up         (lnk_up[1]),
       .lnk_status     (lnk_status[1]),
