@@ -81,6 +81,7 @@ test-top-model-build:
 
 test-top-model:
 	@$(TOP_PYTHON) dv/model/test_smp_model.py
+	@$(TOP_PYTHON) dv/model/test_smp_xchg_model.py
 
 TEST_TARGETS += test-top-model test-top-e2e test-top-e2e-large test-top-sweep test-top-phyreset \
                 test-top-corner test-top-errors test-top-resets test-top-stopclk test-top-admit \
@@ -113,3 +114,60 @@ TEST_FIRST += test-top-e2e-large test-top-cfg-meet-large
 
 # Fragments read before this one queue their TOP_TEST calls in TOP_LATE_RULES.
 $(foreach rules,$(TOP_LATE_RULES),$(eval $(value $(rules))))
+
+# CANDIDATE EXCHANGE
+# Two small-build chips whose exchange ports are joined through a board model. A run writes the
+# logs of each chip under chip0/ and chip1/ of its folder, and the model checks each chip.
+TOP_RING_TB := $(TOP_TB) dv/top/tb_smp_ring.vlt dv/top/tb_smp_ring.sv
+# Its C++ is about twice that of the small testbench, so make test gives it the jobs of an
+# ordinary build rather than those of the long ones.
+TOP_JOBS_ring = $(or $(VLT_JOBS),0)
+
+$(TOP_OUT)/ring/Vtb_smp_ring: $(TOP_TB_DEPS) dv/top/tb_smp_ring.vlt dv/top/tb_smp_ring.sv $(VLT_FLAGS_FILE)
+	@mkdir -p $(TOP_OUT)
+	@flock $(TOP_OUT)/ring.lock $(MAKE) -f mk/top.mk $(TOP_OUT)/ring/ring.stamp \
+	  TOP_VERILATOR='$(TOP_VERILATOR)' VLT_FLAGS_FILE='$(VLT_FLAGS_FILE)' TOP_VLT_EXTRA='$(TOP_VLT_EXTRA)' VLT_MUTANT_FLAGS='$(VLT_MUTANT_FLAGS)' VLT_COVER_FLAGS='$(VLT_COVER_FLAGS)'
+
+$(TOP_OUT)/ring/ring.stamp: $(TOP_TB_DEPS) dv/top/tb_smp_ring.vlt dv/top/tb_smp_ring.sv $(VLT_FLAGS_FILE)
+	@mkdir -p $(@D)
+	$(TOP_VERILATOR) $(TOP_VLT_FLAGS) -j $(TOP_JOBS_ring) $(TOP_PARAMS_small) --top-module tb_smp_ring -Mdir $(@D) \
+	  -o Vtb_smp_ring $(TOP_RING_TB) -f rtl/smp_small.f $(wildcard dv/models/*.v) \
+	  $(wildcard dv/checkers/smp_*_chk.sv) > $(@D)/build.log 2>&1 || \
+	  { tail -n 40 $(@D)/build.log; exit 1; }
+	@touch $@
+
+# $(1) target, $(2) seed, $(3) test, $(4) watchdog cycles, $(5) model options. Both chips print
+# to one sim.log, which each chip folder gets a copy of.
+define TOP_RING_TEST
+.PHONY: $(1) $(1)-build
+$(1)-build: $(TOP_OUT)/ring/Vtb_smp_ring
+
+$(1): $(1)-build $(TOP_MODEL_DEPS)
+	@rm -rf $(TOP_OUT)/$(1)
+	@mkdir -p $(TOP_OUT)/$(1)/chip0 $(TOP_OUT)/$(1)/chip1
+	@$(TOP_OUT)/ring/Vtb_smp_ring +verilator+rand+reset+2 +verilator+seed+$(2) +seed=$(2) \
+	  +test=$(3) +watchdog=$(4) +logdir=$(TOP_OUT)/$(1) $(call COVER_FILE,$(1)) > $(TOP_OUT)/$(1)/sim.log 2>&1 || true
+	@grep -E '^(ERROR|SIM-|xchg:|%Error|%Warning)' $(TOP_OUT)/$(1)/sim.log || true
+	@status=0; for chip in 0 1; do \
+	  cp $(TOP_OUT)/$(1)/sim.log $(TOP_OUT)/$(1)/chip$$$$chip/sim.log; \
+	  $(TOP_PYTHON) $(TOP_MODEL) $(TOP_OUT)/$(1)/chip$$$$chip --name $(1).chip$$$$chip $(5) || status=1; \
+	done; exit $$$$status
+endef
+
+TOP_XCH_ENDS = $(foreach e,xl xu,$(addprefix xch_$(e)_,$(1)))
+TOP_XCH_LIST = $(subst $(TOP_ISO_NONE) ,$(TOP_ISO_COMMA),$(strip $(1)))
+TOP_XCH_TRAFFIC := $(call TOP_XCH_ENDS,used veto not_iso) xch_xl_tie_kept xch_xu_tie_lost
+TOP_XCH_FAULTS := $(call TOP_XCH_ENDS,bad_mark bad_bcid bad_capture bad_crc disabled multi_entry) \
+                  xch_cnt_xl_read_nonzero xch_cnt_xu_read_nonzero xch_sticky_read_set xch_irq_status_read_set
+TOP_COVER_XCH_RING := $(call TOP_XCH_LIST,$(TOP_XCH_TRAFFIC))
+TOP_COVER_XCH_CASES := $(call TOP_XCH_LIST,$(TOP_XCH_TRAFFIC) $(TOP_XCH_FAULTS) $(call TOP_XCH_ENDS,first_crossing) \
+                       $(foreach c,0 1 2 3 4 5 6 7 8 9 10,xch_write_used_cycle_$(c) xch_write_held_cycle_$(c)))
+TOP_COVER_XCH_LARGE := $(call TOP_XCH_LIST,$(TOP_XCH_TRAFFIC) $(TOP_XCH_FAULTS))
+
+$(eval $(call TOP_RING_TEST,test-top-xchg-ring,81,xchg_ring,80000,--constant-age --readout --require $(TOP_COVER_XCH_RING)))
+# The strobe of one chip moves by a cycle in the cases, which moves the crossing that the
+# model counts frame ages from, so the ages are not compared there.
+$(eval $(call TOP_RING_TEST,test-top-xchg-cases,82,xchg_cases,80000,--readout --require $(TOP_COVER_XCH_CASES)))
+$(eval $(call TOP_TEST,test-top-xchg-large,large,83,xchg_large,80000,--constant-age --readout --require $(TOP_COVER_XCH_LARGE)))
+TEST_TARGETS += test-top-xchg-ring test-top-xchg-cases test-top-xchg-large
+TEST_FIRST += test-top-xchg-cases

@@ -12,6 +12,8 @@ from smp_model import (Build, T_SYS_FS, TX_START_LIMIT, TX_WORDS, XING_FS, CYC_P
 from smp_regs import (LNK_CFG, LNK_CFG_MASK, LNK_CMD, LNK_STATUS, REG_CAL_AGES, REG_CAL_CMD, REG_CAL_SEL,
                       REG_CAL_STATUS, REG_CMD, REG_LINK_UP, REG_TRIG_AGE, RegModel)
 from smp_l1_model import check_readout, l1_register
+from smp_xchg_check import (PORT_KINDS, XCH_REGISTERS, check_ports, check_registers, exchange_cover,
+                            exchange_of, parse_port_line, place_exchange)
 
 MAX_FRAME_AGE_FS = 8 * XING_FS
 # A link reset, a stopped clock or an alignment request changes UP from the cycle in which it is
@@ -20,7 +22,7 @@ MAX_FRAME_AGE_FS = 8 * XING_FS
 # Reset synchronizer: 3 cycles.
 TRANSITION_BEFORE_CYCLES = 3
 TRANSITION_AFTER_CYCLES = 6
-SLOT_IN_USE_CYCLES = 5
+SLOT_IN_USE_AFTER_SLICES = 4  # cycles from the strobe edge past the first slice cycle
 MAX_REPORTED = 20
 # The second clk_sys edge that samples rst_sys_n high starts the first cycle after the release,
 # the first in which a TTC pulse is sampled. The testbench releases the reset between two edges
@@ -70,7 +72,7 @@ class Frame:
 
 class Strobe:
     __slots__ = ("edge", "bc", "snap", "check", "dontcare", "label", "phases", "cut", "busy", "transition",
-                 "refill", "iso")
+                 "refill", "iso", "xch", "first", "captures", "states", "faults", "sent")
 
     def __init__(self, edge, bc, snap, check, dontcare, label, phases, busy):
         self.edge = edge
@@ -85,6 +87,12 @@ class Strobe:
         self.transition = set()
         self.refill = set()  # links whose use the level-1 record takes from the TX check
         self.iso = None  # isolation tables and ISO_PT_MIN held in cycle 0
+        self.xch = None  # exchange settings held in cycle 0
+        self.first = False  # first crossing after the release of rst_sys_n
+        self.captures = None  # per end, the words received at edges 3 and 4
+        self.states = None  # per end, disabled, first, good or bad
+        self.faults = None  # per end, what makes the word bad
+        self.sent = None  # per end, the word the model sends, once the frames used are known
 
 
 class Snapshot:
@@ -266,6 +274,7 @@ class Checker:
         self.frames_by_bcid = defaultdict(list)
         self.frames_by_bunch = {}
         self.end_edge = None
+        self.ports = defaultdict(list)  # (kind, end) -> [(fs, value)] at every change
         seq = 0
         with open(os.path.join(self.dir, "stim.log")) as stim:
             for line in stim:
@@ -283,6 +292,9 @@ class Checker:
                     self.end_edge = int(fields[2])
                 elif kind in ("prbs", "prbsw"):
                     continue  # PRBS sender record, checked by smp_prbs_model.py
+                elif kind in PORT_KINDS:
+                    fs, end, value = parse_port_line(fields, line)
+                    self.ports[(kind, end)].append((fs, value))
                 elif kind in ("apb", "bcr", "rsys", "chk", "dc", "point", "phase", "lrst", "lstop", "pulse", "calcfg",
                               "calrun"):
                     self.events.append((int(fields[1]), seq, kind, fields))
@@ -290,6 +302,8 @@ class Checker:
                 else:
                     raise ValueError(f"unparsed line in stim.log: {line.strip()}")
         self.events.sort()
+        for changes in self.ports.values():
+            changes.sort(key=lambda change: change[0])
         for frames in self.frames_by_bcid.values():
             frames.sort(key=lambda f: f.eof_fs)
         self.eof_index = {key: [f.eof_fs for f in frames] for key, frames in self.frames_by_bcid.items()}
@@ -331,6 +345,12 @@ class Checker:
         # from the first cycle 0 at or after its completing cycle.
         self.iso_history = [(-1, regs.isolation())]
         self.iso_writes = []  # completing cycles of the writes that change the settings
+        # Exchange settings in the same way, with the completing cycles of XCH_CFG and cross-chip table
+        # writes, the exchange registers' accesses and the edges of the system resets.
+        self.xch_history = [(-1, regs.exchange())]
+        self.xch_writes = []
+        self.xch_access = []  # (edge, rw, addr, data, strb, slverr)
+        self.sys_resets = []  # (fs of the assertion, fs of the release or None)
         held = [False] * build.nl
         disturbed_fs = [0] * build.nl
         up_read = [0] * build.nl
@@ -453,15 +473,22 @@ class Checker:
                     self.result_read((addr - REG_CAL_RESULT) // 4, data & 7, engine_run, edge, regs)
                 elif rw == "r" and addr & 0xFFFC == REG_CAL_LAST:
                     self.last_read(data, engine_run, edge)
+                if addr & 0xFFFC in XCH_REGISTERS:
+                    self.xch_access.append((edge, rw, addr & 0xFFFC, data, strb, slverr))
                 if rw == "w":
                     before = snap
                     was_prbs = space == "link" and status_link < build.nl and regs.prbs(status_link)
                     auto = [(regs.lnk_cfg[l] >> LNK_CFG_AUTO) & 1 for l in range(build.nl)]
                     iso_before = regs.isolation()
+                    xch_before = regs.exchange()
                     expect = regs.write(addr, data, strb)
                     if regs.isolation() != iso_before:
                         self.iso_history.append((edge - 1, regs.isolation()))
                         self.iso_writes.append(edge - 1)
+                    if regs.exchange() != xch_before:
+                        self.xch_history.append((edge - 1, regs.exchange()))
+                        if regs.exchange().pt_min == xch_before.pt_min:
+                            self.xch_writes.append(edge - 1)
                     if space == "link" and status_link < build.nl and regs.prbs(status_link) != was_prbs:
                         self.prbs_changes.append((fs, status_link))
                     # auto-realign pulses are not logged, so a change of AUTO counts as an event that can
@@ -517,6 +544,9 @@ class Checker:
                     regs.reset()
                     snap = Snapshot(regs)
                     self.iso_history.append((int(fields[3]), regs.isolation()))
+                    self.xch_history.append((int(fields[3]), regs.exchange()))
+                    if not self.sys_resets or self.sys_resets[-1][1] is not None:
+                        self.sys_resets.append([fs, None])
                     disturb(range(build.nl), fs)
                     if engine_run is not None:
                         engine_run.reset_edge = int(fields[3])
@@ -526,6 +556,8 @@ class Checker:
                 else:
                     in_reset = False
                     release_edge = int(fields[3])
+                    if self.sys_resets and self.sys_resets[-1][1] is None:
+                        self.sys_resets[-1][1] = fs
             elif kind == "pulse":
                 links = set(range(build.nl)) if fields[3] == "all" else {int(fields[3])}
                 pulses = [p for p in pulses if p[0] + CYC_PER_XING * 10 > int(fields[2]) - 100]
@@ -567,6 +599,7 @@ class Checker:
         self.engine_bounds()
         self.mark_transitions()
         self.place_isolation()
+        place_exchange(self)
 
     def place_isolation(self):
         """Isolation settings of every crossing, and for each write that changes them the crossing
@@ -743,6 +776,38 @@ class Checker:
         state.result = None if outcome is None else outcome[1:]
         return state
 
+    def exchange(self, strobe, frames):
+        return exchange_of(self, strobe, frames)
+
+    def written_in_flight(self, strobe):
+        """A configuration write between the strobe and the end of the crossing's TX frames."""
+        pos = bisect.bisect_right(self.config_writes, sys_edge_fs(strobe.edge))
+        return pos < len(self.config_writes) and \
+            self.config_writes[pos] <= sys_edge_fs(strobe.edge + self.build.tx_start + TX_WORDS)
+
+    def model_use(self, strobe):
+        """Links used and their candidate words from the model alone, or None where a link's use is
+        open."""
+        build = self.build
+        snap = strobe.snap
+        if not strobe.check or strobe.transition or self.written_in_flight(strobe):
+            return None
+        strobe_fs = sys_edge_fs(strobe.edge)
+        used = []
+        frames = {}
+        for link in range(build.nl):
+            if not snap.admitted[link] or link in strobe.busy:
+                continue
+            if link in strobe.dontcare or link in strobe.refill:
+                return None
+            frame, hazard = self.expected_frame(link, (strobe.bc - snap.bcid_ofs[link]) % snap.orbit, strobe_fs)
+            if hazard:
+                return None
+            if frame is not None and frame.clean:
+                used.append(link)
+                frames[link] = frame.cands
+        return used, frames
+
     # FRAMES OF ONE LINK
     def expected_frame(self, link, bcid, strobe_fs):
         key = (link, bcid)
@@ -757,7 +822,7 @@ class Checker:
             return None, False
         successor = self.frames_by_bunch.get((link, frame.bunch + 8))
         hazard = (successor is not None and successor.first_fs >= 0
-                  and successor.first_fs <= strobe_fs + SLOT_IN_USE_CYCLES * T_SYS_FS)
+                  and successor.first_fs <= strobe_fs + (self.build.slice_start + SLOT_IN_USE_AFTER_SLICES) * T_SYS_FS)
         return frame, hazard
 
     # TX FRAMES
@@ -849,7 +914,7 @@ class Checker:
                 continue
             if legit and hazard and (seen or not optional):
                 self.error("hazard", f"edge {sof_edge}: link {link} frame of bunch {frame.bunch} is rewritten "
-                           "before the end of cycle 4")
+                           f"before the end of cycle {self.build.slice_start + 3}")
                 bad = True
                 continue
             if hazard:
@@ -895,7 +960,9 @@ class Checker:
         if strobe.transition:
             self.cover["transition_crossing"] += 1
         info = {}
-        exp0, exp1 = tx_frames(build, bcid, used, frames, snap.table, info, strobe.iso)
+        exchange = exchange_of(self, strobe, frames)
+        strobe.sent = exchange.sent
+        exp0, exp1 = tx_frames(build, bcid, used, frames, snap.table, info, strobe.iso, exchange)
         for name, exp, got in (("TX0", exp0, tx0), ("TX1", exp1, tx1)):
             for word, (e, g) in enumerate(zip(exp, got)):
                 if e != g:
@@ -904,9 +971,10 @@ class Checker:
         if bad:
             self.cover["bad_frames"] += 1
         self.count_cover(info)
-        self.isolation_cover(strobe, bcid, used, frames, exp0)
+        self.isolation_cover(strobe, bcid, used, frames, exp0, exchange)
+        exchange_cover(self, strobe, bcid, used, frames, exchange, info, (exp0, exp1))
 
-    def isolation_cover(self, strobe, bcid, used, frames, exp0):
+    def isolation_cover(self, strobe, bcid, used, frames, exp0, exchange):
         """Crossings whose frames tell a write in traffic used one crossing early or late from one used
         on time, and partners that only a dropped link would give."""
         build = self.build
@@ -916,7 +984,7 @@ class Checker:
             other = self.strobes.get(edge - CYC_PER_XING if name == "used" else edge)
             if cycle is None or other is None or other.iso == strobe.iso:
                 continue
-            if tx_frames(build, bcid, used, frames, snap.table, None, other.iso)[0] != exp0:
+            if tx_frames(build, bcid, used, frames, snap.table, None, other.iso, exchange)[0] != exp0:
                 self.cover[f"iso_write_{name}_cycle_{cycle}"] += 1
         bound, same, _ = strobe.iso
         if not any(e[2] for entries in bound for e in entries) and not any(e[2] for entries in same for e in entries):
@@ -1049,6 +1117,8 @@ class Checker:
         self.load()
         self.timeline()
         self.check_tx()
+        check_ports(self)
+        check_registers(self)
         if self.readout:
             check_readout(self)
         if max_latency_ns is not None and self.latency:

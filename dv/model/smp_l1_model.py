@@ -7,7 +7,7 @@ from collections import defaultdict
 
 import numpy as np
 
-from smp_model import CYC_PER_XING, TX_NOT_ISO, TX_WORDS, sys_edge_fs, tx_frames
+from smp_model import CYC_PER_XING, TX1_XL_USED, TX_NOT_ISO, tx_frames
 from smp_regs import inj_refused
 
 # REGISTERS
@@ -169,10 +169,12 @@ class RecordLayout:
         # large build after its pairs, of which there are none.
         map_word = 1 if self.large else 0
         self.map_at = (map_word, self.pair_w * (8 - self.pairs0) if self.large else self.bcid_lsb + 12)
+        # The exchange-used bits, lower end first, close word 0.
+        self.used_lsb = self.bcid_lsb + 12 if self.large else self.map_at[1] + build.nl
         if self.large:
-            self.word_bits = (self.bcid_lsb + 12, self.map_at[1] + build.nl)
+            self.word_bits = (self.used_lsb + 2, self.map_at[1] + build.nl)
         else:
-            self.word_bits = (self.map_at[1] + build.nl, self.pair_w * (8 - self.pairs0))
+            self.word_bits = (self.used_lsb + 2, self.pair_w * (8 - self.pairs0))
         # codeword columns of each record word, large word 1 column 1 holds no data
         self.columns = tuple(tuple(range((bits + DATA_W - 1) // DATA_W)) for bits in self.word_bits)
         # record word of each beat, and the first beat of each word, where its parity is checked
@@ -218,6 +220,7 @@ class RecordLayout:
         words[0] |= ((tx1[0] >> 52) & 0xFFF) << self.bcid_lsb
         link_map = (tx1[1] | (tx1[2] << 64)) & ((1 << self.build.nl) - 1)
         words[self.map_at[0]] |= link_map << self.map_at[1]
+        words[0] |= ((tx1[0] >> TX1_XL_USED) & 3) << self.used_lsb
         return words[0], words[1]
 
     def beats_of(self, word0, word1):
@@ -231,7 +234,8 @@ class RecordLayout:
             beats.append(self.pair_word(bits))
         mult = (word0 >> self.mult_lsb) & ((1 << 45) - 1)
         bcid = (word0 >> self.bcid_lsb) & 0xFFF
-        beats.append(mult | (bcid << 52))
+        used = (word0 >> self.used_lsb) & 3
+        beats.append(mult | (used << TX1_XL_USED) | (bcid << 52))
         link_map = ((word0, word1)[self.map_at[0]] >> self.map_at[1]) & ((1 << self.build.nl) - 1)
         beats.append(link_map & (2**64 - 1))
         if self.large:
@@ -1126,30 +1130,14 @@ class L1Model:
 # HOOK FOR THE TX CHECKER
 def predict_record(checker, strobe):
     """Expected TX words of one crossing from the model alone, or None where a link's use is open."""
-    build = checker.build
+    use = checker.model_use(strobe)
+    if use is None:
+        return None
+    used, frames = use
     snap = strobe.snap
-    if not strobe.check or strobe.transition:
-        return None
-    strobe_fs = sys_edge_fs(strobe.edge)
-    pos = bisect.bisect_right(checker.config_writes, strobe_fs)
-    if pos < len(checker.config_writes) and \
-            checker.config_writes[pos] <= sys_edge_fs(strobe.edge + build.tx_start + TX_WORDS):
-        return None
-    used = []
-    frames = {}
-    for link in range(build.nl):
-        if not snap.admitted[link] or link in strobe.busy:
-            continue
-        if link in strobe.dontcare or link in getattr(strobe, "refill", ()):
-            return None
-        frame, hazard = checker.expected_frame(link, (strobe.bc - snap.bcid_ofs[link]) % snap.orbit, strobe_fs)
-        if hazard:
-            return None
-        if frame is not None and frame.clean:
-            used.append(link)
-            frames[link] = frame.cands
     bcid = (strobe.bc - snap.trig_age) % snap.orbit
-    return tx_frames(build, bcid, used, frames, snap.table, None, strobe.iso)
+    return tx_frames(checker.build, bcid, used, frames, snap.table, None, strobe.iso,
+                     checker.exchange(strobe, frames))
 
 
 def load_upsets(path):

@@ -23,13 +23,17 @@ OVL_PAIRS = 2
 ISO_PAIRS = 2
 ISO_SELF = 2
 TX_NOT_ISO = 25
+TX1_XL_USED = 45
+TX1_XU_USED = 46
 ORBIT_DEFAULT = 3564
 ORBIT_MIN = 16
 ID_VALUE = 0x534D0101  # release 1.1
 TX_START_LIMIT = 22
 
 # Output-frame start cycle per build (NUM_BARREL, NUM_ENDCAP)
-TX_START_TABLE = {(32, 72): 22, (8, 16): 17}
+TX_START_TABLE = {(32, 72): 22, (8, 16): 18}
+# Cycle of the slice 0 keys per build; the slot is read until the end of cycle SLICE_START + 3
+SLICE_START_TABLE = {(32, 72): 1, (8, 16): 2}
 
 
 def sys_edge_fs(edge):
@@ -87,6 +91,7 @@ class Build:
         self.ncand = 2 * num_barrel + 4 * num_endcap
         self.nbound = num_barrel + 2 * num_endcap
         self.tx_start = TX_START_TABLE.get((num_barrel, num_endcap))
+        self.slice_start = SLICE_START_TABLE.get((num_barrel, num_endcap), 1)
         self.boundaries = self._boundary_list()
 
     def is_endcap(self, link):
@@ -259,19 +264,28 @@ def isolation_marks(build, iso, pts, rois, links, events=None):
     return not_iso
 
 
-def tx_frames(build, bcid, used_links, frames, table, info=None, iso=None):
+def tx_frames(build, bcid, used_links, frames, table, info=None, iso=None, xch=None):
     """Expected TX0 and TX1 words (11 each) of one crossing.
 
     frames: {link: candidate words} for the links in used_links. iso: (boundary table, same-link
-    table, ISO_PT_MIN), disabled when None.
+    table, ISO_PT_MIN), disabled when None. xch: the crossing's Exchange (smp_xchg_model), none
+    when None.
     """
     if iso is None:
         iso = no_isolation(build)
     pts, rois, flags, index, links = valid_candidates(build, {l: frames[l] for l in used_links})
     events = []
     veto = overlap_veto(build, table, pts, rois, index, links, events)
+    local_veto = veto.copy()
     iso_events = []
     not_iso = isolation_marks(build, iso, pts, rois, links, iso_events)
+    local_not_iso = not_iso.copy()
+    used_bits = (False, False)
+    if xch is not None:
+        for pos, cand in enumerate(index):
+            veto[pos] |= int(cand) in xch.veto
+            not_iso[pos] |= int(cand) in xch.not_iso
+        used_bits = xch.used
     keep = ~veto
     pts_k, rois_k, flags_k, index_k = pts[keep], rois[keep], flags[keep], index[keep]
     not_iso_k = not_iso[keep]
@@ -287,7 +301,7 @@ def tx_frames(build, bcid, used_links, frames, table, info=None, iso=None):
     tx0.append(0)
     tx0.append(crc8(word_bytes(tx0, 8)))
     mult = multiplicities(pts_k)
-    word = (bcid & 0xFFF) << 52
+    word = ((bcid & 0xFFF) << 52) | (int(used_bits[0]) << TX1_XL_USED) | (int(used_bits[1]) << TX1_XU_USED)
     for k, value in enumerate(mult, start=1):
         word |= value << (3 * k - 3)
     link_map = 0
@@ -300,5 +314,6 @@ def tx_frames(build, bcid, used_links, frames, table, info=None, iso=None):
         info.update(valid=len(pts), vetoed=int(np.count_nonzero(veto)), count=count,
                     pts=pts_k, events=events, mult=mult, index=index, links=links, veto=veto,
                     not_iso=not_iso, iso_events=iso_events, pt_min=iso[2], all_pts=pts,
+                    local_veto=local_veto, local_not_iso=local_not_iso,
                     sent=set(int(index_k[pos]) for pos in order))
     return tx0, tx1

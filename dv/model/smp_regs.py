@@ -1,6 +1,7 @@
 """Register map of Sailor-MTP as the reference model sees it (doc/interface.rst, Register file)."""
 
 from smp_model import ID_VALUE, ISO_PAIRS, ISO_SELF, ORBIT_DEFAULT, ORBIT_MIN, OVL_PAIRS
+from smp_xchg_model import XCH_CFG_MASK, XCH_ENTRIES, XCH_ENTRY_MASK, XCH_ISO_ENTRIES, XchSettings
 
 # GLOBAL
 REG_ID = 0x0000
@@ -18,7 +19,7 @@ REG_IRQ_MASK = 0x0034
 REG_IRQ_STATUS = 0x0038
 REG_LINK_UP = 0x0040
 REG_LINK_FLAGGED = 0x0050
-IRQ_MASK_BITS = 0x7FF  # bits 8 to 10 are the level-1 error flags
+IRQ_MASK_BITS = 0x1FFF  # bits 8 to 10 are the level-1 error flags, 11 and 12 the exchange
 
 # LEVEL-1 ERROR PROTECTION
 REG_L1_ECC_CNT = 0x3014
@@ -30,6 +31,12 @@ L1_INJ_MASK = 0x0007FFFF
 REG_PRBS_TIME_LO = 0x0060
 REG_PRBS_TIME_HI = 0x0064
 REG_ISO_PT_MIN = 0x0068
+REG_XCH_CFG = 0x006C
+REG_XCH_CNT = 0x0070
+
+# STICKY AND IRQ_STATUS BITS OF THE EXCHANGE
+STICKY_XCH_LSB = 2
+IRQ_XCH_LSB = 11
 
 # PER LINK
 LINK_BASE = 0x1000
@@ -49,6 +56,9 @@ OVL_ENTRY_MASK = 0x1FFFF
 ISO_BASE = 0x5000
 ISO_SELF_BASE = 0x5800
 ISO_END = 0x6000
+XCH_OVL_BASE = 0x5C00
+XCH_ISO_BASE = 0x5C80
+XCH_TABLE_END = 0x5D00
 
 # CALIBRATION ENGINE, whose state the model does not hold
 CAL_BASE = 0x2000
@@ -59,7 +69,8 @@ REG_CAL_SEL = 0x2010
 REG_CAL_AGES = 0x2024
 
 # The PRBS time base is checked by smp_prbs_model.py.
-STATUS_GLOBAL = {REG_TIM_STATUS, REG_STICKY, REG_IRQ_STATUS, REG_PRBS_TIME_LO, REG_PRBS_TIME_HI}
+# XCH_CNT, STICKY and IRQ_STATUS bits of the exchange are checked by smp_check.py.
+STATUS_GLOBAL = {REG_TIM_STATUS, REG_STICKY, REG_IRQ_STATUS, REG_PRBS_TIME_LO, REG_PRBS_TIME_HI, REG_XCH_CNT}
 STATUS_GLOBAL.update(REG_LINK_UP + 4 * n for n in range(4))
 STATUS_GLOBAL.update(REG_LINK_FLAGGED + 4 * n for n in range(4))
 
@@ -106,6 +117,9 @@ class RegModel:
         self.iso = [[0] * ISO_PAIRS for _ in range(build.nbound)]
         self.iso_self = [[0] * ISO_SELF for _ in range(2)]
         self.iso_pt_min = 0
+        self.xch_cfg = 0
+        self.xch_ovl = [0] * XCH_ENTRIES
+        self.xch_iso = [0] * XCH_ISO_ENTRIES
 
     # FIELDS
     def mask(self, link):
@@ -133,10 +147,17 @@ class RegModel:
         same = tuple(tuple(entry(e) for e in entries) for entries in self.iso_self)
         return bound, same, self.iso_pt_min
 
+    def exchange(self):
+        """XCH_CFG, cross-chip tables and ISO_PT_MIN as the exchange uses them."""
+        return XchSettings(self.xch_cfg, self.xch_ovl, self.xch_iso, self.iso_pt_min)
+
     def decode(self, addr):
         addr &= 0xFFFC
         if CAL_BASE <= addr < CAL_END:
             return ("cal", addr, 0)
+        if XCH_OVL_BASE <= addr < XCH_TABLE_END:
+            table, entry = divmod(addr - XCH_OVL_BASE, XCH_ISO_BASE - XCH_OVL_BASE)
+            return ("xch", table, entry // 4)
         if LINK_BASE <= addr < OVL_BASE:
             link, offset = divmod(addr - LINK_BASE, LINK_STRIDE)
             return ("link", link, offset)
@@ -165,6 +186,11 @@ class RegModel:
         if kind == "iso":
             if a < self.build.nbound:
                 self.iso[a][b] = merge(self.iso[a][b], data, strb) & OVL_ENTRY_MASK
+            return 0
+        if kind == "xch":
+            entries = (self.xch_ovl, self.xch_iso)[a]
+            if b < len(entries):
+                entries[b] = merge(entries[b], data, strb) & XCH_ENTRY_MASK
             return 0
         if kind == "iso_self":
             if a < 2:
@@ -200,6 +226,8 @@ class RegModel:
                 self.irq_mask = merge(self.irq_mask, data, strb) & IRQ_MASK_BITS
             elif a == REG_ISO_PT_MIN:
                 self.iso_pt_min = merge(self.iso_pt_min, data, strb) & 0xF
+            elif a == REG_XCH_CFG:
+                self.xch_cfg = merge(self.xch_cfg, data, strb) & XCH_CFG_MASK
             return 0
         if kind == "link":
             if a >= self.build.nl or b != LNK_CFG:
@@ -243,6 +271,9 @@ class RegModel:
             return 0
         if kind == "iso":
             return self.iso[a][b] if a < build.nbound else 0
+        if kind == "xch":
+            entries = (self.xch_ovl, self.xch_iso)[a]
+            return entries[b] if b < len(entries) else 0
         if kind == "iso_self":
             return self.iso_self[a][b] if a < 2 else 0
         if kind == "global":
@@ -268,6 +299,8 @@ class RegModel:
                 return self.irq_mask
             if a == REG_ISO_PT_MIN:
                 return self.iso_pt_min
+            if a == REG_XCH_CFG:
+                return self.xch_cfg
             if a == REG_CMD:
                 return 0
             if a in STATUS_GLOBAL:

@@ -316,15 +316,15 @@ def random_record(rng, build):
     tx0 += [0, 0, 0]
     link_map = int(rng.integers(0, 1 << 62)) | (int(rng.integers(0, 1 << 62)) << 62)
     link_map &= (1 << build.nl) - 1
-    mult = int(rng.integers(0, 1 << 45))
+    mult = int(rng.integers(0, 1 << 45)) | (int(rng.integers(0, 4)) << 45)
     tx1 = [mult | (int(rng.integers(0, 4096)) << 52), link_map & (2**64 - 1), link_map >> 64] + [0] * 8
     return tx0, tx1
 
 
 def test_layout(expect):
     rng = np.random.default_rng(11)
-    for build, bits, columns in ((Build(8, 16), (225, 240), ((0,), (0,))),
-                                 (Build(32, 72), (473, 104), ((0, 1), (0,)))):
+    for build, bits, columns in ((Build(8, 16), (227, 240), ((0,), (0,))),
+                                 (Build(32, 72), (475, 104), ((0, 1), (0,)))):
         layout = RecordLayout(build)
         expect(layout.word_bits == bits, f"record word sizes {layout.word_bits}, expected {bits}")
         expect(layout.columns == columns, f"codeword columns {layout.columns}")
@@ -363,6 +363,10 @@ def test_record_hand(expect):
     word0, word1 = small.words_of(tx0, tx1)
     expect((word0 >> 120) & 0xFFFFFF == 0x9DD35A and word1 & 0xFFFFFF == 0x9DD35A, "small pairs 2 and 3")
     expect((word0 >> 144) & 1 == 1 and (word0 >> 189) == 0x7FF | (0x00A5_0003 << 12), "small word 0 tail")
+    tx1[0] |= 1 << 46
+    word0, word1 = small.words_of(tx0, tx1)
+    expect(word0 >> 189 == 0x7FF | (0x00A5_0003 << 12) | (2 << 36), "small exchange-used bits after the map")
+    expect(small.beats_of(word0, word1)[8] == tx1[0], "small beat 8 with the exchange-used bits")
     expect(small.first_beat == (0, 3) and small.beat_word == (0, 0, 0, 1, 1, 1, 1, 1, 0, 0), "small beat words")
     large = RecordLayout(Build(32, 72))
     field = 0x01 | (15 << 8) | (351 << 16) | (1 << 25)
@@ -373,6 +377,9 @@ def test_record_hand(expect):
     tx1 = [0x123 << 52, 1 << 63, 0xFF] + [0] * 8
     word0, word1 = large.words_of(tx0, tx1)
     expect(word0 >> (7 * 52 + 26) == record | (0x123 << 71), "large pair 7, multiplicities and BCID")
+    tx1[0] |= 1 << 45
+    word0, word1 = large.words_of(tx0, tx1)
+    expect(word0 >> 473 == 1 and large.beats_of(word0, word1)[8] == tx1[0], "large exchange-used bit of the lower end")
     expect(word1 == (1 << 63) | (0xFF << 64), "large word 1 holds the used-link map from bit 0")
     expect(large.first_beat == (0, 9) and large.beat_word[8:] == (0, 1, 1), "large beat words")
 

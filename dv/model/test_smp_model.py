@@ -48,7 +48,7 @@ def test_boundaries():
     expect(b[32 + 71] == (103, 68), "last endcap ring boundary of the large build")
     expect(large.cand_index(31, 1) == 63 and large.cand_index(32, 0) == 64 and large.cand_index(103, 3) == 351,
            "candidate index")
-    expect(large.tx_start == 22 and small.tx_start == 17, "TX_START per build")
+    expect(large.tx_start == 22 and small.tx_start == 18, "TX_START per build")
 
 
 # SELECTION
@@ -259,7 +259,7 @@ def test_regs():
     expect(regs.write(0x4000 + 4 * 79, 0x1FFFF, 0xF) == 0 and regs.read(0x4000 + 4 * 79) == 0x1FFFF,
            "last overlap entry of the small build")
     expect(regs.read(0x4000 + 4 * 80) == 0 and regs.read(0x002C) == 0, "unlisted addresses read zero")
-    expect(regs.read(0x0008) == 40 | (17 << 16), "BUILD2 of the small build")
+    expect(regs.read(0x0008) == 40 | (18 << 16), "BUILD2 of the small build")
     expect(regs.read(0x0004) == 8 | (16 << 8) | (2 << 16) | (2 << 24) | (2 << 28), "BUILD of the small build")
     expect(regs.write(0x5000 + 4 * 79, 0xFFFFFFFF, 0xF) == 0 and regs.read(0x5000 + 4 * 79) == 0x1FFFF,
            "last isolation entry of the small build")
@@ -270,8 +270,23 @@ def test_regs():
     expect(regs.isolation()[1][1][1] == (2, 0, 1) and regs.isolation()[0][79 // 2][1] == (0xFF, 0xFF, 1),
            "isolation settings from the tables")
     expect(regs.write(0x0068, 0x1F, 0xF) == 0 and regs.read(0x0068) == 0xF, "ISO_PT_MIN is four bits")
+    expect(regs.write(0x0034, 0xFFFFFFFF, 0xF) == 0 and regs.read(0x0034) == 0x1FFF, "IRQ_MASK is 13 bits")
+    expect(regs.write(0x006C, 0xFFFFFFFF, 0xF) == 0 and regs.read(0x006C) == 3, "XCH_CFG is two bits")
+    expect(regs.write(0x0070, 0xFFFFFFFF, 0xF) == 0 and regs.read(0x0070) is None, "XCH_CNT is status")
+    expect(regs.write(0x5C00 + 4 * 15, 0xFFFFFFFF, 0xF) == 0 and regs.read(0x5C3C) == 0x100FF,
+           "last cross-chip overlap entry")
+    expect(regs.write(0x5C80 + 4 * 5, 0x00010203, 0x5) == 0 and regs.read(0x5C94) == 0x10003,
+           "cross-chip isolation entry strobes")
+    for hole in (0x5C40, 0x5C7C, 0x5CC0, 0x5CFC, 0x5D00, 0x5BFC):
+        expect(regs.write(hole, 0x1FFFF, 0xF) == 0 and regs.read(hole) == 0, f"{hole:#06x} reads zero")
+    settings = regs.exchange()
+    expect(settings.enable == 3 and settings.ovl_entry(1, 3, 1) == (0xFF, 1) and settings.iso_entry(0, 2, 1) == (3, 1)
+           and settings.pt_min == 0xF, "exchange settings from the registers")
+    expect(regs.read(0x5800 + 4 * 3) == 0x10002 and regs.read(0x5000 + 4 * 79) == 0x1FFFF,
+           "cross-chip writes leave the isolation tables")
     regs.reset()
     expect(regs.read(0x0068) == 0 and regs.read(0x5000 + 4 * 79) == 0, "isolation reset values")
+    expect(regs.read(0x006C) == 0 and regs.read(0x5C3C) == 0 and regs.read(0x5C94) == 0, "exchange reset values")
 
 
 # CHECKER ON SYNTHETIC LOGS

@@ -1,6 +1,8 @@
 `timescale 1ps / 1fs
-package smp_tb_env_pkg;
-  import smp_tb_pkg::*;
+`include "smp_tb_names.svh"
+package `SMP_TB_ENV_PKG;
+  import `SMP_TB_PKG::*;
+  import smp_tb_ring_pkg::*;
 
   // Test environment: register access, alignment procedure and tests. It is a class
   // so that Verilator compiles its tasks as functions instead of inlining every call.
@@ -31,7 +33,7 @@ package smp_tb_env_pkg;
     // Waits for the rising edge that starts cycle n of a crossing.
     task wait_cycle(int n);
       @(posedge vif.clk_sys);
-      while (sys_edge % CYC != longint'(n)) @(posedge vif.clk_sys);
+      while ((sys_edge - longint'(ttc_shift)) % CYC != longint'(n)) @(posedge vif.clk_sys);
     endtask
 
     function int tb_rand(int range);
@@ -87,6 +89,7 @@ package smp_tb_env_pkg;
     `include "smp_tb_ecc.svh"
     `include "smp_tb_prbs.svh"
     `include "smp_tb_iso.svh"
+    `include "smp_tb_xchg.svh"
     `include "smp_tb_tests.svh"
     /* verilator lint_on UNUSEDSIGNAL */
   endclass

@@ -1,10 +1,11 @@
 `timescale 1ps / 1fs
+`include "smp_tb_names.svh"
 // Testbench bookkeeping in clocked processes uses blocking assignments on purpose.
 /* verilator lint_off BLKSEQ */
 // Candidate fields and slot numbers are computed in int and used in part.
 /* verilator lint_off UNUSEDSIGNAL */
 // Word-level model of one sector link and its receiving PHY.
-module smp_tb_link #(
+module `SMP_TB_LINK #(
     parameter int LINK   = 0,
     parameter bit ENDCAP = 1'b0
 ) (
@@ -15,7 +16,7 @@ module smp_tb_link #(
     output logic [ 1:0] lnk_code_err,
     output logic [ 1:0] lnk_disp_err
 );
-  import smp_tb_pkg::*;
+  import `SMP_TB_PKG::*;
 
   localparam int NCAND = ENDCAP ? 4 : 2;
   localparam int EOF_POS = NCAND + 1;
@@ -158,13 +159,16 @@ module smp_tb_link #(
     int level;
     int pt;
     int roi;
+    if (lk_force[LINK][slot]) return lk_force_word[LINK][slot];
     h = hash3(longint'(bunch), longint'(LINK), longint'(slot));
     scene = hash3(longint'(bunch), 64'd1000, 64'd0);
     level = 1 + int'(hash3(longint'(bunch), 64'd1001, 64'd0) % 15);
     roi = ((h >> 16) % 4 == 0) ? int'((h >> 20) % 4) : int'((h >> 24) % 256);
-    if (cand_mode == MODE_ISO) begin
+    if (cand_mode == MODE_ISO || (cand_mode == MODE_EDGE && lk_edge[LINK])) begin
       roi = ((h >> 16) % 4 == 0) ? 0 : int'((h >> 20) % 8);
       pt  = (h % 10 < 7) ? 1 + int'((h >> 8) % 15) : 0;
+    end else if (cand_mode == MODE_EDGE) begin
+      pt = (h % 100 < 4) ? 1 + int'((h >> 8) % 15) : 0;
     end else if (cand_mode == MODE_DENSE) begin
       if (scene % 8 == 0) pt = level;
       else if (scene % 16 == 1) pt = 0;

@@ -1,5 +1,7 @@
 `timescale 1ps / 1fs
-package smp_tb_pkg;
+`include "smp_tb_names.svh"
+`include "smp_tb_ring_pkg.svh"
+package `SMP_TB_PKG;
 
   // LIMITS AND TIME
   localparam int MAX_LINKS = 104;
@@ -21,6 +23,7 @@ package smp_tb_pkg;
   localparam int MODE_DENSE = 1;
   localparam int MODE_STRADDLE = 2;
   localparam int MODE_ISO = 3;  // few RoIs, so that isolation entries match often
+  localparam int MODE_EDGE = 4;  // MODE_ISO on the links marked in lk_edge, few candidates elsewhere
 
   localparam longint T_SYS_FS = 64'd2_272_727;
 
@@ -43,6 +46,7 @@ package smp_tb_pkg;
   int straddle_roi_b = 9;
   int tb_errors;
   string test_name = "none";
+  int ring_chip = -1;  // position in the ring testbench, -1 for a chip alone
 
   // LINK CONTROLS, one entry per link
   int lk_phase[MAX_LINKS];  // UI from the strobe to the sample of word 0
@@ -64,6 +68,9 @@ package smp_tb_pkg;
   int lk_phy_idle_words[MAX_LINKS];
   int lk_rst_req[MAX_LINKS];
   int lk_rst_edges[MAX_LINKS];
+  bit lk_edge[MAX_LINKS];  // edge link of the exchange, dense in MODE_EDGE
+  bit lk_force[MAX_LINKS][4];  // slot sends lk_force_word in place of its random candidate
+  logic [15:0] lk_force_word[MAX_LINKS][4];
 
   // PRBS SENDER, one entry per link
   localparam int PRBS_FLIP = 0;  // bits of the word inverted on the line
@@ -93,6 +100,7 @@ package smp_tb_pkg;
   bit ttc_enable;
   bit ttc_bcr_enable = 1'b1;
   int ttc_phase;  // the BCR comes in cycle 10 - ttc_phase of the last crossing of an orbit
+  int ttc_shift;  // cycles from the common crossing grid to this chip's BCR and strobe
   longint ttc_last_bcr;
   longint ttc_force_bcr;  // extra BCR at this edge
   longint timing_start;  // edge of the BCR that started the timing unit
@@ -136,8 +144,9 @@ package smp_tb_pkg;
   endfunction
 
   // LOGGING
+  // A chip of the ring can run on after its logs are closed, until the other chip ends.
   function automatic void log_line(string text);
-    $fwrite(log_fd, "%s\n", text);
+    if (log_fd != 0) $fwrite(log_fd, "%s\n", text);
   endfunction
 
   function automatic void tb_error(string text);

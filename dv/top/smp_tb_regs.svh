@@ -137,15 +137,15 @@ task align_links(input linkset_t links);
   wait_cycle(1);
   if (links == all_links()) begin
     reg_write(REG_CMD, 32'h1);
-    last_pulse_strobe = (sys_edge / CYC + 1) * CYC;
+    last_pulse_strobe = ((sys_edge - longint'(ttc_shift)) / CYC + 1) * CYC + longint'(ttc_shift);
     log_line($sformatf("pulse %0d %0d all", now_fs(), last_pulse_strobe));
     return;
   end
   for (int l = 0; l < nl; l++) begin
     if (!links[l]) continue;
-    if (sys_edge % CYC > 6) wait_cycle(1);
+    if ((sys_edge - longint'(ttc_shift)) % CYC > 6) wait_cycle(1);
     reg_write(lnk_addr(l, LNK_CMD), 32'h1);
-    last_pulse_strobe = (sys_edge / CYC + 1) * CYC;
+    last_pulse_strobe = ((sys_edge - longint'(ttc_shift)) / CYC + 1) * CYC + longint'(ttc_shift);
     log_line($sformatf("pulse %0d %0d %0d", now_fs(), last_pulse_strobe, l));
   end
 endtask

@@ -1,7 +1,10 @@
 `timescale 1ps / 1fs
+`include "smp_tb_names.svh"
 /* verilator lint_off BLKSEQ */
 // Logger of the level-1 ports: TTC pulses, readout beats, busy and the system reset.
-module smp_tb_romon (
+module `SMP_TB_ROMON #(
+    parameter int CHIP = -1
+) (
     input logic        clk_sys,
     input logic        rst_sys_n,
     input logic        ttc_l1a,
@@ -12,7 +15,7 @@ module smp_tb_romon (
     input logic        ro_tlast,
     input logic        busy
 );
-  import smp_tb_pkg::*;
+  import `SMP_TB_PKG::*;
 
   int fd;
   int level_rst;
@@ -25,6 +28,7 @@ module smp_tb_romon (
     string dir;
     dir = "build/verif/run";
     void'($value$plusargs("logdir=%s", dir));
+    if (CHIP >= 0) dir = $sformatf("%s/chip%0d", dir, CHIP);
     fd = $fopen({dir, "/ro.log"}, "w");
     if (fd == 0) $display("SIM-FAIL: cannot open ro.log in %s", dir);
     level_rst = -1;

@@ -58,6 +58,8 @@ task bring_up(input int orbit, input int bc_load, input int phase_adj, input int
   end
   program_overlap(random_table);
 
+  // both chips of the ring see their first BCR in one cycle
+  if (ring_chip >= 0) ring_meet();
   ttc_enable = 1'b1;
   for (int i = 0; i < 2 * orbit + 4 && timing_start < 0; i++) wait_xings(1);
   if (timing_start < 0) tb_error("no BCR after enabling the TTC");
@@ -1590,6 +1592,9 @@ task run_test(input string name);
     "prbs_large": test_prbs(8);
     "iso": test_iso(1'b0);
     "iso_large": test_iso(1'b1);
+    "xchg_ring": test_xchg_ring(4, 150);
+    "xchg_cases": test_xchg_cases();
+    "xchg_large": test_xchg_large(100);
     "meet_bcload": test_meet_bcload(0);
     "meet_bcload_mid": test_meet_bcload(6);
     "meet_lockloss": test_meet_lockloss();

@@ -1,7 +1,8 @@
 `timescale 1ps / 1fs
+`include "smp_tb_names.svh"
 /* verilator lint_off BLKSEQ */
 // Monitor and logger of both TX ports.
-module smp_tb_txmon (
+module `SMP_TB_TXMON (
     input logic        clk_sys,
     input logic        rst_sys_n,
     input logic [63:0] tx0_data,
@@ -18,7 +19,7 @@ module smp_tb_txmon (
     input logic        irq,
     input logic        apb_pready
 );
-  import smp_tb_pkg::*;
+  import `SMP_TB_PKG::*;
 
   localparam int WORDS = 11;
 
@@ -47,7 +48,7 @@ module smp_tb_txmon (
         monitor_error("TX outputs not zero in reset");
       if (irq) monitor_error("irq high in reset");
       if (apb_pready) monitor_error("PREADY high in reset");
-      if (count >= 0) $fwrite(tx_fd, "txcut %0d %0d\n", now_fs(), sys_edge);
+      if (count >= 0 && tx_fd != 0) $fwrite(tx_fd, "txcut %0d %0d\n", now_fs(), sys_edge);
       count = -1;
     end else if (reset_seen) begin
       if (tx0_sof !== tx1_sof) monitor_error("tx0_sof and tx1_sof differ");
@@ -67,18 +68,18 @@ module smp_tb_txmon (
           line = $sformatf("tx %0d %0d", sys_edge_fs(sof_edge), sof_edge);
           for (int w = 0; w < WORDS; w++) line = {line, $sformatf(" %016h", words0[w])};
           for (int w = 0; w < WORDS; w++) line = {line, $sformatf(" %016h", words1[w])};
-          $fwrite(tx_fd, "%s\n", line);
+          if (tx_fd != 0) $fwrite(tx_fd, "%s\n", line);
           tx_last_edge = sof_edge;
           tx_last_map = {words1[2], words1[1]};
           tx_last_bcid = int'(words0[8][11:0]);
           tx_frames++;
-          if (smp_tb_env_pkg::smp_tb_env::tx_keep) begin
+          if (`SMP_TB_ENV_PKG::smp_tb_env::tx_keep) begin
             for (int w = 0; w < WORDS; w++) begin
               kept[64*w+:64] = words0[w];
               kept[64*(WORDS+w)+:64] = words1[w];
             end
-            smp_tb_env_pkg::smp_tb_env::tx_kept_edge.push_back(sof_edge);
-            smp_tb_env_pkg::smp_tb_env::tx_kept_words.push_back(kept);
+            `SMP_TB_ENV_PKG::smp_tb_env::tx_kept_edge.push_back(sof_edge);
+            `SMP_TB_ENV_PKG::smp_tb_env::tx_kept_words.push_back(kept);
           end
           count = -1;
         end

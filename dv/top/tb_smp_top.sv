@@ -1,15 +1,23 @@
 `timescale 1ps / 1fs
+`include "smp_tb_names.svh"
 /* verilator lint_off BLKSEQ */
 // Top-level testbench of Sailor-MTP.
-module tb_smp_top #(
+module `SMP_TB_TOP #(
     parameter int NUM_BARREL = 8,
-    parameter int NUM_ENDCAP = 16
+    parameter int NUM_ENDCAP = 16,
+    parameter int CHIP = -1  // position in the ring testbench, -1 for a chip alone
+) (
+    // exchange ports of a chip in the ring testbench, unused alone
+    output logic [61:0] ring_xl_tx,
+    output logic [61:0] ring_xu_tx,
+    input  logic [61:0] ring_xl_rx,
+    input  logic [61:0] ring_xu_rx
 );
-  import smp_tb_pkg::*;
-  import smp_tb_env_pkg::*;
+  import `SMP_TB_PKG::*;
+  import `SMP_TB_ENV_PKG::*;
 
   localparam int NL = NUM_BARREL + NUM_ENDCAP;
-  localparam longint TX_START = (NUM_BARREL == 32 && NUM_ENDCAP == 72) ? 22 : 17;
+  localparam longint TX_START = (NUM_BARREL == 32 && NUM_ENDCAP == 72) ? 22 : 18;
 
   // DUT PORTS
   logic clk_sys;
@@ -31,6 +39,10 @@ module tb_smp_top #(
   logic ro_tready;
   logic ro_tlast;
   logic busy;
+  logic [61:0] xl_tx_data;
+  logic [61:0] xu_tx_data;
+  logic [61:0] xl_rx_data;
+  logic [61:0] xu_rx_data;
 
   smp_tb_if u_if (.clk_sys(clk_sys));
 
@@ -64,6 +76,10 @@ module tb_smp_top #(
       .tx0_sof     (tx0_sof),
       .tx1_data    (tx1_data),
       .tx1_sof     (tx1_sof),
+      .xl_tx_data  (xl_tx_data),
+      .xu_tx_data  (xu_tx_data),
+      .xl_rx_data  (xl_rx_data),
+      .xu_rx_data  (xu_rx_data),
       .ro_tdata    (ro_tdata),
       .ro_tvalid   (ro_tvalid),
       .ro_tready   (ro_tready),
@@ -73,7 +89,7 @@ module tb_smp_top #(
 
   // LINK MODELS
   for (genvar l = 0; l < NL; l++) begin : g_link
-    smp_tb_link #(
+    `SMP_TB_LINK #(
         .LINK  (l),
         .ENDCAP(l >= NUM_BARREL)
     ) u_link (
@@ -87,7 +103,7 @@ module tb_smp_top #(
   end
 
   // TX MONITOR
-  smp_tb_txmon u_txmon (
+  `SMP_TB_TXMON u_txmon (
       .clk_sys   (clk_sys),
       .rst_sys_n (u_if.rst_sys_n),
       .tx0_data  (tx0_data),
@@ -102,11 +118,30 @@ module tb_smp_top #(
       .apb_pready(u_if.apb_pready)
   );
 
+  // EXCHANGE PORTS
+  // Alone, the inputs take what a test drives on the interface, zero unless a neighbour model
+  // runs. In the ring the board drives them.
+  assign xl_rx_data = (CHIP < 0) ? u_if.xl_rx_data : ring_xl_rx;
+  assign xu_rx_data = (CHIP < 0) ? u_if.xu_rx_data : ring_xu_rx;
+  assign ring_xl_tx = xl_tx_data;
+  assign ring_xu_tx = xu_tx_data;
+
+  function automatic void log_port(string kind, int port_end, logic [61:0] value);
+    log_line($sformatf("%s %0d %0d %016h", kind, now_fs(), port_end, value));
+  endfunction
+
+  always @(xl_tx_data) log_port("xtx", 0, xl_tx_data);
+  always @(xu_tx_data) log_port("xtx", 1, xu_tx_data);
+  always @(xl_rx_data) log_port("xrx", 0, xl_rx_data);
+  always @(xu_rx_data) log_port("xrx", 1, xu_rx_data);
+
   // BOUND CHECKERS
   // Every instance of a unit gets its checker, in both builds. Verilator stops
   // at the first failed assertion, so the run ends without SIM-PASS and the
   // model reports the test as failed. A gate-level run has no units to bind
-  // to and keeps only the checkers on the ports of the top.
+  // to and keeps only the checkers on the ports of the top. A bind reaches every instance of
+  // its unit, so the second chip of the ring testbench takes the binds of the first.
+`ifndef SMP_TB_PEER
 `ifndef SMP_GLS
   bind smp_timing smp_timing_chk #(
       .NUM_BARREL(NUM_BARREL),
@@ -123,16 +158,22 @@ module tb_smp_top #(
       .xing_rst_n(xing_rst_n && rst_sys_n)
   );
 
+  // The slot is read up to the last slice of the build, which the checker
+  // takes from the top it sits in.
   bind smp_sync_buf smp_sync_buf_chk #(
       .NUM_CAND(NUM_CAND)
-  ) u_sync_buf_chk (.*);
+  ) u_sync_buf_chk (
+      .*,
+      .slot_read_last(smp_top.SMP_SLICE_START + 3)
+  );
 
   bind smp_sort smp_sort_chk #(
-      .KPS      (KPS),
-      .NOUT     (NOUT),
-      .REC_W    (REC_W),
-      .KEY_W    (KEY_W),
-      .TOP_CYCLE(TOP_CYCLE)
+      .KPS        (KPS),
+      .NOUT       (NOUT),
+      .REC_W      (REC_W),
+      .KEY_W      (KEY_W),
+      .TOP_CYCLE  (TOP_CYCLE),
+      .SLICE_START(SLICE_START)
   ) u_sort_chk (.*);
 
   bind smp_out_fmt smp_out_fmt_chk #(
@@ -140,6 +181,8 @@ module tb_smp_top #(
       .NL      (SMP_NL),
       .NCAND   (SMP_NCAND)
   ) u_out_fmt_chk (.*);
+
+  bind smp_xchg smp_xchg_chk u_xchg_chk (.*);
 `endif
 
   // The APB checker watches the ports of the top. The register file leaves
@@ -154,9 +197,12 @@ module tb_smp_top #(
 `ifndef SMP_GLS
   bind smp_l1 smp_l1_chk #(.NUM_LINKS(NUM_BARREL + NUM_ENDCAP)) u_l1_chk (.*);
 `endif
+`endif
 
   // READOUT MONITOR
-  smp_tb_romon u_romon (
+  `SMP_TB_ROMON #(
+      .CHIP(CHIP)
+  ) u_romon (
       .clk_sys  (clk_sys),
       .rst_sys_n(u_if.rst_sys_n),
       .ttc_l1a  (ttc_l1a),
@@ -211,8 +257,10 @@ module tb_smp_top #(
 
   always @(posedge clk_sys) begin
     bit bcr;
-    bcr = ttc_enable && ttc_bcr_enable && (sys_edge % CYC == 10 - longint'(ttc_phase)) &&
-        ((sys_edge / CYC) % longint'(orbit_len) == longint'(orbit_len) - 1);
+    longint grid;
+    grid = sys_edge - longint'(ttc_shift);
+    bcr = ttc_enable && ttc_bcr_enable && grid > 0 && (grid % CYC == 10 - longint'(ttc_phase)) &&
+        ((grid / CYC) % longint'(orbit_len) == longint'(orbit_len) - 1);
     bcr = bcr || sys_edge == ttc_force_bcr;
     ttc_bcr <= bcr;
     if (bcr) begin
@@ -264,12 +312,24 @@ module tb_smp_top #(
     log_line($sformatf("end %0d %0d", now_fs(), sys_edge));
     $fclose(log_fd);
     $fclose(tx_fd);
+    log_fd = 0;
+    tx_fd  = 0;
   endfunction
 
+  // In the ring the first chip ends the run once both have finished.
   task automatic finish_test();
+    int errors;
     finish_files();
-    if (tb_errors == 0) $display("SIM-PASS: %s", test_name);
-    else $display("SIM-FAIL: %s %0d testbench error(s)", test_name, tb_errors);
+    errors = tb_errors;
+    if (CHIP >= 0) begin
+      smp_tb_ring_pkg::chip_errors[CHIP] = tb_errors;
+      smp_tb_ring_pkg::chip_done[CHIP] = 1'b1;
+      if (CHIP != 0) return;
+      while (!smp_tb_ring_pkg::chip_done[1]) @(posedge clk_sys);
+      errors = smp_tb_ring_pkg::chip_errors[0] + smp_tb_ring_pkg::chip_errors[1];
+    end
+    if (errors == 0) $display("SIM-PASS: %s", test_name);
+    else $display("SIM-FAIL: %s %0d testbench error(s)", test_name, errors);
     $finish;
   endtask
 
@@ -280,6 +340,12 @@ module tb_smp_top #(
     if (!$value$plusargs("test=%s", name)) name = "e2e";
     void'($value$plusargs("logdir=%s", log_dir));
     void'($value$plusargs("watchdog=%d", watchdog_edges));
+    ring_chip = CHIP;
+    if (CHIP >= 0) begin
+      smp_tb_ring_pkg::ring_seed = seed;
+      seed = longint'(mix64(64'(seed) + 64'(CHIP)));
+      log_dir = $sformatf("%s/chip%0d", log_dir, CHIP);
+    end
     test_name = name;
     num_barrel = NUM_BARREL;
     num_endcap = NUM_ENDCAP;
@@ -295,6 +361,13 @@ module tb_smp_top #(
     log_line($sformatf("cfg 0 num_endcap %0d", NUM_ENDCAP));
     log_line($sformatf("cfg 0 seed %0d", seed));
     log_line($sformatf("cfg 0 test %s", test_name));
+    if (CHIP >= 0) log_line($sformatf("cfg 0 chip %0d", CHIP));
+    log_port("xtx", 0, xl_tx_data);
+    log_port("xtx", 1, xu_tx_data);
+    log_port("xrx", 0, xl_rx_data);
+    log_port("xrx", 1, xu_rx_data);
+    u_if.xl_rx_data = '0;
+    u_if.xu_rx_data = '0;
     u_if.rst_sys_n = 1'b1;
     u_if.apb_psel = 1'b0;
     u_if.apb_penable = 1'b0;
