@@ -49,6 +49,12 @@ Units
      - region-pair tables (overlap and isolation per boundary, isolation
        per link type) with byte-masked entry writes, pair matching in cycle
        0, veto and isolation marks
+   * - Candidate exchange
+     - ``smp_xchg``
+     - sys
+     - cross-chip tables, the exchange word of each end (sender, captures,
+       checks), cross-chip veto and isolation marks of the 24 edge
+       candidates
    * - Candidate decoder
      - ``smp_cand_dec``
      - sys
@@ -105,11 +111,18 @@ Trigger path schedule
      - Step
    * - 0
      - read pointer selects the slot, CRC and BCID checks, overlap and
-       isolation matching and pT compares for every boundary and link
+       isolation matching and pT compares for every boundary and link,
+       cross-chip matching and exchange group A
    * - 1
-     - ``frame_good`` and pair hits registered, slice 0 records formed
+     - ``frame_good`` and pair hits registered, slice 0 records formed,
+       exchange group B
    * - 2 to 5
      - slices 0 to 3 enter the selection network, one per cycle
+   * - 3
+     - received group A (captured at the end of cycle 2) compared with the
+       edge candidates
+   * - 4
+     - cross-chip vetoes and marks, already checked, join slice 3
    * - 2 to 15
      - selection network, two compare-exchange levels per cycle
    * - 6
@@ -122,8 +135,38 @@ Trigger path schedule
    * - 22
      - word 0 of TX0 and TX1 (large build)
 
-The small build has a 12-level slice network, so its first output word
-leaves in cycle 17.
+The table is the large build's. The small build has a 12-level slice
+network, but its slices hold only 20 keys, too few for the 24 edge keys in
+slice 3. Its slices therefore start one cycle later (``SLICE_START`` 2), the
+edge keys go into slices 2 and 3, formed in cycles 4 and 5, and its first
+output word leaves in cycle 18. The slot of a small-build link is read until
+the end of cycle 5, which the buffer proof and the usable offsets follow.
+
+Candidate exchange
+~~~~~~~~~~~~~~~~~~
+
+``smp_xchg`` works beside ``smp_overlap`` on the slot reads of the eight edge
+links. In cycle 0 each end matches the two to four slots of each of its
+edge links with the cross-chip entries, takes the highest matching ``pt``
+of each overlap entry in a two-level tree and the isolation bits, and gates
+them with the link's admission and its frame check as formed in cycle 0
+(``lnk_frame_pass``, the input of the monitor's ``frame_good`` register,
+brought out of ``smp_link`` without a flop). Group A is registered at the end
+of cycle 0 with the match bits of our own candidates, so the receive side
+uses the tables of cycle 0. One CRC block per end computes group B from the
+sent group A in cycle 1 and the CRC of the received group A in cycle 3.
+
+The receiver captures group A at the end of cycle 2. In cycle 3 it checks the
+header and the CRC of that capture, compares the received ``pt`` fields with
+our candidates (read again from the slot, which holds its frame until the
+last slice) and forms the vetoes and marks. At the end of cycle 3 the word
+at the port is compared with the capture and its CRC byte with the CRC of the
+capture, and the vetoes, marks, exchange-used bits and the bad-crossing pulse
+are registered already qualified by the result. A second copy of group A is
+therefore not stored (60 flops less per end), and the outputs to the decoder
+leave from registers, so the key formation of cycle 4 sees only one more OR
+per edge candidate. The unit has 678 flops and 880 um2 in unit synthesis of
+the small build.
 
 Isolation marks
 ~~~~~~~~~~~~~~~
@@ -182,6 +225,7 @@ a full output list in crossing 1.
      - Run in simulation by ``smp_sort_chk``
    * - ``a_slice``
      - the slice network output in cycle 5 + k is the selection of slice k
+       (``SLICE_START`` 1, as in the proof)
      - ``a_slice``, against the input of ``SLICE_LAT`` cycles before
    * - ``a_pair``
      - the pair merge output in cycles 7 and 9 is the selection of slices 0
@@ -331,7 +375,14 @@ Buffer proof
 
 ``make formal-sync-buf`` proves for a barrel and an endcap link that no
 write reaches the slot being read from the strobe edge to the edge that ends
-cycle 4, for every read offset in the usable window (``a_no_meet``). The
+cycle ``SLICE_START + 3``, for every read offset in the usable window
+(``a_no_meet``). Each link type is proved with the read of each build, to the
+end of cycle 4 for the large build and of cycle 5 for the small one, so the
+target runs four proofs and four cover tasks. With the read to cycle 5 the
+oldest usable offset of two settings drops by one crossing (a barrel link
+at ``WR_DELAY`` 2 and an endcap link at ``WR_DELAY`` 4, ``RD_OFFSET`` 7 is no
+longer usable), which calibration never chooses because it stays one
+crossing short of the oldest error-free offset. The
 harness ``formal/sync_buf/smp_sync_buf_fv.sv`` steps in 1/88 of a crossing,
 eight steps per system cycle and eleven per link word. The system clock and the
 phase are decoded from the step within the crossing, and the link clock and
@@ -847,7 +898,8 @@ below). The times follow the logic the block has on each path.
        ``ovl_not_iso``
      - decoded in the same cycle from state or from another unit
    * - 60%
-     - ``lnk_rd_cand``, ``rbus_ovl_rdata``, ``rbus_iso_rdata``
+     - ``lnk_rd_cand``, ``rbus_ovl_rdata``, ``rbus_iso_rdata``,
+       ``rbus_xch_rdata``
      - the receiver only selects or compares them
    * - 65%
      - ``reg_align_req``, ``reg_snap_req``, ``reg_cnt_clr``,
@@ -858,8 +910,15 @@ below). The times follow the logic the block has on each path.
      - read-back and the alignment request that collects the register
        requests
    * - 80%
-     - ``lnk_err_evt``, ``rbus_cal_refuse``, ``rbus_l1_refuse``
-     - the receiver only selects and registers them
+     - ``lnk_err_evt``, ``lnk_frame_pass``, ``rbus_cal_refuse``,
+       ``rbus_l1_refuse``
+     - the receiver only selects, gates and registers them
+
+The exchange ports leave and enter the block. Their budget is the
+specification's split of the two-period board budget: 1.5 periods of output
+and input delay, with a multicycle of two for setup and one for hold on the
+paths to and from them, because each group is held for a crossing and taken
+two edges after its launch.
 
 These times are counted from the clock edge as it reaches a register of the
 unit itself (``-reference_pin``), not from its clock port. The clock tree of
@@ -895,8 +954,9 @@ Floorplan
 unit. Most units are registers with short paths and are placed at 50% and a
 density of 0.60. The calibration engine, the overlap removal and the sorter
 are wide multiplexers and compare trees whose routing is the limit, so they
-start at 40% and 0.55. The register file (2,133 ports at the small build's
-parameters) and the candidate decoder (1,923 ports) are bound by their pins,
+start at 40% and 0.55, and the exchange unit at 30% and 0.55. The register
+file (2,316 ports at the small build's parameters) and the candidate decoder
+(2,071 ports) are bound by their pins,
 not their cells. Their cores are sized at 25% and 10% so that the die edge
 holds every pin two tracks apart. The level-1 unit starts at 35% to leave room
 for its two macros and their halos.

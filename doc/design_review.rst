@@ -655,10 +655,9 @@ Later work, second round
 
 A reviewer who saw only the requirements, the plan and the released
 specification and design notes worked cases through the plan of the
-isolation flags and of the candidate exchange with neighbouring ASICs. The
-rows below are the findings that concern the isolation flags inside one
-chip. The findings on the exchange across the chip boundary belong to that
-feature and are not yet built.
+isolation flags and of the candidate exchange with neighbouring ASICs.
+DR-21 has a part inside one chip, built with the isolation flags, and a part
+across the chip boundary, built with the exchange.
 
 .. list-table::
    :header-rows: 1
@@ -684,6 +683,48 @@ feature and are not yet built.
      - ``test-top-iso``, ``test-top-iso-large`` (a near, different muon
        across a boundary of every kind, both flagged, every TX0 frame against
        the model), ``test-overlap``
+   * - DR-20
+     - Two chips each cover half of a ring. An exchange of sector ``H-1``
+       alone leaves the overlap of the two chips' sector 0 (the other end of
+       the ring, whose wrap boundary is disabled) unchecked, so a muon there
+       is kept by both chips, in both TX0 lists and both multiplicities, with
+       the exchange reported as used.
+     - high
+     - Both ends of every ring are edges. A lower-end port (sector 0) and an
+       upper-end port (sector ``H-1``) each carry four edge links and 12
+       edge candidates, and the upper end of one chip faces the lower end of
+       the next, so rings of any number of chips work without mirrored
+       numbering. The small build's slices start one cycle later
+       (``TX_START`` 18) so that slices 2 and 3 take the 24 edge keys. The
+       large build keeps 22 with all of them in slice 3.
+     - ``test-top-xchg-ring`` and ``test-top-xchg-cases`` (two small-build
+       chips as a ring, muons in the overlap at each end, both chips' TX
+       frames and readout against the model), ``test-top-xchg-large``,
+       trigger-path latency in every top-level test of both builds
+   * - DR-21 (across the chip boundary)
+     - A muon at one chip's edge and a different muon in the adjacent region
+       of the neighbour's facing sector are both flagged isolated, where one
+       chip covering the ring would flag both as not isolated.
+     - high
+     - Each edge boundary has ``ISO_PAIRS`` cross-chip isolation entries.
+       One bit per entry crosses in the exchange word and marks the
+       receiver's matching edge candidates, qualified by the word being
+       good. ``ISO_PT_MIN`` must be equal on both chips.
+     - ``test-top-xchg-cases`` (a near, different muon across each end,
+       both flagged, and with a bad word the crossing shows the exchange
+       not used), ``test-top-xchg-ring``, ``formal-xchg``
+   * - DR-22
+     - Candidate c (``pt`` 8) matches entries 0 and 1. The neighbour's d0
+       (``pt`` 12) matches entry 0 and d1 (``pt`` 3) entry 1. c and d1 are
+       both vetoed, as the independent-pairs rule demands, so a proof that
+       exactly one of each pair is vetoed is false.
+     - medium
+     - The proof states that, with both words good, every enabled pair of
+       valid candidates has at least one member vetoed, and that each chip's
+       veto equals the pairwise rule.
+     - ``formal-xchg`` (two exchange units of the small build as a ring),
+       the several-entries case of ``test-top-xchg-cases``,
+       ``test-top-model``
    * - DR-23
      - Moving the BCID to record word 1 in the small build to make room for
        the wider candidates splits readout beat 8 (BCID and multiplicities)
@@ -691,11 +732,25 @@ feature and are not yet built.
        The beat carries a wrong BCID or the readout bound breaks.
      - medium
      - The small build's word 0 holds candidate pairs 0 to 2, the
-       multiplicities, the BCID and the used-link map (225 bits), and word 1
-       holds pairs 3 to 7 (240 bits). Every beat still comes from one word,
+       multiplicities, the BCID, the used-link map and the exchange-used bits
+       (227 bits), and word 1 holds pairs 3 to 7 (240 bits). Every beat still comes from one word,
        and the used-link map goes into word 0 only when word 1 cannot take
-       it. The large build keeps its layout with 473 data bits in word 0.
+       it. The large build keeps its layout with 475 data bits in word 0.
      - ``test-l1`` (both builds, every column bit of every codeword),
        ``test-top-l1``, ``test-top-l1-large``, ``test-top-l1-rate``,
        ``test-top-l1-ecc-inj``, ``test-top-l1-ecc-inj-large``,
        ``formal-l1`` (order, loss, busy and the readout bound)
+   * - DR-24
+     - The neighbour's strobe is one cycle late (another ``PHASE_ADJ``, or the
+       BCR one cycle later). BCID, marker and end all pass, but group A is
+       taken one period after its launch, so a word in transition (a mix of
+       two crossings) passes the CRC about once in 256 crossings and a wrong
+       ``pt`` is used.
+     - medium
+     - Group A is taken at edges 3 and 4 and used only if both agree, and the
+       CRC covers the rest. The specification requires the same BCR cycle
+       and ``PHASE_ADJ`` on both chips.
+     - ``test-top-xchg-cases`` (neighbour's strobe one cycle late: the word
+       bad in every crossing and no cross-chip veto applied; one cycle
+       early: the word used and the results equal to the model),
+       ``formal-xchg``

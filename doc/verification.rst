@@ -467,7 +467,7 @@ bound checkers of ``dv/checkers``, and a cycle watchdog.
      - minimum latency, then a barrel link (``AUTO`` clear afterwards) and an
        endcap link (``AUTO`` set) held in ``lnk_rst_n``, and ``rst_sys_n``
        asserted and released so that the TTC BCR falls into the first cycle
-       after the release. The first four TX frames start 17 cycles after the
+       after the release. The first four TX frames start ``TX_START`` cycles after the
        strobes that this BCR sets, carry BCID 0 to 3 and use no link, and
        ``TIM_STATUS`` reads ``RUN`` with count 0. The registers are written
        again and ``CMD.ALIGN_ALL`` is issued while both links are still in
@@ -2043,6 +2043,158 @@ Open points
 - Isolation writes during a system reset, and an isolation write in the same
   cycle as an overlap table write, are not tested.
 
+Candidate exchange
+------------------
+
+The exchange is checked at the top level against the section Candidate
+exchange of ``doc/interface.rst``, by verifiers who did not read the RTL
+bodies, and by a proof on the unit.
+
+Model
+~~~~~
+
+- ``dv/model/smp_xchg_model.py`` builds the word a chip sends at each end
+  from its valid edge candidates, its cross-chip entries and ``ISO_PT_MIN``
+  held in cycle 0, with the CRC of the link algorithm over seven bytes. It
+  judges a received word from the values at the chip's rx port at its edges
+  3 and 4 (``XCH_EN`` of cycle 0, the first crossing after the release,
+  ``MARK``, ``END``, ``BCID``, the two captures and the CRC), names the reason
+  of a bad word, and forms the cross-chip vetoes and marks of a good one.
+  They join the local veto and ``NOT_ISO`` before the selection, the
+  multiplicities, TX1 bits 46:45 and the record.
+- ``dv/model/smp_xchg_check.py`` reads the ``xtx`` and ``xrx`` lines of the
+  testbench log, checks every change of a tx port against the model (group A
+  only at edge 1, group B only at edge 2, each with the model's value) and
+  checks ``XCH_CNT``, ``STICKY`` and ``IRQ_STATUS`` reads. A change is placed
+  at the latest edge at or before its logged time, and the value at a capture
+  edge is the last change before that edge.
+- Each chip of a ring is checked alone, against the words at its own rx
+  ports. The words a chip receives are the other chip's tx words, which are
+  checked against the model in turn, so nothing expected comes from the
+  design.
+- ``test_smp_xchg_model.py`` (run by ``test-top-model``) checks the DR-22
+  case, ties at each end, the CRC against a bit-serial implementation of its
+  own, each reason of a bad word, ``XCH_EN`` clear, the first crossing after
+  a reset, writes completing in cycles 0, 1 and 10, a clear of ``XCH_CNT``
+  meeting a count, and faults planted in the checker.
+
+Testbench
+~~~~~~~~~
+
+- ``dv/top/tb_smp_ring.sv`` holds two small-build chips, each with its own
+  link models, register programming, TTC and readout monitor. The testbench
+  files take their package and module names from ``smp_tb_names.svh``, so
+  the second chip is a second copy of the single-chip testbench with its own
+  state. The chips share the ``clk_sys`` grid and meet at common points of
+  the test.
+- The board delays each word by two ``clk_sys`` periods less 0.1 ns, the
+  whole board budget. Hooks flip chosen bits over a time window, cable the
+  two upper ends together, leave an end without a neighbour, move one
+  chip's strobe by a cycle (by ``PHASE_ADJ`` or by its BCR cycle) and reset
+  one chip in traffic.
+- The large build runs against a neighbour model at each end that builds its
+  own words (random ``PT`` and ``ISO`` fields, the right ``BCID``, ``MARK``,
+  ``END`` and CRC) and bad words of each kind.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``test-top-xchg-ring``
+     - two chips as a ring with random traffic, random cross-chip entries
+       enabled alike on both chips with RoIs that match often, the wrap
+       entries disabled, random local overlap and isolation entries and the
+       same ``ISO_PT_MIN``. 600 checked crossings per chip, TX frames and
+       readout
+   * - ``test-top-xchg-cases``
+     - directed cases on the ring, each checked against the model on both
+       chips: an equal-``pt`` pair across each end, the DR-22 case, a masked
+       edge link and damaged frames on one chip, cross-chip isolation at each
+       end, bit errors on the board in each group, two upper ends connected,
+       an end without a neighbour with ``XCH_EN`` clear and set, writes of
+       ``XCH_CFG`` and the tables completing in each of the 11 cycles, the
+       neighbour at another ``TRIG_AGE``, a system reset of each chip in
+       traffic, and the strobe of one chip one cycle late and one cycle
+       early. Frame ages are not compared, because a moved strobe moves the
+       crossing the model counts them from
+   * - ``test-top-xchg-large``
+     - the large build against the neighbour model: good words at both ends,
+       bad words of each kind, ends disabled and new tables, 200 checked
+       crossings with TX frames and readout
+
+Every top-level test checks the trigger-path latency, 18 cycles in the small
+build and 22 in the large one.
+
+Cover points
+~~~~~~~~~~~~
+
+The targets require these, per end (``xl`` and ``xu``) where the name has
+``<end>``. ``test-top-xchg-ring`` requires the first group, the other two
+targets both groups, and ``test-top-xchg-cases`` also the first crossing and
+the write-timing points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counted when
+   * - ``xch_<end>_used``, ``xch_<end>_veto``, ``xch_<end>_not_iso``
+     - a good word is used, a cross-chip veto removes a candidate that would
+       be sent or counted, a cross-chip mark lands on a sent candidate
+   * - ``xch_xl_tie_kept``, ``xch_xu_tie_lost``
+     - an equal ``pt`` across the end (the lower end keeps a tie and the
+       upper end loses it, so the other two cases cannot occur)
+   * - ``xch_<end>_bad_mark``, ``_bad_bcid``, ``_bad_capture``, ``_bad_crc``
+     - a word is bad for that reason (``MARK`` or ``END``, ``BCID``, the two
+       captures differ, CRC)
+   * - ``xch_<end>_disabled``, ``xch_<end>_multi_entry``
+     - an end with ``XCH_EN`` clear, a candidate on two enabled entries with
+       one of them vetoing it
+   * - ``xch_cnt_<end>_read_nonzero``, ``xch_sticky_read_set``,
+       ``xch_irq_status_read_set``
+     - a read of ``XCH_CNT``, ``STICKY`` or ``IRQ_STATUS`` shows a bad
+       crossing
+   * - ``xch_<end>_first_crossing``
+     - the first crossing after a release with ``XCH_EN`` set, its word
+       ignored
+   * - ``xch_write_used_cycle_k``, ``xch_write_held_cycle_k``
+     - a write completing in cycle ``k`` is seen in its first crossing, and
+       not in the crossing before
+
+Proof
+~~~~~
+
+``make formal-xchg`` connects two exchange units of the small build as a
+ring of two chips, one register per direction standing for the board. One
+timing unit is shared, with a free first BCR and phase. Reset, BCID inputs,
+candidates, admissions, frame checks, table writes, ``XCH_EN`` and
+``ISO_PT_MIN`` are free in every cycle. The one assumption is that an edge
+candidate's ``pt`` is unchanged from cycle 0 to cycle 3, as the slot holds
+it. K-induction at depth 6 proves that every pair of valid candidates formed
+by an entry enabled on both chips has at least one member vetoed when both
+words are good (DR-22), that each chip's veto and mark of a valid edge
+candidate equal the pairwise rules when its own received word is good, that
+the table reads back as written, and the assertions of ``smp_xchg_chk`` (a
+group changes only at its launch edge, nothing is applied from a bad word).
+A cover task reaches a crossing with both ends of both chips used. The same
+checker is bound in every top-level simulation.
+
+Open points
+~~~~~~~~~~~
+
+- The ``irq`` pin is not checked against the exchange flags, only
+  ``IRQ_STATUS``.
+- Around its own ``LNK_CFG`` and ``TRIG_AGE`` writes each chip of
+  ``test-top-xchg-cases`` leaves a few crossings unchecked, as for a single
+  chip. A reset chip is checked in its first two crossings after the BCR and
+  then not until it is aligned again.
+- The two chips of the ring share one clock grid. Skew between the chips is
+  covered only by the board delay, which uses the whole two-period budget.
+
 Results
 -------
 
@@ -2259,7 +2411,7 @@ and none is on the known-issues list.
      - one word either way
      - ``sweep``
    * - trigger-path latency on every crossing
-     - 17 cycles (small), 22 cycles (large, 50.00 ns)
+     - 17 cycles (small, release 1.0 schedule; 18 since the exchange), 22 cycles (large, 50.00 ns)
      - at most 22 cycles
      - ``test-top-e2e``, ``test-top-e2e-large``
    * - output BCID and frame age over 20 PHY resets per link
