@@ -55,6 +55,17 @@ Environment
        record
    * - ``mk/prbs_top.mk``
      - make targets of the PRBS tests
+   * - ``dv/top/tb_smp_ring.sv``
+     - two small-build chips as a ring, the board delay and its fault hooks
+   * - ``dv/top/smp_tb_names.svh``
+     - package and module names of the testbench files, renamed for the
+       second chip of the ring
+   * - ``dv/top/smp_tb_ring_pkg.svh``
+     - state shared by the two chips of the ring
+   * - ``dv/top/smp_tb_xchg.svh``
+     - exchange tests and the neighbour model of the large build
+   * - ``dv/model/smp_xchg_model.py``, ``dv/model/smp_xchg_check.py``
+     - exchange model and the checks of the exchange ports and registers
    * - ``dv/models/meta/smp_sync.v``
      - simulation model of ``smp_sync`` whose first register takes an input
        that changed in the window before the edge old or new at random
