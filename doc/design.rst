@@ -910,9 +910,13 @@ below). The times follow the logic the block has on each path.
      - read-back and the alignment request that collects the register
        requests
    * - 80%
-     - ``lnk_err_evt``, ``lnk_frame_pass``, ``rbus_cal_refuse``,
-       ``rbus_l1_refuse``
-     - the receiver only selects, gates and registers them
+     - ``lnk_err_evt``, ``rbus_cal_refuse``, ``rbus_l1_refuse``
+     - the receiver only selects and registers them
+   * - 85%
+     - ``lnk_frame_pass``
+     - the exchange unit only gates it into a register. It ends the slot
+       path, and the link needs the rest of the 1,772 ps slot limit for the
+       frame check itself (the link layout at 80% missed it by 69 ps)
 
 The exchange ports leave and enter the block. Their budget is the
 specification's split of the two-period board budget: 1.5 periods of output
@@ -940,8 +944,10 @@ Two crossing limits of the block are split between units:
   unit gets 175 ps to its port, 50 ps are left for the wire, and the link gets
   75 ps from its port.
 - The slot path keeps its limit of 1,772 ps from the slot registers. Inside
-  ``smp_link`` the limit applies up to the output port, less the output
-  delay of ``lnk_rd_cand``. The frame error events (``lnk_err_evt``) leave
+  ``smp_link`` the limit applies up to the output ports, less the output
+  delay of ``lnk_rd_cand`` and of ``lnk_frame_pass``. The exchange unit
+  registers the frame check at the end of cycle 0, so that path ends inside
+  the limit too. The frame error events (``lnk_err_evt``) leave
   from the held check results in cycle 1, so the calibration engine is not
   at the end of the slot path.
 - Neither crossing has a hold check, because it joins unrelated clocks. The
