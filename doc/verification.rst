@@ -2143,8 +2143,7 @@ build and 22 in the large one.
 Cover points
 ~~~~~~~~~~~~
 
-The targets require these, per end (``xl`` and ``xu``) where the name has
-``<end>``. ``test-top-xchg-ring`` requires the first group, the other two
+The targets require these. ``test-top-xchg-ring`` requires the first group, the other two
 targets both groups, and ``test-top-xchg-cases`` also the first crossing and
 the write-timing points.
 
@@ -2153,23 +2152,28 @@ the write-timing points.
 
    * - Cover point
      - Counted when
-   * - ``xch_<end>_used``, ``xch_<end>_veto``, ``xch_<end>_not_iso``
+   * - ``xch_xl_used``, ``xch_xu_used``, ``xch_xl_veto``, ``xch_xu_veto``,
+       ``xch_xl_not_iso``, ``xch_xu_not_iso``
      - a good word is used, a cross-chip veto removes a candidate that would
        be sent or counted, a cross-chip mark lands on a sent candidate
    * - ``xch_xl_tie_kept``, ``xch_xu_tie_lost``
      - an equal ``pt`` across the end (the lower end keeps a tie and the
        upper end loses it, so the other two cases cannot occur)
-   * - ``xch_<end>_bad_mark``, ``_bad_bcid``, ``_bad_capture``, ``_bad_crc``
+   * - ``xch_xl_bad_mark``, ``xch_xu_bad_mark``, ``xch_xl_bad_bcid``,
+       ``xch_xu_bad_bcid``, ``xch_xl_bad_capture``, ``xch_xu_bad_capture``,
+       ``xch_xl_bad_crc``, ``xch_xu_bad_crc``
      - a word is bad for that reason (``MARK`` or ``END``, ``BCID``, the two
        captures differ, CRC)
-   * - ``xch_<end>_disabled``, ``xch_<end>_multi_entry``
+   * - ``xch_xl_disabled``, ``xch_xu_disabled``, ``xch_xl_multi_entry``,
+       ``xch_xu_multi_entry``
      - an end with ``XCH_EN`` clear, a candidate on two enabled entries with
        one of them vetoing it
-   * - ``xch_cnt_<end>_read_nonzero``, ``xch_sticky_read_set``,
+   * - ``xch_cnt_xl_read_nonzero``, ``xch_cnt_xu_read_nonzero``,
+       ``xch_sticky_read_set``,
        ``xch_irq_status_read_set``
      - a read of ``XCH_CNT``, ``STICKY`` or ``IRQ_STATUS`` shows a bad
        crossing
-   * - ``xch_<end>_first_crossing``
+   * - ``xch_xl_first_crossing``, ``xch_xu_first_crossing``
      - the first crossing after a release with ``XCH_EN`` set, its word
        ignored
    * - ``xch_write_used_cycle_k``, ``xch_write_held_cycle_k``

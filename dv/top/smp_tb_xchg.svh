@@ -859,6 +859,21 @@ task nbr_run();
   end
 endtask
 
+// One cross-chip entry written a byte lane at a time: RoI alone, then EN
+// alone, each read back.
+task xch_strobe_check();
+  logic [31:0] data;
+  bit slverr;
+  xch_write(1'b0, 0, 0, 0, xch_entry(5, 1'b1));
+  reg_write_status(xch_addr(1'b0, 0, 0, 0), 32'h0000_00AA, 4'b0001, slverr);
+  reg_read(xch_addr(1'b0, 0, 0, 0), data);
+  if (slverr || data != 32'h0001_00AA) tb_error($sformatf("cross-chip entry after a RoI-lane write reads %08h", data));
+  reg_write_status(xch_addr(1'b0, 0, 0, 0), 32'h0000_0033, 4'b0100, slverr);
+  reg_read(xch_addr(1'b0, 0, 0, 0), data);
+  if (slverr || data != 32'h0000_00AA) tb_error($sformatf("cross-chip entry after an EN-lane write reads %08h", data));
+  xch_write(1'b0, 0, 0, 0, 0);
+endtask
+
 task nbr_tables();
   for (int x = 0; x < 2; x++) begin
     for (int i = 0; i < 8; i++) begin
@@ -890,6 +905,7 @@ task test_xchg_large(input int xings);
   check_first_frame();
   align_min_latency(age);
   local_tables();
+  xch_strobe_check();
   nbr_tables();
   iso_write_pt_min(1 + tb_rand(5));
   for (int l = 0; l < nl; l++) lk_edge[l] = is_edge_link(l);
