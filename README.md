@@ -23,6 +23,7 @@ pipeline that is read out over AXI4-Stream.
                                               |                                                             v
                                               |                         l1 (pipeline SRAM, derandomizer) --> AXI4-Stream, busy
                                               |   regs (APB4) --> irq
+                                              |   xchg <--> xl_*, xu_* (neighbour chips), edge vetoes and marks --> cand_dec
 ```
 
 ## Features
@@ -52,6 +53,18 @@ pipeline that is read out over AXI4-Stream.
   in its level-1 record, beside the selection and the multiplicities, which
   do not change (registers `ISO_PT_MIN` and the tables at `0x5000` and
   `0x5800`).
+- Candidate exchange with the neighbouring chips in phi at both ends of the
+  sector rings, for overlaps and isolation across the chip boundary. Each
+  end (sector 0 and sector `H-1` of the barrel and endcap rings of both
+  sides, eight edge links and 24 edge candidates) sends and receives one
+  62-bit word per crossing with the highest `pt` per cross-chip overlap
+  entry, one isolation bit per entry, the frame BCID, a marker, the sending
+  end and a CRC-8. A word is used only when all of its checks pass, and each
+  end reports its use in TX1 word 0 and in the level-1 record, with a sticky
+  flag, an `irq` bit and a count of bad crossings (registers `XCH_CFG`,
+  `XCH_CNT`, `STICKY` bits 2 and 3, the tables at `0x5C00` and `0x5C80`).
+  The small build's trigger path grows by one cycle to 18 for this; the
+  large build keeps 22.
 - Selection of the 16 highest keys with one time-shared network (Baddar
   22-key S-networks and pruned 16+16 merges), stable on candidate index.
 - Multiplicities at 15 thresholds and two CRC-protected output frames per
@@ -94,6 +107,21 @@ The specification is `doc/interface.rst`. Design notes are in
 `doc/design.rst`, the review findings in `doc/design_review.rst` and the test
 plan in `doc/verification.rst`.
 
+The exchange ports are the block's only chip-to-chip interface:
+
+| Port | Dir | Width | Timing |
+|---|---|---|---|
+| `xl_tx_data`, `xu_tx_data` | out | 62 | `clk_sys`, group A (bits 53:0) from the end of cycle 0 and group B (bits 61:54) from the end of cycle 1, each held for a crossing |
+| `xl_rx_data`, `xu_rx_data` | in | 62 | `clk_sys`, group A taken at the ends of cycles 2 and 3, group B at the end of cycle 3 |
+
+The board connects `xu_tx_data` of each chip to `xl_rx_data` of the next in
+phi and back. Its budget from the launch edge in one chip to the capture edge
+in the other is two `clk_sys` periods including the clock skew between the
+chips. The SDC gives half a period to each chip (1.5 periods of output and of
+input delay) and a multicycle of two on these ports. Both chips must see the
+BCR in the same cycle and have the same `PHASE_ADJ`, `TRIG_AGE`, `ORBIT_LEN`,
+`BC_LOAD` and `ISO_PT_MIN`.
+
 ## Running
 
 | Command | What it runs |
@@ -110,7 +138,7 @@ plan in `doc/verification.rst`.
 | `make synth-small` | synthesis of the small build for its cell count, and cells and area of every unit at the small build's parameters (not in CI) |
 | `make gls` | gate-level checks of the synthesized small build: every control output known after reset from unknown state, in Icarus on the RTL (`gls-x-rtl`) and on the netlist (`gls-x-netlist`), and `test-top-l1` on the netlist in Verilator (`gls-top`) (not in CI) |
 | `make pnr` | layout of the small build unit by unit, each unit routed and timed at both corners, and a table of the results (not in CI) |
-| `make pnr-<unit>` | layout of one unit of the small build (`sort`, `overlap`, `link_endcap`, `link_barrel`, `regs`, `calib`, `l1`, `mult`, `cand_dec`, `out_fmt`, `timing`) |
+| `make pnr-<unit>` | layout of one unit of the small build (`sort`, `overlap`, `link_endcap`, `link_barrel`, `regs`, `calib`, `xchg`, `l1`, `mult`, `cand_dec`, `out_fmt`, `timing`) |
 | `make sweep` | the full phase sweep with the software alignment procedure (not in CI) |
 | `make sweep-cal` | the full phase sweep with the calibration engine (not in CI) |
 | `make sweep-cal-large` | one batch of the phase sweep with the calibration engine on all 104 links of the large build, 20 PHY resets per link after engine calibration in both modes, and the recalibration of each of the 104 links in turn in operation (`sweep-recal-large`) (not in CI) |
@@ -128,32 +156,40 @@ packages a new machine may lack and fails if an EDA tool is missing.
 Each figure names the target of the requirements and the make target that
 measured it. Release 1.1 (`ID` reads `0x534D0101`) adds SEC-DED on the
 pipeline memory, the PRBS checker and recalibration in operation to release
-1.0. This tree adds the isolation flags after release 1.1 and keeps its `ID`.
-On this tree `make synth` (flop count, synthesis and timing before
-placement), the unit synthesis of both builds (`synth-units-large`,
-`synth-units-small`), the layouts of the units whose RTL changed
-(`make pnr-overlap`, `pnr-l1`, `pnr-regs`, `pnr-cand_dec`, `pnr-out_fmt`,
-`pnr-mult`, `pnr-sort`) and `make ci` ran. The
-rows of `make gls`, the sweeps and the other units' layouts give the figures
-of release 1.1 (or of its tree, where a row says so), and were not run again
-on this tree. `make l1-ecc-sat-both` and `make formal-calib-eqv`, which are
-outside CI and outside the release runs, were not run on this tree. Rows
-that give a figure of release 1.0 say so.
+1.0. This tree adds the isolation flags and the candidate exchange after
+release 1.1 and keeps its `ID`.
+On the tree with the isolation flags `make synth` (flop count, synthesis
+and timing before placement), `make synth-small`, the unit synthesis of both
+builds, the layouts of the units whose RTL changed and `make ci` ran. On
+this tree, with the exchange, the flop count step of `make synth`, the
+layouts of `xchg`, `link_endcap`, `link_barrel` and `cand_dec` and `make ci`
+ran; its synthesis of the large build did
+not finish its technology mapping in the time it had, so the synthesis,
+timing and area rows are those of the isolation tree and do not include
+the exchange (`smp_xchg` alone is 880 um2 in the small build's unit
+synthesis, and its logic does not depend on the build). The rows of
+`make gls`, the sweeps and the other units' layouts give the figures of
+release 1.1 (or of its tree, where a row says so), and were not run again.
+`make l1-ecc-sat-both` and `make formal-calib-eqv`, which are outside CI and
+outside the release runs, were not run on this tree. Rows that give a
+figure of release 1.0 say so.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Flip-flops of receivers, buffers and monitors, large build | 80,000 (592 per barrel link, 848 per endcap link) | at most 80,000 | `make synth` (flop count step) |
+| Flip-flops of receivers, buffers and monitors, large build | 80,000 (592 per barrel link, 848 per endcap link), also with the exchange, whose frame check output adds no flop to a link | at most 80,000 | `make synth` (flop count step) |
 | Synchronization latency, minimum-latency setting, calibration phase over the whole crossing, running phase within one word | 2.273 to 33.366 ns (software procedure and engine, also on the synchronizer resolution model) | at most 35 ns | `make sweep`, `make sweep-cal` |
 | Same, reduced sweeps | at most 33.21 ns (software procedure), 32.74 ns (engine) | at most 35 ns | `make test` (`test-top-sweep`, `test-top-cal-sweep`) |
 | BCID and CRC errors after engine calibration, calibration phase over the whole crossing, running phase within one word, both modes | 0 at 480 calibration points per mode and 5 running offsets each (9,600 points), also on the synchronizer resolution model (`sweep-cal-meta`); 1,598 crossings and 275,507 TX frames against the model in each | 0 | `make sweep-cal` |
 | Running offsets free of errors at every calibration phase (software procedure, minimum latency) | -60 to +32 UI (one word is 20 UI) over 480 calibration phases, 2,558 crossings and 91,281 TX frames against the model | one word either way | `make sweep` |
-| Trigger-path latency, strobe to first TX0 word, every crossing | 22 cycles (50.0 ns) large, 17 cycles small | at most 22 cycles, a new set every crossing | `make test` (`test-top-e2e-large`, `test-top-e2e`) |
+| Trigger-path latency, strobe to first TX0 word, every crossing | 22 cycles (50.0 ns) large, 18 cycles (40.9 ns) small, one more than before the exchange | at most 22 cycles, a new set every crossing | `make test` (`test-top-e2e-large`, `test-top-e2e`) |
 | Output BCID and frame age over 20 PHY resets per link, small build | unchanged (software alignment in target mode, engine in both modes, engine on the synchronizer resolution model) | identical | `make test` (`test-top-phyreset`, `test-top-cal-phyreset`, `test-top-meta-phyreset`) |
 | Output BCID and frame age over 20 PHY resets per link, large build, all 104 links after engine calibration, both modes | unchanged over 4,160 PHY resets (latency moved one word both ways on every link), every link in the used-link map after every round, no CRC or BCID flag, 0 model mismatches over 1,335 checked crossings, trigger-path latency 22 cycles on all 54,945 TX frames | identical | `make sweep-cal-large` (`sweep-cal-large-phyreset`) |
 | BCID and CRC errors after engine calibration, large build, all 104 links, running phase within one word, both modes | 0 at 104 calibration points per mode and 5 running offsets each (1,040 points), latency 2.273 to 33.210 ns, 57,260 TX frames against the model | 0, at most 35 ns | `make sweep-cal-large` |
 | Calibration run time against the bound of the specification | 6,140 to 6,154 crossings in 84 runs of 24 links at `ORBIT_LEN` 16 (bound 62,426); 26,623 to 26,632 crossings in 4 runs of 104 links (bound 270,506). These runs checked the tighter bound without the restore wait (62,018 and 268,738) | within the bound | `make sweep-cal`, `make sweep-cal-large` |
 | Configuration writes in traffic: every TX frame against the frames the links sent, with `TRIG_AGE`, `BCID_OFS` and `ORBIT_LEN` writes completing in each of the 11 cycles | 0 errors over 2,175 TX frames of the small build and 4,479 of the large; the admission and labelling of the previous register file fail the small-build test on a copy with 1,409 errors | every frame BCID equal to the BCID of every frame used | `make test` (`test-top-cfg-meet`, `test-top-cfg-meet-large`) |
-| Isolation flags, every TX0 frame against the model with boundary and same-link entries of both link types, partners below `ISO_PT_MIN`, vetoed partners, partners on unused links, and table and `ISO_PT_MIN` writes completing in each of the 11 cycles | 0 errors over 228 checked crossings of the small build and 94 of the large, every isolation cover point hit; 17 and 22 cycles from strobe to TX0 | `NOT_ISO` as specified, trigger path unchanged | `make test` (`test-top-iso`, `test-top-iso-large`) |
+| Isolation flags, every TX0 frame against the model with boundary and same-link entries of both link types, partners below `ISO_PT_MIN`, vetoed partners, partners on unused links, and table and `ISO_PT_MIN` writes completing in each of the 11 cycles | 0 errors over 228 checked crossings of the small build and 94 of the large, every isolation cover point hit; 17 and 22 cycles from strobe to TX0 (before the exchange moved the small build to 18) | `NOT_ISO` as specified, trigger path unchanged | `make test` (`test-top-iso`, `test-top-iso-large`) |
+| Candidate exchange, both chips of a two-chip ring of small builds and the large build against a neighbour model, every TX frame, level-1 record and exchange word against the model | XCH_RESULTS | ties lost by the upper end, cross-chip vetoes and marks as specified, a bad word never used | `make test` (`test-top-xchg-ring`, `test-top-xchg-cases`, `test-top-xchg-large`) |
+| Cross-chip rules with both words good: every enabled pair of valid candidates has a member vetoed, each chip's veto and mark equal the pairwise rules | proved by k-induction at depth 6 on two exchange units of the small build as a ring | DR-22 | `make formal` (`formal-xchg`) |
 | Readout with `ro_tready` held high | a beat in every cycle in which one was due, record beats held only in copy cycles; 0.875, 0.857 and 0.851 beats per cycle for windows 1, 2 and 3, lowest event 0.463 at window 3 with an L1A in every crossing | one beat per cycle except in copy cycles | `make test` (`test-top-l1-rate`) |
 | Synchronization latency with the pulse taken one edge late (model window 0.30 ns), end-of-frame word written inside the pulse budget after the strobe edge | 2.116 ns, captured at the end of cycle 0, no BCID or CRC error | at most 35 ns, no error | `make test` (`test-top-meta-pulse-path`) |
 | `L1_OVF` over more than 65,600 refused L1As | holds at 65,535, cleared by a write with a byte strobe set | saturates at 65,535 | `make test` (`test-top-l1-ovf`) |
@@ -164,13 +200,13 @@ that give a figure of release 1.0 say so.
 | Recalibration of one link in operation | `DONE` at the running `TRIG_AGE` on both builds, and after a one-word PHY move each way `TARGET_OUTSIDE` with the previous `LNK_CFG` restored and the link back in the trigger; no other link missing from the used-link map in any poll, every TX frame and level-1 record against the model | other links undisturbed | `make test` (`test-top-recal`, `test-top-recal-large`, `test-top-recal-down`) |
 | Recalibration of each of the 104 links in turn in operation, large build | all 104 `DONE`, longest run 279 crossings (bound 2,603), no other link missing from the used-link map in any poll, 32,747 crossings and 35,962 TX frames checked, 10,651 events with 19,942 records compared (788 L1As refused while the derandomizer was full) | within the bound, other links undisturbed | `make sweep-cal-large` (`sweep-recal-large`) |
 | Line and branch coverage of `rtl/` | 100% of lines (292 of 292), 100% of branches (478 of 478), seven exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make ci` (coverage step) |
-| Large build, ASAP7 synthesis | 858,652 cells, 126,107 um2 (two fakeram7_256x256 and two fakeram7_64x256; release 1.1 752,125 cells, 111,458 um2; release 1.0 720,060 cells, 107,727 um2). The isolation tables and their matching add 14,649 um2 (13.1%), most of it in `smp_overlap` | least area | `make synth` |
-| Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps), the worst of every group, on the pulse path of the crossing limits (0.30 ns max delay) as in release 1.1; no unconstrained endpoint. The worst slack of `clk_sys` alone and of the link domains was not read on this tree (release 1.1: +717 and +1,376 ps at the slow corner; release 1.0: +690 and +2,070 ps) | no negative slack at 440 and 320 MHz | `make synth` |
-| Small build, ASAP7 synthesis | 210,881 cells, 33,406 um2 (one fakeram7_256x256 and one fakeram7_64x256; release 1.1 188,356 cells, 30,270 um2; release 1.0 178,912 cells, 29,071 um2) | least area | `make synth-small` |
-| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 11 of 11 units on the RTL of this tree or, where it is unchanged, of release 1.1, worst WC setup +9 ps (`overlap`), worst hold +4 ps (`regs`, BC) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
+| Large build, ASAP7 synthesis, tree with the isolation flags (before the exchange) | 858,652 cells, 126,107 um2 (two fakeram7_256x256 and two fakeram7_64x256; release 1.1 752,125 cells, 111,458 um2; release 1.0 720,060 cells, 107,727 um2). The isolation tables and their matching add 14,649 um2 (13.1%), most of it in `smp_overlap` | least area | `make synth` |
+| Large build, worst setup slack before placement, slow corner (fast corner), tree with the isolation flags (before the exchange) | +154 ps (+236 ps), the worst of every group, on the pulse path of the crossing limits (0.30 ns max delay) as in release 1.1; no unconstrained endpoint. The worst slack of `clk_sys` alone and of the link domains was not read on this tree (release 1.1: +717 and +1,376 ps at the slow corner; release 1.0: +690 and +2,070 ps) | no negative slack at 440 and 320 MHz | `make synth` |
+| Small build, ASAP7 synthesis, tree with the isolation flags (before the exchange) | 210,881 cells, 33,406 um2 (one fakeram7_256x256 and one fakeram7_64x256; release 1.1 188,356 cells, 30,270 um2; release 1.0 178,912 cells, 29,071 um2) | least area | `make synth-small` |
+| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 12 of 12 units, `xchg`, the links and `cand_dec` with the exchange and the others on the tree with the isolation flags or release 1.1, worst WC setup +9 ps (`overlap`), worst hold +4 ps (`regs`, BC) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
 | Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist of release 1.1 (188,356 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
-| CI run (`bash .ci/run`) | on a clean clone of this tree before its README and result pages were last refreshed, with an empty HOME and an empty compiler cache, on 8 cores shared with the synthesis of the large build: lint 96 s and elab 82 s beside the test step, which built and ran all 72 tests with coverage in 778 s (all passed); coverage 100% of lines (292) and branches (478), every required cover point hit; formal 13 of 13 proofs in 479 s; mutants 48 killed, 7 proved, 2 waived (57 rows), 923 s; all steps 1,701 s (28 min 21 s). An earlier tree, before the receiver waited for its lock to drop and before mutant row M059, took 680 s for lint, test and elab and 1,553 s in all on 8 idle cores | ten minutes for lint, test and elab, half an hour in all | `make ci` |
+| CI run (`bash .ci/run`) | on clean clones with an empty HOME and an empty compiler cache, on 8 cores shared with layouts and the synthesis of the large build. The tree with the isolation flags passed in 3,163 s: lint, test and elab 1,270 s (74 tests), coverage 100% of lines (307) and branches (490), formal 14 of 14, mutants 54 killed, 8 proved, 2 waived. The tree with the exchange, before its last test and coverage-list changes, ran lint, test and elab in 1,838 s (77 tests, all passed), formal 15 of 15 (`formal-xchg` 428 s) and mutants 61 killed, 8 proved, 2 waived (71 rows), 4,124 s in all, and failed its coverage step on two exclusions whose lines had moved. With the exclusions moved, the coverage report of that run gives 100% of lines (334) and 99.8% of branches (533 of 534, one byte-lane arm of the cross-chip table, which `test-top-xchg-large` now writes) and every required cover point hit. `.ci/run` was not repeated after that change | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 ## Layout and area per unit
 
@@ -180,8 +216,8 @@ Every module that `smp_top` instantiates is laid out alone from
 `syn/unit/config.mk` and `syn/unit/unit.sdc` at the small build's
 parameters: `smp_timing`, `smp_regs`, `smp_link` once as a barrel and once as
 an endcap link (every link of a type is the same netlist), `smp_calib`,
-`smp_cand_dec`, `smp_overlap`, `smp_sort`, `smp_mult`, `smp_out_fmt` and
-`smp_l1` with its two macros. With the isolation tables `smp_overlap` is
+`smp_xchg`, `smp_cand_dec`, `smp_overlap`, `smp_sort`, `smp_mult`,
+`smp_out_fmt` and `smp_l1` with its two macros. With the isolation tables `smp_overlap` is
 just past 40,000 cells (41,495 in `synth-units-small`, 42,702 after layout).
 It is still laid out whole, because its layout routes and meets timing
 (see the known issues), and no other unit is split further. The reset synchronizer of
@@ -191,33 +227,41 @@ after layout by the port budgets in `doc/design.rst`.
 
 Layout of each unit (`make pnr-<unit>`, slack in ps as worst and total
 negative, after detailed routing with parasitics extracted by OpenRCX, table
-by `scripts/pnr_table.py` as `make pnr` writes it). The units whose RTL the
-isolation flags changed (`overlap`, `l1`, `regs`, `cand_dec`, `out_fmt`, and
-`sort` and `mult`, whose record input grew) were laid out on this tree, the
-two link units on the tree of release 1.1 that changed them, and `calib` and
-`timing` on release 1.1. The utilization of the units laid out on this tree
-was not read from their reports, except for `overlap` and `sort`. The sorter
-layout ran alone, because its detailed routing peaks at 12.1 GB (1 h 24 min
-in all with four threads); an earlier attempt beside the overlap layout was
-stopped for memory. Every unit in the table is routed with no DRC violation and no
-negative slack at either corner. The overlap layout met timing at the second
-attempt: the first ran with a unit constraint file that did not yet have the
-budgets of the new ports and missed WC setup by 410 ps (11 ps after
-retiming) on the isolation marks. With the marks leaving on a 0.45 ns
-budget, as the veto does, it meets WC setup by 9 ps. The register file
-meets WC setup by 95 ps and the link units by 29 ps, as before.
+by `scripts/pnr_table.py` as `make pnr` writes it). With the exchange,
+`xchg`, the two link units (the frame check of cycle 0 leaves as a new
+port) and `cand_dec` were laid out on this tree. The layouts of `regs`,
+`l1`, `mult` and `out_fmt` with the exchange (new register ports, the
+exchange-used bits and the schedule) did not finish in the time this page
+had, so their rows, with those of `overlap` (changed only in a comment) and
+`sort` (see the known issues), are the layouts of the tree with the
+isolation flags, and `calib` and `timing` those of release 1.1. The
+utilization of `regs`, `l1`, `out_fmt` and `mult` was not read from their
+reports. Every unit in the table is routed with no DRC violation and no
+negative slack at either corner.
+
+The endcap link missed WC setup by 69 ps at the first attempt, on the new
+frame-check port under an 80% budget, because the path is the end of the
+1,772 ps slot limit and the frame check itself takes most of it. With the
+budget at 85% (the exchange unit only gates the signal into a register) it
+meets by 29 ps, as before the exchange, and the exchange unit meets by
+39 ps with the later arrival. The barrel link met the 80% budget at once.
+The sorter layout of the isolation tree ran alone, because its detailed
+routing peaks at 12.1 GB (1 h 24 min with four threads). The overlap
+layout met timing at its second attempt, when the unit constraint file had
+the budgets of the isolation ports.
 
 | Unit | Cells | Area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
 | sort | 36,435 | 5,263 | 41% | +268 / 0 | +41 / 0 | +341 / 0 | +21 / 0 | 0 | 0 |
 | overlap | 42,702 | 5,656 | 41% | +9 / 0 | +48 / 0 | +152 / 0 | +33 / 0 | 0 | 0 |
-| link_endcap | 5,479 | 758 | 52% | +29 / 0 | +33 / 0 | +53 / 0 | +18 / 0 | 0 | 0 |
-| link_barrel | 3,994 | 546 | 52% | +29 / 0 | +34 / 0 | +53 / 0 | +19 / 0 | 0 | 0 |
+| link_endcap | 5,525 | 761 | 52% | +29 / 0 | +33 / 0 | +53 / 0 | +17 / 0 | 0 | 0 |
+| link_barrel | 4,067 | 557 | 52% | +29 / 0 | +36 / 0 | +53 / 0 | +20 / 0 | 0 | 0 |
 | regs | 12,255 | 1,298 | not read | +95 / 0 | +40 / 0 | +254 / 0 | +4 / 0 | 0 | 0 |
 | calib | 5,618 | 583 | 47% | +49 / 0 | +37 / 0 | +132 / 0 | +21 / 0 | 0 | 0 |
+| xchg | 7,299 | 954 | 33% | +39 / 0 | +33 / 0 | +178 / 0 | +5 / 0 | 0 | 0 |
 | l1 | 11,749 | 6,036 | not read | +48 / 0 | +27 / 0 | +116 / 0 | +16 / 0 | 0 | 0 |
 | mult | 3,259 | 386 | not read | +265 / 0 | +36 / 0 | +340 / 0 | +21 / 0 | 0 | 0 |
-| cand_dec | 4,420 | 524 | not read | +168 / 0 | +31 / 0 | +293 / 0 | +18 / 0 | 0 | 0 |
+| cand_dec | 4,166 | 513 | 15% | +186 / 0 | +36 / 0 | +310 / 0 | +20 / 0 | 0 | 0 |
 | out_fmt | 2,538 | 290 | not read | +753 / 0 | +33 / 0 | +1,242 / 0 | +10 / 0 | 0 | 0 |
 | timing | 736 | 85 | 62% | +21 / 0 | +33 / 0 | +108 / 0 | +21 / 0 | 0 | 0 |
 
@@ -302,6 +346,12 @@ Proofs (`make formal`):
 mutant listed there runs in every CI run and is reported without failing
 it. None of the lines below is data corruption or a hang.
 
+- CI was not timed on an idle machine with the isolation flags and the
+  exchange. Beside the layouts and the synthesis of the large build it took
+  3,163 s and 4,124 s in all, past the half-hour aim, with 1,270 s and
+  1,838 s for lint, test and elab. The exchange adds a ring testbench of
+  two small builds, three top-level tests and a proof of 428 s, and the
+  buffer proof now runs eight tasks (873 s under that load).
 - CI misses its ten-minute aim for lint, test and elab. On 8 otherwise idle
   cores, with an empty HOME and an empty compiler cache, the step took 680 s
   (11 min 20 s) on an earlier tree, before the receiver waited for its lock
@@ -346,11 +396,49 @@ it. None of the lines below is data corruption or a hang.
   `sort`, `overlap` and `link_endcap`, whose queue had been stopped. The
   first sorter layout, at 50% and 0.60, was killed for memory and left
   8,876 violations after the router's first pass.
+- The sorter's layout was not repeated after the exchange moved the small
+  build's slices one cycle later, which changes only the cycle constants of
+  the sorter's schedule (`SLICE_START`). That run (`make pnr-sort`) was
+  killed for memory in detailed routing (12.0 GB peak, 57 min in) while the
+  CI run, the synthesis of the large build and three other layouts ran
+  beside it. The `sort` row of the layout table is the layout before the
+  exchange, on the same RTL apart from those constants.
 - The isolation tables grew `smp_overlap` in the large build's unit
   synthesis from 11,288 to 24,249 um2 (`synth-units-large`), 12,961 um2
   more, about 6,000 table flops and the matching of every boundary and
   link. Storing the tables in a macro, or matching them over several
   cycles, was not tried.
+- `make synth` of the tree with the exchange was stopped in its technology
+  mapping of the large build, which ran for over an hour beside CI and the
+  layouts, so the whole-build area and the timing before placement with the
+  exchange were not measured (its flop count step ran: 80,000). In
+  particular the slot path into the exchange unit's group A register (the
+  frame check of cycle 0, then one gate, under the 1,772 ps slot limit) is
+  timed only by the unit layouts and their budgets, not on the whole build.
+- The layouts of `regs`, `l1`, `mult` and `out_fmt` were not repeated to
+  the end with the exchange, whose changes to them are the register ports,
+  the exchange-used bits and the small build's schedule. Their rows are the
+  layouts before the exchange.
+- The exchange is tested with both chips of the ring on one clock grid, so
+  the skew between two chips' clocks is only stood for by the board delay,
+  which takes the whole two-period budget. No tool checks the board budget
+  itself. The large build exchanges only with a testbench neighbour model,
+  not with a second large chip.
+- The `irq` pin is not checked against the exchange flags at the top level,
+  only `IRQ_STATUS`. `test-top-xchg-cases` leaves a few crossings of each
+  chip unchecked around its own `LNK_CFG` and `TRIG_AGE` writes and while a
+  reset chip aligns again, and does not compare frame ages, because a moved
+  strobe moves the crossing that the model counts ages from.
+- `smp_xchg` has no unit testbench. It is checked by `formal-xchg` and by
+  the top-level exchange tests, and its mutant rows are run against the
+  proof.
+- In the small build the slot is now read until the end of cycle 5, so a
+  hand-written `RD_OFFSET` 7 is no longer usable with `WR_DELAY` 2 on a
+  barrel link or `WR_DELAY` 4 on an endcap link (see Minimum-latency offsets
+  in the specification). Calibration never chooses these settings.
+- The exchange outputs `xl_tx_data` and `xu_tx_data` meet BC hold in the
+  unit layout by 5 ps (2 ps in a first layout), against the 5% minimum
+  output delay that every block port has (`make pnr-xchg`).
 - `smp_overlap` is past the 40,000 cells up to which a unit is laid out
   whole (41,495 cells in `synth-units-small`). It is laid out whole rather
   than split, because that layout routes with no DRC violation and meets
