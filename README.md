@@ -162,8 +162,8 @@ On the tree with the isolation flags `make synth` (flop count, synthesis
 and timing before placement), `make synth-small`, the unit synthesis of both
 builds, the layouts of the units whose RTL changed and `make ci` ran. On
 this tree, with the exchange, the flop count step of `make synth`, the
-layouts of `xchg`, `link_endcap`, `link_barrel` and `cand_dec` and `make ci`
-ran; its synthesis of the large build did
+layouts of `xchg`, `link_endcap`, `link_barrel`, `cand_dec`, `regs`,
+`mult` and `out_fmt` and `make ci` ran; its synthesis of the large build did
 not finish its technology mapping in the time it had, so the synthesis,
 timing and area rows are those of the isolation tree and do not include
 the exchange (`smp_xchg` alone is 880 um2 in the small build's unit
@@ -203,7 +203,7 @@ figure of release 1.0 say so.
 | Large build, ASAP7 synthesis, tree with the isolation flags (before the exchange) | 858,652 cells, 126,107 um2 (two fakeram7_256x256 and two fakeram7_64x256; release 1.1 752,125 cells, 111,458 um2; release 1.0 720,060 cells, 107,727 um2). The isolation tables and their matching add 14,649 um2 (13.1%), most of it in `smp_overlap` | least area | `make synth` |
 | Large build, worst setup slack before placement, slow corner (fast corner), tree with the isolation flags (before the exchange) | +154 ps (+236 ps), the worst of every group, on the pulse path of the crossing limits (0.30 ns max delay) as in release 1.1; no unconstrained endpoint. The worst slack of `clk_sys` alone and of the link domains was not read on this tree (release 1.1: +717 and +1,376 ps at the slow corner; release 1.0: +690 and +2,070 ps) | no negative slack at 440 and 320 MHz | `make synth` |
 | Small build, ASAP7 synthesis, tree with the isolation flags (before the exchange) | 210,881 cells, 33,406 um2 (one fakeram7_256x256 and one fakeram7_64x256; release 1.1 188,356 cells, 30,270 um2; release 1.0 178,912 cells, 29,071 um2) | least area | `make synth-small` |
-| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 12 of 12 units, `xchg`, the links and `cand_dec` with the exchange and the others on the tree with the isolation flags or release 1.1, worst WC setup +9 ps (`overlap`), worst hold +4 ps (`regs`, BC) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
+| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 12 of 12 units, seven with the exchange and the others on the tree with the isolation flags or release 1.1, worst WC setup +9 ps (`overlap`), worst hold +5 ps (`xchg`, BC) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
 | Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist of release 1.1 (188,356 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
 | CI run (`bash .ci/run`) | on clean clones with an empty HOME and an empty compiler cache, on 8 cores shared with layouts and the synthesis of the large build. The tree with the isolation flags passed in 3,163 s: lint, test and elab 1,270 s (74 tests), coverage 100% of lines (307) and branches (490), formal 14 of 14, mutants 54 killed, 8 proved, 2 waived. The tree with the exchange, before its last test and coverage-list changes, ran lint, test and elab in 1,838 s (77 tests, all passed), formal 15 of 15 (`formal-xchg` 428 s) and mutants 61 killed, 8 proved, 2 waived (71 rows), 4,124 s in all, and failed its coverage step on two exclusions whose lines had moved. With the exclusions moved, the coverage report of that run gives 100% of lines (334) and 99.8% of branches (533 of 534, one byte-lane arm of the cross-chip table, which `test-top-xchg-large` now writes) and every required cover point hit. `.ci/run` was not repeated after that change | ten minutes for lint, test and elab, half an hour in all | `make ci` |
@@ -229,14 +229,13 @@ Layout of each unit (`make pnr-<unit>`, slack in ps as worst and total
 negative, after detailed routing with parasitics extracted by OpenRCX, table
 by `scripts/pnr_table.py` as `make pnr` writes it). With the exchange,
 `xchg`, the two link units (the frame check of cycle 0 leaves as a new
-port) and `cand_dec` were laid out on this tree. The layouts of `regs`,
-`l1`, `mult` and `out_fmt` with the exchange (new register ports, the
-exchange-used bits and the schedule) did not finish in the time this page
-had, so their rows, with those of `overlap` (changed only in a comment) and
-`sort` (see the known issues), are the layouts of the tree with the
-isolation flags, and `calib` and `timing` those of release 1.1. The
-utilization of `regs`, `l1`, `out_fmt` and `mult` was not read from their
-reports. Every unit in the table is routed with no DRC violation and no
+port), `cand_dec`, `regs`, `mult` and `out_fmt` were laid out on this tree.
+The layout of `l1` with the exchange (the exchange-used bits and the
+schedule) did not finish in the time this page had, so its row, with those
+of `overlap` (changed only in a comment) and `sort` (see the known issues),
+are the layouts of the tree with the isolation flags, and `calib` and
+`timing` those of release 1.1. The utilization of `l1` was not read from its
+report. Every unit in the table is routed with no DRC violation and no
 negative slack at either corner.
 
 The endcap link missed WC setup by 69 ps at the first attempt, on the new
@@ -256,13 +255,13 @@ the budgets of the isolation ports.
 | overlap | 42,702 | 5,656 | 41% | +9 / 0 | +48 / 0 | +152 / 0 | +33 / 0 | 0 | 0 |
 | link_endcap | 5,525 | 761 | 52% | +29 / 0 | +33 / 0 | +53 / 0 | +17 / 0 | 0 | 0 |
 | link_barrel | 4,067 | 557 | 52% | +29 / 0 | +36 / 0 | +53 / 0 | +20 / 0 | 0 | 0 |
-| regs | 12,255 | 1,298 | not read | +95 / 0 | +40 / 0 | +254 / 0 | +4 / 0 | 0 | 0 |
+| regs | 12,656 | 1,351 | 30% | +57 / 0 | +37 / 0 | +259 / 0 | +10 / 0 | 0 | 0 |
 | calib | 5,618 | 583 | 47% | +49 / 0 | +37 / 0 | +132 / 0 | +21 / 0 | 0 | 0 |
 | xchg | 7,299 | 954 | 33% | +39 / 0 | +33 / 0 | +178 / 0 | +5 / 0 | 0 | 0 |
 | l1 | 11,749 | 6,036 | not read | +48 / 0 | +27 / 0 | +116 / 0 | +16 / 0 | 0 | 0 |
-| mult | 3,259 | 386 | not read | +265 / 0 | +36 / 0 | +340 / 0 | +21 / 0 | 0 | 0 |
+| mult | 3,343 | 395 | 50% | +263 / 0 | +36 / 0 | +339 / 0 | +20 / 0 | 0 | 0 |
 | cand_dec | 4,166 | 513 | 15% | +186 / 0 | +36 / 0 | +310 / 0 | +20 / 0 | 0 | 0 |
-| out_fmt | 2,538 | 290 | not read | +753 / 0 | +33 / 0 | +1,242 / 0 | +10 / 0 | 0 | 0 |
+| out_fmt | 2,507 | 288 | 66% | +761 / 0 | +30 / 0 | +1,249 / 0 | +10 / 0 | 0 | 0 |
 | timing | 736 | 85 | 62% | +21 / 0 | +33 / 0 | +108 / 0 | +21 / 0 | 0 | 0 |
 
 Every unit above had no unconstrained endpoint. Utilization is of the unit's
@@ -415,10 +414,9 @@ it. None of the lines below is data corruption or a hang.
   particular the slot path into the exchange unit's group A register (the
   frame check of cycle 0, then one gate, under the 1,772 ps slot limit) is
   timed only by the unit layouts and their budgets, not on the whole build.
-- The layouts of `regs`, `l1`, `mult` and `out_fmt` were not repeated to
-  the end with the exchange, whose changes to them are the register ports,
-  the exchange-used bits and the small build's schedule. Their rows are the
-  layouts before the exchange.
+- The layout of `l1` was not repeated to the end with the exchange, whose
+  changes to it are the exchange-used bits of the record and the small
+  build's schedule. Its row is the layout before the exchange.
 - The exchange is tested with both chips of the ring on one clock grid, so
   the skew between two chips' clocks is only stood for by the board delay,
   which takes the whole two-period budget. No tool checks the board budget
