@@ -220,7 +220,6 @@ module smp_l1 #(
   reg [EVN_W-1:0] l1_evn_q;
   reg l1_lost_q;
   reg [15:0] l1_ovf_q;
-  reg l1_ovf_wr_q;
   reg l1_sticky_q;
   reg l1_busy_q;
 
@@ -255,7 +254,6 @@ module smp_l1 #(
       l1_evn_q <= {EVN_W{1'b0}};
       l1_lost_q <= 1'b0;
       l1_ovf_q <= 16'd0;
-      l1_ovf_wr_q <= 1'b0;
       l1_sticky_q <= 1'b0;
       l1_busy_q <= 1'b1;
     end else begin
@@ -266,14 +264,9 @@ module smp_l1 #(
       if (l1_refuse) l1_lost_q <= 1'b1;
       else if (l1_accept) l1_lost_q <= 1'b0;
 
-      // The refusal is seen one cycle after its port sample, so an L1_OVF
-      // write in the previous cycle met it and drops it from the count.
-      l1_ovf_wr_q <= l1_wr_ovf;
-      if (l1_wr_ovf) l1_ovf_q <= 16'd0;
-      else if (l1_refuse && !l1_ovf_wr_q && !(&l1_ovf_q)) l1_ovf_q <= l1_ovf_q + 16'd1;
-
-      // For the same reason a clear in this cycle came after the refusal.
-      l1_sticky_q <= (l1_sticky_q || l1_refuse) && !l1_clr_overflow;
+      if (l1_wr_ovf) l1_ovf_q <= {15'd0, l1_refuse};
+      else if (l1_refuse && !(&l1_ovf_q)) l1_ovf_q <= l1_ovf_q + 16'd1;
+      l1_sticky_q <= (l1_sticky_q && !l1_clr_overflow) || l1_refuse;
 
       l1_busy_q   <= (l1_stored_next >= {1'b0, l1_thr_q}) || !l1_filled_q;
     end
@@ -528,8 +521,6 @@ module smp_l1 #(
   reg [15:0] l1_corr_cnt_q;
   reg [15:0] l1_unc_cnt_q;
   reg [15:0] l1_par_cnt_q;
-  reg l1_ecc_wr_q;
-  reg l1_par_wr_q;
   reg [2:0] l1_err_sticky_q;  // {PARITY, UNCORRECTABLE, CORRECTED}
   reg [XING_AW-1:0] l1_addr_xing_q;
   reg l1_addr_word_q;
@@ -552,8 +543,6 @@ module smp_l1 #(
       l1_corr_cnt_q <= 16'd0;
       l1_unc_cnt_q <= 16'd0;
       l1_par_cnt_q <= 16'd0;
-      l1_ecc_wr_q <= 1'b0;
-      l1_par_wr_q <= 1'b0;
       l1_err_sticky_q <= 3'd0;
       l1_addr_xing_q <= {XING_AW{1'b0}};
       l1_addr_word_q <= 1'b0;
@@ -561,17 +550,15 @@ module smp_l1 #(
       l1_addr_unc_q <= 1'b0;
       l1_hflags_q <= {2 * SLOTS{1'b0}};
     end else begin
-      l1_ecc_wr_q <= l1_wr_ecc_cnt;
-      l1_par_wr_q <= l1_wr_par_cnt;
       if (l1_wr_ecc_cnt) begin
         l1_corr_cnt_q <= {14'd0, l1_corr_count};
         l1_unc_cnt_q  <= {14'd0, l1_unc_count};
-      end else if (!l1_ecc_wr_q) begin
+      end else begin
         l1_corr_cnt_q <= count_add(l1_corr_cnt_q, l1_corr_count);
         l1_unc_cnt_q  <= count_add(l1_unc_cnt_q, l1_unc_count);
       end
       if (l1_wr_par_cnt) l1_par_cnt_q <= {14'd0, l1_par_count};
-      else if (!l1_par_wr_q) l1_par_cnt_q <= count_add(l1_par_cnt_q, l1_par_count);
+      else l1_par_cnt_q <= count_add(l1_par_cnt_q, l1_par_count);
 
       l1_err_sticky_q <= (l1_err_sticky_q & ~l1_clr_err) |
           {(|l1_par_err_q), (|l1_ecc_unc_q), (|l1_ecc_corr_q)};

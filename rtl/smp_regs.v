@@ -554,16 +554,8 @@ module smp_regs #(
   end
 
   // EXCHANGE ERROR COUNTS
-  // A write clears both counts at the edge that ends its first access cycle
-  // and counts a bad crossing of that cycle after the clear. A bad crossing
-  // of the completing cycle is dropped, as for the level-1 error counts.
-  reg xch_clr_r;  // completing cycle of an XCH_CNT write
-
-  always @(posedge clk_sys or negedge rst_sys_n) begin
-    if (!rst_sys_n) xch_clr_r <= 1'b0;
-    else xch_clr_r <= wr_xch_cnt;
-  end
-
+  // A write clears both counts at the edge that ends its first access cycle,
+  // and a bad crossing counted at that edge is the first count after it.
   genvar x;
   generate
     for (x = 0; x < 2; x = x + 1) begin : g_xch_cnt
@@ -573,7 +565,7 @@ module smp_regs #(
           xch_cnt_r[16*x+:16] <= 16'd0;
         end else if (wr_xch_cnt) begin
           xch_cnt_r[16*x+:16] <= {15'd0, xch_bad[x]};
-        end else if (xch_bad[x] && !xch_clr_r && count != 16'hFFFF) begin
+        end else if (xch_bad[x] && count != 16'hFFFF) begin
           xch_cnt_r[16*x+:16] <= count + 16'd1;
         end
       end

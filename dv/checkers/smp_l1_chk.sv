@@ -36,8 +36,6 @@ module smp_l1_chk #(
     input logic [15:0] l1_par_cnt_q,
     input logic l1_wr_ecc_cnt,
     input logic l1_wr_par_cnt,
-    input logic l1_ecc_wr_q,
-    input logic l1_par_wr_q,
     input logic l1_cmd_inj,
     input logic l1_cmd_par,
     input logic l1_inj_pend_q,
@@ -274,13 +272,13 @@ module smp_l1_chk #(
 
   a_corr_step :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
-      !l1_wr_ecc_cnt && !l1_ecc_wr_q |=> 17'(l1_corr_cnt_q) == ((17'($past(l1_corr_cnt_q)) +
+      !l1_wr_ecc_cnt |=> 17'(l1_corr_cnt_q) == ((17'($past(l1_corr_cnt_q)) +
       17'($countones($past(l1_ecc_corr_q))) > 17'hffff) ? 17'hffff :
       17'($past(l1_corr_cnt_q)) + 17'($countones($past(l1_ecc_corr_q)))));
 
   a_par_step :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
-      !l1_wr_par_cnt && !l1_par_wr_q |=> 17'(l1_par_cnt_q) == ((17'($past(l1_par_cnt_q)) +
+      !l1_wr_par_cnt |=> 17'(l1_par_cnt_q) == ((17'($past(l1_par_cnt_q)) +
       17'($countones($past(l1_par_err_q))) > 17'hffff) ? 17'hffff :
       17'($past(l1_par_cnt_q)) + 17'($countones($past(l1_par_err_q)))));
 
