@@ -26,8 +26,8 @@
 #define SMP_LINK_WORD(base, l) ((base) + 4u * ((unsigned)(l) / 32u))
 #define SMP_LINK_BIT(l) (1u << ((unsigned)(l) % 32u))
 
-/* ID: signature "SM" and release number; release 1.1 reads 0x534D0101 */
-#define SMP_ID_VALUE 0x534D0101u
+/* ID: signature "SM" and release number; release 1.2 reads 0x534D0102 */
+#define SMP_ID_VALUE 0x534D0102u
 #define SMP_ID_SIGNATURE 0x534Du
 #define SMP_RELEASE_MAJOR 1u
 #define SMP_RELEASE_MINOR 1u

@@ -6,6 +6,7 @@ module tb_smp_gls;
   localparam integer NUM_ENDCAP = 16;
   localparam integer NL = NUM_BARREL + NUM_ENDCAP;
   localparam integer OVL_ENTRIES = 2 * (NUM_BARREL + 2 * NUM_ENDCAP);
+  localparam integer XCH_ENTRIES = 16;  // two ends, four edge boundaries, two entries
   localparam integer CYC = 11;  // system cycles per crossing
   localparam integer ORBIT = 40;
   localparam integer RUN_XINGS = 330;  // crossings checked after the first BCR
@@ -47,6 +48,8 @@ module tb_smp_gls;
   wire busy;
   wire [61:0] xl_tx_data;
   wire [61:0] xu_tx_data;
+  reg [61:0] xl_board_r;  // upper end to lower end
+  reg [61:0] xu_board_r;  // lower end to upper end
 
   smp_top #(
       .NUM_BARREL(NUM_BARREL),
@@ -85,9 +88,18 @@ module tb_smp_gls;
       .busy        (busy),
       .xl_tx_data  (xl_tx_data),
       .xu_tx_data  (xu_tx_data),
-      .xl_rx_data  (62'd0),
-      .xu_rx_data  (62'd0)
+      .xl_rx_data  (xl_board_r),
+      .xu_rx_data  (xu_board_r)
   );
+
+  // EXCHANGE BOARD
+  // The chip's upper end faces its own lower end, a ring of one chip. One
+  // register per direction keeps the word inside the two-period board budget
+  // from launch to capture. The registers start unknown.
+  always @(posedge clk_sys) begin
+    xl_board_r <= xu_tx_data;
+    xu_board_r <= xl_tx_data;
+  end
 
   // LINKS
   // Phases are spread over one word so that the links arm at different
@@ -176,6 +188,7 @@ module tb_smp_gls;
   integer x_errors = 0;
   integer tx_frames = 0;
   integer tx_filled = 0;  // frames with candidates
+  integer tx_xch_used = 0;  // frames with the words of both ends used
   integer tx_word = 11;
   integer ro_beats = 0;
   integer ro_events = 0;
@@ -211,6 +224,7 @@ module tb_smp_gls;
         if (^tx0_data === 1'bx) report_x("tx0_data");
         if (^tx1_data === 1'bx) report_x("tx1_data");
         if (tx_word == 8 && tx0_data[16:12] !== 5'd0) tx_filled = tx_filled + 1;
+        if (tx_word == 0 && tx1_data[46:45] === 2'b11) tx_xch_used = tx_xch_used + 1;
         tx_word = tx_word + 1;
       end
 
@@ -292,13 +306,17 @@ module tb_smp_gls;
     integer k;
     reg [31:0] data;
     begin
-      for (a = 0; a < 16'h60; a = a + 4) reg_read(a, data);
+      for (a = 0; a <= SMP_REG_XCH_CNT; a = a + 4) reg_read(a, data);
       for (k = 0; k < NL; k = k + 1)
       for (a = 0; a < 16'h18; a = a + 4) reg_read(SMP_LINK_BASE + SMP_LINK_STRIDE * k + a, data);
       for (a = SMP_CAL_CFG; a <= SMP_CAL_AGES; a = a + 4) reg_read(a, data);
       for (k = 0; k < NL; k = k + 1) reg_read(SMP_CAL_RESULT + 4 * k, data);
       for (a = SMP_L1_CFG; a <= SMP_L1_STICKY; a = a + 4) reg_read(a, data);
       for (k = 0; k < OVL_ENTRIES; k = k + 1) reg_read(SMP_OVL_BASE + 4 * k, data);
+      for (k = 0; k < XCH_ENTRIES; k = k + 1) begin
+        reg_read(SMP_XCH_OVL_BASE + 4 * k, data);
+        reg_read(SMP_XCH_ISO_BASE + 4 * k, data);
+      end
     end
   endtask
 
@@ -342,7 +360,7 @@ module tb_smp_gls;
 
     // stopped timing unit, idle links
     reg_read(SMP_REG_ID, data);
-    if (data !== 32'h534D_0101) begin  // release 1.1, from the register table
+    if (data !== 32'h534D_0102) begin  // release 1.2, from the register table
       tb_errors = tb_errors + 1;
       $display("ERROR: ID reads %08h", data);
     end
@@ -362,6 +380,13 @@ module tb_smp_gls;
       reg_write(SMP_LINK_BASE + SMP_LINK_STRIDE * k + SMP_LNK_CFG,
                 SMP_LNK_CFG_RESET | (((ORBIT - data[11:0]) % ORBIT) << SMP_LNK_CFG_BCID_OFS_LSB));
     end
+    // both ends exchange over the board, every cross-chip entry enabled
+    for (k = 0; k < XCH_ENTRIES; k = k + 1) begin
+      reg_write(SMP_XCH_OVL_BASE + 4 * k, (32'd1 << SMP_XCH_EN) | (k * 37 % 256));
+      reg_write(SMP_XCH_ISO_BASE + 4 * k, (32'd1 << SMP_XCH_EN) | (k * 53 % 256));
+    end
+    reg_write(SMP_REG_ISO_PT_MIN, 32'd4);
+    reg_write(SMP_REG_XCH_CFG, 32'd3);
     wait (xing >= L1A_XING);
     l1a_run = 1'b1;
     wait (xing >= RUN_XINGS - 110);
@@ -391,7 +416,8 @@ module tb_smp_gls;
         cycle, xing, tx_frames, tx_filled, ro_events);
     $display("gls: %0d register reads, %0d links locked, %0d up and admitted (TRIG_AGE %0d)",
              apb_reads, locked, up, age);
-    if (tx_frames < RUN_XINGS - 5 || tx_filled == 0 || ro_events == 0) begin
+    $display("gls: %0d TX frames with the exchange words of both ends used", tx_xch_used);
+    if (tx_frames < RUN_XINGS - 5 || tx_filled == 0 || ro_events == 0 || tx_xch_used == 0) begin
       tb_errors = tb_errors + 1;
       $display("ERROR: too few TX frames or readout events");
     end

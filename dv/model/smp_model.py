@@ -27,7 +27,7 @@ TX1_XL_USED = 45
 TX1_XU_USED = 46
 ORBIT_DEFAULT = 3564
 ORBIT_MIN = 16
-ID_VALUE = 0x534D0101  # release 1.1
+ID_VALUE = 0x534D0102  # release 1.2
 TX_START_LIMIT = 22
 
 # Output-frame start cycle per build (NUM_BARREL, NUM_ENDCAP)

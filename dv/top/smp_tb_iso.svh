@@ -132,7 +132,7 @@ task iso_read_back();
   reg_write_status(REG_ISO_PT_MIN, 32'hFFFF_FFF3, 4'hF, slverr);
   reg_read(REG_ISO_PT_MIN, data);
   reg_read(REG_ID, data);
-  if (data != 32'h534D_0101) tb_error($sformatf("ID reads %08h", data));
+  if (data != 32'h534D_0102) tb_error($sformatf("ID reads %08h", data));
 endtask
 
 task test_iso(input bit large_build);

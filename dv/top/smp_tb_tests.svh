@@ -41,7 +41,7 @@ task bring_up(input int orbit, input int bc_load, input int phase_adj, input int
   sys_reset_release();
 
   reg_read(REG_ID, data);
-  if (data != 32'h534D_0101) tb_error($sformatf("ID reads %08h", data));
+  if (data != 32'h534D_0102) tb_error($sformatf("ID reads %08h", data));
   reg_read(REG_BUILD, data);
   reg_read(REG_BUILD2, data);
   if (longint'(data[20:16]) != tx_start) tb_error($sformatf("BUILD2.TX_START is %0d", data[20:16]));
@@ -802,7 +802,7 @@ task test_resets();
   wait_xings(6);
   sys_reset_release();
   wait_xings(1);
-  if (data != 32'h534D_0101) tb_error($sformatf("read across the system reset returned %08h", data));
+  if (data != 32'h534D_0102) tb_error($sformatf("read across the system reset returned %08h", data));
   apb_wait_limit = 64;
 
   // second reset, a write in the first cycle after release

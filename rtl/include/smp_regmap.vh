@@ -22,12 +22,12 @@ localparam [15:0] SMP_REG_ISO_PT_MIN = 16'h0068;
 localparam [15:0] SMP_REG_XCH_CFG = 16'h006C;
 localparam [15:0] SMP_REG_XCH_CNT = 16'h0070;
 
-// ID: signature "SM", then the release number, major and minor. Release 1.1
-// reads 32'h534D_0101.
-localparam [31:0] SMP_ID_VALUE = 32'h534D_0101;
+// ID: signature "SM", then the release number, major and minor. Release 1.2
+// reads 32'h534D_0102.
+localparam [31:0] SMP_ID_VALUE = 32'h534D_0102;
 localparam [15:0] SMP_ID_SIGNATURE = 16'h534D;
 localparam [7:0] SMP_RELEASE_MAJOR = 8'd1;
-localparam [7:0] SMP_RELEASE_MINOR = 8'd1;
+localparam [7:0] SMP_RELEASE_MINOR = 8'd2;
 localparam integer SMP_ID_SIGNATURE_LSB = 16;
 localparam integer SMP_ID_MAJOR_LSB = 8;
 localparam integer SMP_ID_MINOR_LSB = 0;

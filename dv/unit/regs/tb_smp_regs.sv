@@ -23,7 +23,7 @@ module tb_smp_regs #(
   localparam longint MAX_CYCLES = 2000000;
 
   // MAP, as listed in the register tables
-  localparam logic [31:0] ID_VALUE = 32'h534D_0101;  // release 1.1: "SM", major 1, minor 1
+  localparam logic [31:0] ID_VALUE = 32'h534D_0102;  // release 1.2: "SM", major 1, minor 2
   localparam logic [15:0] R_ID = 16'h0000;
   localparam logic [15:0] R_BUILD = 16'h0004;
   localparam logic [15:0] R_BUILD2 = 16'h0008;
