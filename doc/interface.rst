@@ -1407,10 +1407,10 @@ Global registers
    * - ``0x0000``
      - ``ID``
      - RO
-     - ``0x534D0101``
+     - ``0x534D0102``
      - ``SIGNATURE`` 31:16 (``0x534D``), release number ``MAJOR`` 15:8 and
-       ``MINOR`` 7:0; release 1.1 reads ``0x534D0101`` (release 1.0 read
-       ``0x534D0100``)
+       ``MINOR`` 7:0; release 1.2 reads ``0x534D0102`` (release 1.1 read
+       ``0x534D0101`` and release 1.0 ``0x534D0100``)
    * - ``0x0004``
      - ``BUILD``
      - RO
@@ -1824,10 +1824,13 @@ Requests that meet
        completing in cycles 1 to 10 by the next. The word sent, the use of
        the word received, the exchange-used bits and the counting of a
        crossing all come from the values held in its cycle 0.
-   * - ``XCH_CNT`` write and a bad crossing counted in its completing cycle
-     - The counter is cleared and the bad crossing is lost from the count.
-       Its ``STICKY`` flag is set. A bad crossing counted in the first access
-       cycle is counted after the clear.
+   * - ``XCH_CNT`` write and a bad crossing counted in its first access or
+       its completing cycle
+     - The counter is cleared at the edge that ends the first access cycle,
+       and the bad crossing is counted after the clear, so the count reads 1
+       (2 when one bad crossing falls in each cycle). Its ``STICKY`` flag is
+       set. A bad crossing counted in the setup cycle is cleared with the
+       count.
    * - W1C write of ``STICKY.XL_ERR`` or ``XU_ERR`` and a bad crossing counted
        in the first access or the completing cycle of the write
      - The flag stays set.
@@ -1855,17 +1858,20 @@ Requests that meet
        transfers in the same cycle
      - The L1A is refused, because the event still counts as stored in that
        cycle.
-   * - ``L1_OVF`` write and an overflow in the same cycle
-     - The counter is cleared and the overflow is lost from the count.
-       ``L1_STICKY.OVERFLOW`` is set.
+   * - ``L1_OVF`` write and a refused L1A whose counting cycle (the cycle
+       after the L1A is sampled) is the first access or the completing cycle
+       of the write
+     - The counter is cleared at the edge that ends the first access cycle,
+       and the refusal is counted after the clear. ``L1_STICKY.OVERFLOW`` is
+       set. A refusal counted in the setup cycle is cleared with the count.
    * - ``L1_ECC_CNT`` or ``L1_PAR_CNT`` write and an error whose counting
-       cycle is the completing cycle of the write
-     - The counter is cleared and the error is lost from the count. Its
-       ``L1_STICKY`` flag is set. An error whose counting cycle is the first
-       access cycle is counted after the clear.
-   * - W1C write of ``L1_STICKY.CORRECTED``, ``UNCORRECTABLE`` or ``PARITY``
-       and an error of that kind whose counting cycle is the first access or
-       the completing cycle of the write
+       cycle is the first access or the completing cycle of the write
+     - The counter is cleared at the edge that ends the first access cycle,
+       and the error is counted after the clear. Its ``L1_STICKY`` flag is
+       set. An error counted in the setup cycle is cleared with the count.
+   * - W1C write of ``L1_STICKY.OVERFLOW``, ``CORRECTED``, ``UNCORRECTABLE``
+       or ``PARITY`` and an event of that kind whose counting cycle is the
+       first access or the completing cycle of the write
      - The flag stays set.
    * - Errors in both codewords of one read (large build, word 0)
      - Both are counted in the same cycle. ``L1_ECC_ADDR`` records column 1.
