@@ -694,10 +694,11 @@ value of the command because ``L1_INJ`` cannot be written while a flip is
 pending. The flip mask is decoded from ``L1_INJ`` in the landing cycle, so
 the macro output sees one XOR before the stage register.
 
-The clear of a counter follows ``L1_OVF``: a write clears at the end of its
-first access cycle, and a registered copy of the write drops the reports of
-the completing cycle. Reports of the first access cycle are counted after
-the clear. The sticky flags are set-wins in both cycles.
+The error counters and ``L1_OVF`` clear the same way. A write clears at the
+end of its first access cycle, and the reports of the first access and the
+completing cycle are counted after the clear, so no report after the setup
+cycle is lost. The sticky flags, ``OVERFLOW`` included, are set-wins in both
+cycles.
 
 The checker ``smp_l1_chk`` holds the stream, FIFO, copy-schedule, rate and
 busy assertions, and the readout properties below as concurrent assertions

@@ -1833,7 +1833,10 @@ Requests that meet
        count.
    * - W1C write of ``STICKY.XL_ERR`` or ``XU_ERR`` and a bad crossing counted
        in the first access or the completing cycle of the write
-     - The flag stays set.
+     - A bad crossing counted in the first access cycle keeps the flag set.
+       One counted in the completing cycle sets it again at the edge that
+       ends that cycle, so the flag reads 0 in the completing cycle only,
+       and ``irq`` is low for one cycle, one cycle later.
    * - APB write of ``LNK_CFG`` and a calibration engine write of the same
        link in the same cycle
      - The cycle is the completing cycle of the APB write. The APB write
@@ -1872,7 +1875,10 @@ Requests that meet
    * - W1C write of ``L1_STICKY.OVERFLOW``, ``CORRECTED``, ``UNCORRECTABLE``
        or ``PARITY`` and an event of that kind whose counting cycle is the
        first access or the completing cycle of the write
-     - The flag stays set.
+     - An event counted in the first access cycle keeps the flag set. One
+       counted in the completing cycle sets it again at the edge that ends
+       that cycle, so the flag reads 0 in the completing cycle only, and
+       ``irq`` is low for one cycle, one cycle later.
    * - Errors in both codewords of one read (large build, word 0)
      - Both are counted in the same cycle. ``L1_ECC_ADDR`` records column 1.
    * - Parity error in a beat that ``ro_tready`` holds

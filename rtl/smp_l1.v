@@ -515,9 +515,9 @@ module smp_l1 #(
 
   // ERROR COUNTS
   // Reports arrive in the cycle after the derandomizer write or after the
-  // readout read lands. A counter write drops the reports of its completing
-  // cycle and counts those of its first access cycle after the clear. A
-  // report always sets its sticky flag, whatever W1C write meets it.
+  // readout read lands. A counter write counts the reports of its first
+  // access and completing cycles after the clear. A report always sets its
+  // sticky flag, whatever W1C write meets it.
   reg [15:0] l1_corr_cnt_q;
   reg [15:0] l1_unc_cnt_q;
   reg [15:0] l1_par_cnt_q;

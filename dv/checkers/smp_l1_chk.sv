@@ -22,6 +22,9 @@ module smp_l1_chk #(
     input logic [3:0] l1_rd_ptr_q,
     input logic l1_accept,
     input logic l1_refuse,
+    input logic l1_wr_ovf,
+    input logic [15:0] l1_ovf_q,
+    input logic l1_sticky_q,
     input logic l1_busy_q,
     input logic l1_copy_q,
     input logic l1_pm_rd,
@@ -36,6 +39,7 @@ module smp_l1_chk #(
     input logic [15:0] l1_par_cnt_q,
     input logic l1_wr_ecc_cnt,
     input logic l1_wr_par_cnt,
+    input logic [2:0] l1_err_sticky_q,
     input logic l1_cmd_inj,
     input logic l1_cmd_par,
     input logic l1_inj_pend_q,
@@ -276,11 +280,47 @@ module smp_l1_chk #(
       17'($countones($past(l1_ecc_corr_q))) > 17'hffff) ? 17'hffff :
       17'($past(l1_corr_cnt_q)) + 17'($countones($past(l1_ecc_corr_q)))));
 
+  a_unc_step :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      !l1_wr_ecc_cnt |=> 17'(l1_unc_cnt_q) == ((17'($past(l1_unc_cnt_q)) +
+      17'($countones($past(l1_ecc_unc_q))) > 17'hffff) ? 17'hffff :
+      17'($past(l1_unc_cnt_q)) + 17'($countones($past(l1_ecc_unc_q)))));
+
   a_par_step :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
       !l1_wr_par_cnt |=> 17'(l1_par_cnt_q) == ((17'($past(l1_par_cnt_q)) +
       17'($countones($past(l1_par_err_q))) > 17'hffff) ? 17'hffff :
       17'($past(l1_par_cnt_q)) + 17'($countones($past(l1_par_err_q)))));
+
+  a_ovf_step :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      !l1_wr_ovf |=> l1_ovf_q == (($past(l1_refuse) && $past(l1_ovf_q) != 16'hffff) ?
+      $past(l1_ovf_q) + 16'd1 : $past(l1_ovf_q)));
+
+  // A clear leaves the count of the events of its own cycle.
+  a_ecc_cnt_clear :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      l1_wr_ecc_cnt |=> l1_corr_cnt_q == 16'($countones($past(l1_ecc_corr_q))) &&
+      l1_unc_cnt_q == 16'($countones($past(l1_ecc_unc_q))));
+
+  a_par_cnt_clear :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      l1_wr_par_cnt |=> l1_par_cnt_q == 16'($countones($past(l1_par_err_q))));
+
+  a_ovf_clear :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      l1_wr_ovf |=> l1_ovf_q == 16'($past(l1_refuse)));
+
+  // STICKY FLAGS
+  // An event sets its flag whatever W1C meets it.
+  wire [2:0] err_event = {(|l1_par_err_q), (|l1_ecc_unc_q), (|l1_ecc_corr_q)};
+
+  a_err_sticky_set :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      err_event != 3'd0 |=> (l1_err_sticky_q & $past(err_event)) == $past(err_event));
+
+  a_ovf_sticky_set :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) l1_refuse |=> l1_sticky_q);
 
   // INJECTION
   // A pending flip clears in the cycle after it is taken unless a new

@@ -150,7 +150,7 @@ module smp_regs_m066_fv (
       u.sel_glb_r, u.sel_lnk_r, u.sel_ovl_r, u.sel_xch_r, u.sel_cal_r, u.sel_l1_r, \
       u.phase_adj_r, u.orbit_len_r, u.bc_load_r, u.trig_age_r, u.lock_loss_r, \
       u.iso_pt_min_r, u.irq_mask_r, u.prbs_time_snap_r, u.sticky_r, u.irq_r, \
-      u.xch_en_r, u.xch_cnt_r, u.xch_clr_r, \
+      u.xch_en_r, u.xch_cnt_r, \
       u.trig_age_admit_r, u.xing_trig_age_r, u.xing_orbit_len_r, \
       u.lnk_mask_r, u.lnk_auto_r, u.lnk_prbs_r, u.lnk_prbs15_r, \
       u.lnk_wr_delay_r, u.lnk_rd_offset_r, u.lnk_bcid_ofs_r, u.lnk_admit_r, \

@@ -516,8 +516,9 @@ module tb_smp_l1 #(
   int last_prev = 0;
   int evcnt = 0;
   bit lost = 1'b0;
-  int ovf = 0;
-  bit sticky = 1'b0;
+  int ovf = 0;  // L1_OVF after the last edge
+  bit sticky = 1'b0;  // L1_STICKY.OVERFLOW after the last edge
+  bit refused_d1 = 1'b0;  // port L1A of the cycle before refused
   int seen_xing = -1;
   int cfg_latency = 100;
   int cfg_window = 1;
@@ -548,8 +549,6 @@ module tb_smp_l1 #(
   int inj_skip = 0;  // reads of its word the armed flip lets pass
   int inj_until = -1;  // cycle of the read that takes the flip
   int par_until = -1;  // cycle of the derandomizer write that takes it
-  bit ecc_write_d1 = 1'b0;
-  bit par_write_d1 = 1'b0;
   int raw_corr = 0;  // corrected codewords since the soak began, unsaturated
   int raw_unc = 0;
   int last_ecc_cycle = -1;
@@ -632,7 +631,6 @@ module tb_smp_l1 #(
         refused = 1'b1;
         refused_total++;
         lost = 1'b1;
-        if (ovf < 65535) ovf++;
       end else begin
         flags = '0;
         recs.delete();
@@ -678,13 +676,20 @@ module tb_smp_l1 #(
       end
       evcnt = (evcnt + 1) % (1 << 24);
     end
-    if (ovf_write) ovf = 0;
-    sticky = (sticky && !sticky_clear) || refused;
+
+    // The refusal of the port L1A of the cycle before is counted at the edge
+    // that ends this cycle. A write in this cycle clears L1_OVF at that edge
+    // and the refusal is counted after the clear, and it keeps the flag set
+    // whatever W1C meets it.
+    if (ovf_write) ovf = int'(refused_d1);
+    else if (refused_d1 && ovf < 65535) ovf++;
+    sticky = (sticky && !sticky_clear) || refused_d1;
+    refused_d1 = refused;
   endtask
 
   // Counts of this cycle. A counter write clears at the end of its first
-  // access cycle, and an error counted in that cycle is counted after the
-  // clear. An error counted in the completing cycle of the write is lost.
+  // access cycle, and an error counted in that cycle or in the completing
+  // cycle is counted after the clear.
   task automatic model_errors(input bit ecc_write, input bit par_write, input logic [3:1] w1c,
                               input bit par_now);
     logic [3:1] set = '0;
@@ -704,11 +709,11 @@ module tb_smp_l1 #(
       if (e.unc) begin
         set[2] = 1'b1;
         raw_unc++;
-        if (!ecc_write_d1 && ecc_unc < 65535) ecc_unc++;
+        if (ecc_unc < 65535) ecc_unc++;
       end else begin
         set[1] = 1'b1;
         raw_corr++;
-        if (!ecc_write_d1 && ecc_corr < 65535) ecc_corr++;
+        if (ecc_corr < 65535) ecc_corr++;
       end
     end
     if (par_write) par_cnt = 0;
@@ -717,10 +722,8 @@ module tb_smp_l1 #(
       par_events++;
       par_waiting--;
       last_par_cycle = cycle;
-      if (!par_write_d1 && par_cnt < 65535) par_cnt++;
+      if (par_cnt < 65535) par_cnt++;
     end
-    ecc_write_d1 = ecc_write;
-    par_write_d1 = par_write;
     sticky_err = (sticky_err & ~w1c) | set;
   endtask
 
@@ -823,8 +826,6 @@ module tb_smp_l1 #(
   logic [3:1] sticky_err_d2 = '0;
   int run_start = -1;  // cycle of the first strobe after a BCR
   bit timing_on = 1'b0;
-  int ovf_d1 = 0;  // refusal count before the last model step
-  bit ovf_write_d1 = 1'b0;
   int live_reads = 0;
 
   // READOUT RATE
@@ -889,12 +890,10 @@ module tb_smp_l1 #(
     copy_d1 = copy_now;
   endtask
 
-  // A refusal reaches L1_OVF two cycles after its port sample, and a write
-  // clears it one cycle after the access. The error registers show the
-  // model after the previous cycle. L1_STICKY.OVERFLOW follows L1_OVF and is
-  // left to the quiet checks. A beat read ahead while ro_tready holds the
-  // one before it counts its parity error before it is offered, so the
-  // parity count is not compared while such a beat waits.
+  // Every register shows the model after the previous cycle. A beat read
+  // ahead while ro_tready holds the one before it counts its parity error
+  // before it is offered, so the parity count is not compared while such a
+  // beat waits.
   task automatic check_live_read(input logic [9:0] addr, input logic [31:0] rdata,
                                  input bit busy_now);
     logic [31:0] want;
@@ -904,10 +903,10 @@ module tb_smp_l1 #(
       want = {24'd0, par_pend_now(), inj_pend_now(), cur_xing() >= FILL_XINGS, busy_now,
               4'(stored)};
       REG_EVCNT: want = 32'(evcnt);
-      REG_OVF: want = ovf_write_d1 ? 32'd0 : 32'(ovf_d1);
+      REG_OVF: want = 32'(ovf);
       REG_STICKY: begin
-        want = {28'd0, sticky_err, 1'b0};
-        mask = (par_waiting > 0) ? 32'hFFFF_FFF6 : 32'hFFFF_FFFE;
+        want = {28'd0, sticky_err, sticky};
+        if (par_waiting > 0) mask = 32'hFFFF_FFF7;
       end
       REG_ECC_CNT: want = ecc_cnt_word();
       REG_PAR_CNT: begin
@@ -1101,8 +1100,6 @@ module tb_smp_l1 #(
     end else if (rbus_l1_refuse !== 1'b0) begin
       error("refuse without a write");
     end
-    ovf_d1 = ovf;
-    ovf_write_d1 = ovf_write;
     if (rst_n) begin
       model_ttc(ovf_write, sticky_clear);
       model_errors(ecc_write, par_write, err_clear, par_now);
@@ -1174,6 +1171,7 @@ module tb_smp_l1 #(
     lost = 1'b0;
     ovf = 0;
     sticky = 1'b0;
+    refused_d1 = 1'b0;
     sticky_d1 = 1'b0;
     sticky_d2 = 1'b0;
     seen_xing = -1;
@@ -1198,8 +1196,6 @@ module tb_smp_l1 #(
     inj_skip = 0;
     inj_until = -1;
     par_until = -1;
-    ecc_write_d1 = 1'b0;
-    par_write_d1 = 1'b0;
     par_waiting = 0;
     upset_rec.delete();
     reset_rate();
@@ -1366,25 +1362,107 @@ module tb_smp_l1 #(
   endtask
 
   // Error counted in cycle 5 of crossing t + 1 (word 0 of the only record)
-  // with a counter write or W1C placed at an offset from it
+  // with a counter write or W1C placed at an offset from it. A single flip
+  // gives a corrected error and a double flip an uncorrectable one.
   task automatic placed_error(input logic [9:0] addr, input logic [31:0] data, input int offset,
-                              input int want_corr, input bit want_sticky, input string what);
+                              input bit dbl, input int want_count, input bit want_sticky,
+                              input string what);
     int t;
     int c;
+    int b;
+    int count;
+    b = $urandom_range(245);
     write_cfg(10, 1, 7, 1'b1);
-    arm(inj_value(0, 0, $urandom_range(246), 0, 1'b0), 2'b01);
+    arm(inj_value(0, 0, b, b + 1, dbl), 2'b01);
     fire(t);
     c = xing_cycle(t + 1, 5);
     access_at(c + offset, 1'b1, addr, data, '1);
     settle(t, 1);
     if (last_ecc_cycle != c) error($sformatf("%s: error counted in cycle %0d, not %0d", what,
                                              last_ecc_cycle, c));
-    if (ecc_corr != want_corr || sticky_err[1] != want_sticky) begin
-      error($sformatf("%s: model gives %0d and sticky %0b", what, ecc_corr, sticky_err[1]));
+    count = dbl ? ecc_unc : ecc_corr;
+    if (count != want_count || sticky_err[dbl ? 2 : 1] != want_sticky) begin
+      error($sformatf("%s: model gives %0d and sticky %0b", what, count, sticky_err[dbl ? 2 : 1]));
     end
     check_errors(what);
     write_reg(REG_STICKY, 32'h0000_000E, '1);
     write_reg(REG_ECC_CNT, '0, '1);
+    timed_cases++;
+  endtask
+
+  // Corrected errors in both words of one record, counted in cycles 5 and 6
+  // of crossing t + 1, with an L1_ECC_CNT write placed at an offset from the
+  // first of them
+  task automatic placed_pair(input int offset, input int want_count, input string what);
+    int t;
+    int n;
+    int c;
+    write_cfg(12, 1, 7, 1'b1);
+    t = cur_xing() + 3;
+    n = t - 12;
+    upset(n, 0, flip(0, $urandom_range(246)));
+    upset(n, 1, flip(0, $urandom_range(246)));
+    if (cur_xing() >= t) error("upset placed too late");
+    l1a_at[xing_cycle(t, $urandom_range(10))] = 1'b1;
+    c = xing_cycle(t + 1, 5);
+    access_at(c + offset, 1'b1, REG_ECC_CNT, '0, '1);
+    settle(t, 1);
+    if (last_ecc_cycle != c + 1) error($sformatf("%s: last error counted in cycle %0d, not %0d",
+                                                 what, last_ecc_cycle, c + 1));
+    if (ecc_corr != want_count) error($sformatf("%s: model gives %0d", what, ecc_corr));
+    check_errors(what);
+    write_reg(REG_STICKY, 32'h0000_000E, '1);
+    write_reg(REG_ECC_CNT, '0, '1);
+    upsets_read++;
+    timed_cases++;
+  endtask
+
+  // Refusals counted in the setup, first access or completing cycle of an
+  // L1_OVF write or a W1C of OVERFLOW, one for each bit of where ({completing,
+  // first, setup}), with the derandomizer full. A refusal is counted in the
+  // cycle after its port L1A. Two refusals must fall in different crossings,
+  // so the write is placed at a crossing boundary.
+  task automatic placed_refusals(input bit w1c, input logic [2:0] where);
+    int t;
+    int w;
+    int count_before;
+    int want_ovf;
+    bit want_sticky;
+    string what;
+    what = $sformatf("%s with refusals counted in {completing, first, setup} %b",
+                     w1c ? "W1C of OVERFLOW" : "L1_OVF write", where);
+
+    // A refusal ahead, so that the count to clear is not zero, and the flag
+    // cleared after it
+    t = cur_xing() + 2;
+    l1a_at[xing_cycle(t, $urandom_range(10))] = 1'b1;
+    wait_until(xing_cycle(t + 1, 2));
+    write_reg(REG_STICKY, 32'd1, 32'd1);
+    count_before = ovf;
+    check_reg(REG_OVF, 32'(count_before), {what, ": L1_OVF before"});
+    check_reg(REG_STICKY, {28'd0, sticky_err, 1'b0}, {what, ": L1_STICKY before"});
+
+    // Port L1As in cycles w - 2, w - 1 and w for a first access in cycle w
+    t = cur_xing() + 2;
+    w = xing_cycle(t + 1, 0) + int'(where[0]);
+    for (int k = 0; k < 3; k++) if (where[k]) l1a_at[w-2+k] = 1'b1;
+    if (w1c) access_at(w, 1'b1, REG_STICKY, 32'd1, 32'd1);
+    else access_at(w, 1'b1, REG_OVF, 32'd0, '1);
+    wait_cycles(3);
+    l1a_at.delete();
+
+    if (w1c) begin
+      want_ovf = count_before + int'(where[0]) + int'(where[1]) + int'(where[2]);
+      want_sticky = where[1] || where[2];
+    end else begin
+      want_ovf = int'(where[1]) + int'(where[2]);
+      want_sticky = where != 3'b000;
+    end
+    if (ovf != want_ovf || sticky != want_sticky) begin
+      error($sformatf("%s: model gives L1_OVF %0d and OVERFLOW %0b", what, ovf, sticky));
+    end
+    check_reg(REG_OVF, 32'(want_ovf), {what, ": L1_OVF"});
+    check_reg(REG_STICKY, {28'd0, sticky_err, want_sticky}, {what, ": L1_STICKY"});
     timed_cases++;
   endtask
 
@@ -1531,9 +1609,10 @@ module tb_smp_l1 #(
       check_status();
     end
 
-    // L1_OVF WRITE AND A REFUSAL IN ONE CYCLE
-    // The derandomizer is filled with the stream stopped, then the write and
-    // the L1A are placed in the same port cycle.
+    // L1_OVF WRITE AND W1C OF OVERFLOW AGAINST REFUSALS
+    // The derandomizer is filled with the stream stopped, then refusals are
+    // placed around each write, in every placement that one refusal per
+    // crossing allows.
     ready_permille = 0;
     l1a_every = 1'b1;
     quiet = 1'b0;
@@ -1541,16 +1620,11 @@ module tb_smp_l1 #(
     quiet = 1'b1;
     l1a_every = 1'b0;
     wait_cycles(2 * XING);
-    if (stored != 8) error($sformatf("%0d events stored before the L1_OVF case", stored));
-    l1a_at[cycle+1] = 1'b1;
-    reg_access(1'b1, REG_OVF, 32'd0, 32'd1, rdata, refused);
-    wait_cycles(2 * XING);
-    check_reg(REG_OVF, 32'd0, "L1_OVF after a write met a refusal");
-    l1a_at[cycle+1] = 1'b1;
-    wait_cycles(2 * XING);
-    check_reg(REG_OVF, 32'd1, "L1_OVF after a refusal alone");
-    check_reg(REG_STICKY, 32'd1, "L1_STICKY after refusals");
-    l1a_at.delete();
+    if (stored != 8) error($sformatf("%0d events stored before the L1_OVF cases", stored));
+    for (int w1c = 0; w1c < 2; w1c++) begin
+      for (int k = 0; k < 7; k++) placed_refusals(1'(w1c), 3'(k));
+    end
+    if (stored != 8) error($sformatf("%0d events stored after the L1_OVF cases", stored));
     ready_permille = 1000;
     drain(200000);
     check_status();
@@ -1558,9 +1632,7 @@ module tb_smp_l1 #(
     // OVERFLOW, STALLS AND ECR
     segment(3, 50, 4, 1000, 1'b1, 300, 20, 400, 0, 200);
     reg_access(1'b1, REG_STICKY, 32'd1, 32'd1, rdata, refused);
-    sticky = 1'b0;
     reg_access(1'b1, REG_OVF, 32'd0, 32'h0000_0001, rdata, refused);
-    ovf = 0;
     check_status();
     segment(2, 9, 2, 700, 1'b0, 500, 30, 1000, 20, 200);
     l1a_double = 1'b1;
@@ -1696,41 +1768,68 @@ module tb_smp_l1 #(
     end
 
     // COUNTER WRITE AND W1C AGAINST THE COUNTING CYCLE
+    // Offset 1 puts the setup cycle of the write on the counting cycle.
     write_reg(REG_ECC_CNT, '0, '1);
-    placed_error(REG_ECC_CNT, '0, -1, 0, 1'b1, "L1_ECC_CNT write completing in the counting cycle");
-    placed_error(REG_ECC_CNT, '0, 0, 1, 1'b1,
-                 "L1_ECC_CNT write first accessed in the counting cycle");
-    placed_error(REG_ECC_CNT, '0, -2, 1, 1'b1, "L1_ECC_CNT write a cycle before");
-    placed_error(REG_STICKY, 32'h2, 0, 1, 1'b1, "W1C first accessed in the counting cycle");
-    placed_error(REG_STICKY, 32'h2, -1, 1, 1'b1, "W1C completing in the counting cycle");
-    placed_error(REG_STICKY, 32'h2, 1, 1, 1'b0, "W1C after the counting cycle");
+    for (int dbl = 0; dbl < 2; dbl++) begin
+      string kind;
+      logic [31:0] flag;
+      kind = (dbl == 1) ? "uncorrectable" : "corrected";
+      flag = (dbl == 1) ? 32'h4 : 32'h2;
+      placed_error(REG_ECC_CNT, '0, -2, 1'(dbl), 1, 1'b1,
+                   {"L1_ECC_CNT write a cycle before, ", kind});
+      placed_error(REG_ECC_CNT, '0, -1, 1'(dbl), 1, 1'b1,
+                   {"L1_ECC_CNT write completing in the counting cycle, ", kind});
+      placed_error(REG_ECC_CNT, '0, 0, 1'(dbl), 1, 1'b1,
+                   {"L1_ECC_CNT write first accessed in the counting cycle, ", kind});
+      placed_error(REG_ECC_CNT, '0, 1, 1'(dbl), 0, 1'b1,
+                   {"L1_ECC_CNT write set up in the counting cycle, ", kind});
+      placed_error(REG_STICKY, flag, -1, 1'(dbl), 1, 1'b1,
+                   {"W1C completing in the counting cycle, ", kind});
+      placed_error(REG_STICKY, flag, 0, 1'(dbl), 1, 1'b1,
+                   {"W1C first accessed in the counting cycle, ", kind});
+      placed_error(REG_STICKY, flag, 1, 1'(dbl), 1, 1'b0,
+                   {"W1C set up in the counting cycle, ", kind});
+    end
+    placed_pair(-1, 2, "L1_ECC_CNT write completing in the cycle of the first of two errors");
+    placed_pair(0, 2, "L1_ECC_CNT write first accessed in the cycle of the first of two errors");
+    placed_pair(1, 1, "L1_ECC_CNT write set up in the cycle of the first of two errors");
+    placed_pair(2, 0, "L1_ECC_CNT write set up in the cycle of the second of two errors");
 
-    // L1_PAR_CNT WRITE AGAINST THE COUNTING CYCLE
+    // L1_PAR_CNT WRITE AND W1C OF PARITY AGAINST THE COUNTING CYCLE
     // With the stream idle and ro_tready high, beat 0 of a W = 1 event is
     // first offered in cycle 9 of crossing t + 1, its counting cycle, and
     // the first beat of word 1 follows it. PAR_PEND is read in the cycle of
     // the derandomizer write that takes the flip and in the cycle after.
     for (int w = 0; w < 2; w++) begin
-      for (int offset = -1; offset <= 0; offset++) begin
-        int t;
-        int c;
-        write_cfg(10, 1, 7, 1'b1);
-        write_reg(REG_PAR_CNT, '0, '1);
-        arm(inj_value(w, 0, 0, 0, 1'b0), 2'b10);
-        fire(t);
-        access_at(xing_cycle(t + 1, 4 + w), 1'b0, REG_STATUS, '0, '0);
-        read_reg(REG_STATUS);
-        c = xing_cycle(t + 1, 9 + ((w == 0) ? 0 : WORD1_BEAT));
-        access_at(c + offset, 1'b1, REG_PAR_CNT, '0, '1);
-        wait_cycles(20);
-        drain(2000);
-        if (last_par_cycle != c) error($sformatf("parity error counted in cycle %0d, not %0d",
-                                                 last_par_cycle, c));
-        if (par_cnt != offset + 1) error($sformatf("model gives L1_PAR_CNT %0d", par_cnt));
-        check_errors($sformatf("L1_PAR_CNT write at offset %0d from the counting cycle of word %0d",
-                               offset, w));
-        write_reg(REG_STICKY, 32'h0000_0008, '1);
-        timed_cases++;
+      for (int w1c = 0; w1c < 2; w1c++) begin
+        for (int offset = -1; offset <= 1; offset++) begin
+          int t;
+          int c;
+          int want_count;
+          bit want_sticky;
+          write_cfg(10, 1, 7, 1'b1);
+          write_reg(REG_PAR_CNT, '0, '1);
+          arm(inj_value(w, 0, 0, 0, 1'b0), 2'b10);
+          fire(t);
+          access_at(xing_cycle(t + 1, 4 + w), 1'b0, REG_STATUS, '0, '0);
+          read_reg(REG_STATUS);
+          c = xing_cycle(t + 1, 9 + ((w == 0) ? 0 : WORD1_BEAT));
+          if (w1c == 1) access_at(c + offset, 1'b1, REG_STICKY, 32'h8, '1);
+          else access_at(c + offset, 1'b1, REG_PAR_CNT, '0, '1);
+          wait_cycles(20);
+          drain(2000);
+          if (last_par_cycle != c) error($sformatf("parity error counted in cycle %0d, not %0d",
+                                                   last_par_cycle, c));
+          want_count = (w1c == 0 && offset == 1) ? 0 : 1;
+          want_sticky = w1c == 0 || offset <= 0;
+          if (par_cnt != want_count || sticky_err[3] != want_sticky) begin
+            error($sformatf("model gives L1_PAR_CNT %0d and PARITY %0b", par_cnt, sticky_err[3]));
+          end
+          check_errors($sformatf("%s at offset %0d from the counting cycle of word %0d",
+                                 (w1c == 1) ? "W1C of PARITY" : "L1_PAR_CNT write", offset, w));
+          write_reg(REG_STICKY, 32'h0000_0008, '1);
+          timed_cases++;
+        end
       end
     end
 

@@ -711,7 +711,8 @@ module tb_smp_regs #(
   int n_xch_writes;
   int n_xch_reads;
   int n_xch_cnt_reads;
-  int n_xch_first_meets;  // bad crossing in the first access cycle of a count clear
+  int n_xch_setup_meets;  // bad crossing in the setup cycle of a count clear
+  int n_xch_first_meets;  // in its first access cycle
   int n_xch_done_meets;  // and in its completing cycle
   int n_xch_sticky_meets;  // in either cycle of a W1C of its flag
   int n_xch_saturated;  // bad crossings seen by a full count
@@ -809,6 +810,9 @@ module tb_smp_regs #(
     end else if (apb_psel && !apb_penable) begin
       m_setup_seen = 1'b1;
       m_access = 0;
+      if (apb_pwrite && (apb_paddr & 16'hFFFC) == R_XCH_CNT && apb_pstrb != 4'd0 &&
+          xch_bad != 2'd0)
+        n_xch_setup_meets++;
     end else if (apb_psel && apb_penable) begin
       act = m_access == (m_setup_seen ? 0 : 1);
       m_access++;
@@ -872,11 +876,10 @@ module tb_smp_regs #(
     last_sticky_clear = x_sticky_clear[3:2];
 
     // Exchange error counts: a clear acts at the edge that ends the first
-    // access cycle and counts a bad crossing of that cycle after it. One in
-    // the completing cycle is lost.
+    // access cycle, and a bad crossing of that cycle is counted after it.
     for (int x = 0; x < 2; x++) begin
       if (x_xch_cnt_clear) m_xch_cnt[x] = {15'd0, xch_bad[x]};
-      else if (!m_xch_cnt_done && xch_bad[x]) begin
+      else if (xch_bad[x]) begin
         if (m_xch_cnt[x] == 16'hFFFF) n_xch_saturated++;
         else m_xch_cnt[x]++;
       end
@@ -937,9 +940,10 @@ module tb_smp_regs #(
   // One transfer starting in this cycle. The driver counts the access cycles
   // and flags the wait states of the transfer itself. Hardware sticky sets
   // can be placed in its completing cycle. Bad exchange crossings can be
-  // placed in the first access cycle, the completing cycle or both.
+  // placed in any of its setup, first access and completing cycles.
   bit hw_phase_in_access;
   bit hw_orbit_in_access;
+  logic [1:0] xch_in_setup = '0;
   logic [1:0] xch_in_first = '0;
   logic [1:0] xch_in_done = '0;
 
@@ -953,6 +957,7 @@ module tb_smp_regs #(
     apb_pwdata = data;
     apb_pstrb = strb;
     apb_pprot = 3'($urandom);
+    xch_xfer = xch_in_setup;
     next_cycle();
     apb_penable = 1'b1;
     tim_bcr_phase_err = hw_phase_in_access;
@@ -977,6 +982,7 @@ module tb_smp_regs #(
     hw_phase_in_access = 1'b0;
     hw_orbit_in_access = 1'b0;
     xch_xfer = '0;
+    xch_in_setup = '0;
     xch_in_first = '0;
     xch_in_done = '0;
   endtask
@@ -1063,8 +1069,8 @@ module tb_smp_regs #(
 
   task automatic sc_reset_values();
     // Values from the register tables, with the link inputs at zero
-    // ID: signature "SM", release 1.1
-    rd_expect(R_ID, {16'h534D, 8'd1, 8'd1});
+    // ID: signature "SM", release 1.2
+    rd_expect(R_ID, {16'h534D, 8'd1, 8'd2});
     rd_expect(R_BUILD, BUILD_VALUE);
     rd_expect(R_BUILD2, {11'd0, 5'(TX_START), 6'd0, 10'(NBOUND)});
     rd_expect(R_TIM_CFG, 32'd0);
@@ -1377,33 +1383,34 @@ module tb_smp_regs #(
     wr(R_XCH_CNT, 32'd0, 4'b0001);
     rd_expect(R_XCH_CNT, 32'd0);
 
-    // A clear meeting bad crossings. One in the first access cycle is counted
-    // after the clear, and one in the completing cycle is lost. Either sets
-    // its flag.
-    for (int k = 0; k < 4; k++) begin
+    // A clear meeting bad crossings, in every placement on both ends. The
+    // count is cleared at the edge that ends the first access cycle, so a
+    // bad crossing of the setup cycle goes with the old count, and one of the
+    // first access or the completing cycle is counted after the clear. Each
+    // sets its flag.
+    for (int k = 0; k < 64; k++) begin
+      logic [1:0] setup;
       logic [1:0] first;
       logic [1:0] done;
-      case (k)
-        0: {first, done} = {2'b11, 2'b00};
-        1: {first, done} = {2'b00, 2'b11};
-        2: {first, done} = {2'b11, 2'b11};
-        default: {first, done} = {2'b01, 2'b10};
-      endcase
+      logic [15:0] want[2];
+      {done, first, setup} = 6'(k);
+      for (int x = 0; x < 2; x++) want[x] = 16'(first[x]) + 16'(done[x]);
       wr(R_XCH_CNT, 32'd0);
       xch_crossings(2, 4);
       wr(R_STICKY, 32'hF);
       rd_expect(R_STICKY, 32'd0);
       rd_expect(R_XCH_CNT, {16'd4, 16'd2});
+      xch_in_setup = setup;
       xch_in_first = first;
       xch_in_done = done;
       wr(R_XCH_CNT, 32'd0);
-      rd_expect(R_XCH_CNT, {15'd0, first[1], 15'd0, first[0]});
-      rd_expect(R_STICKY, {28'd0, first | done, 2'b00});
+      rd_expect(R_XCH_CNT, {want[1], want[0]});
+      rd_expect(R_STICKY, {28'd0, setup | first | done, 2'b00});
     end
 
     // STICKY.XL_ERR and XU_ERR: set by a bad crossing, cleared by a W1C on
     // byte 0, and kept set by a bad crossing in the first access or the
-    // completing cycle of the clear
+    // completing cycle of the clear. One in the setup cycle is cleared.
     wr(R_STICKY, 32'hF);
     xch_crossings(1, 0);
     rd_expect(R_STICKY, 32'h4);
@@ -1429,6 +1436,20 @@ module tb_smp_regs #(
     xch_in_done = 2'b01;
     wr(R_STICKY, 32'hC);
     rd_expect(R_STICKY, 32'h4);
+    for (int k = 0; k < 64; k++) begin
+      logic [1:0] setup;
+      logic [1:0] first;
+      logic [1:0] done;
+      {done, first, setup} = 6'(k);
+      wr(R_STICKY, 32'hF);
+      xch_crossings(1, 1);
+      rd_expect(R_STICKY, 32'hC);
+      xch_in_setup = setup;
+      xch_in_first = first;
+      xch_in_done = done;
+      wr(R_STICKY, 32'hC);
+      rd_expect(R_STICKY, {28'd0, first | done, 2'b00});
+    end
 
     // IRQ_STATUS bits 11 and 12 and their mask bits
     wr(R_STICKY, 32'hF);
@@ -1888,6 +1909,7 @@ module tb_smp_regs #(
       end
       hw_phase_in_access = $urandom_range(7) == 0;
       hw_orbit_in_access = $urandom_range(7) == 0;
+      xch_in_setup = ($urandom_range(7) == 0) ? 2'($urandom) : 2'd0;
       xch_in_first = ($urandom_range(7) == 0) ? 2'($urandom) : 2'd0;
       xch_in_done  = ($urandom_range(7) == 0) ? 2'($urandom) : 2'd0;
       case ($urandom_range(
@@ -1961,13 +1983,14 @@ module tb_smp_regs #(
              n_iso_writes, n_pt_min_writes);
     $display("cross-chip table reads %0d, writes %0d, XCH_CNT reads %0d, saturated counts %0d",
              n_xch_reads, n_xch_writes, n_xch_cnt_reads, n_xch_saturated);
-    $display("bad crossings meeting a count clear in its first access cycle %0d, completing cycle %0d, a flag W1C %0d",
-             n_xch_first_meets, n_xch_done_meets, n_xch_sticky_meets);
+    $display("bad crossings meeting a count clear in its setup cycle %0d, first access cycle %0d, completing cycle %0d, a flag W1C %0d",
+             n_xch_setup_meets, n_xch_first_meets, n_xch_done_meets, n_xch_sticky_meets);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
     if (n_refused == 0 || n_table_reads == 0 || n_table_writes == 0 || n_sticky_collisions == 0 ||
         n_iso_reads == 0 || n_iso_writes == 0 || n_pt_min_writes == 0 || n_xch_reads == 0 ||
         n_xch_writes == 0 || n_xch_cnt_reads == 0 || n_xch_saturated == 0 ||
-        n_xch_first_meets == 0 || n_xch_done_meets == 0 || n_xch_sticky_meets == 0)
+        n_xch_setup_meets == 0 || n_xch_first_meets == 0 || n_xch_done_meets == 0 ||
+        n_xch_sticky_meets == 0)
       fail("a counted event never happened");
     $display("PASS: smp_regs");
     $finish;
