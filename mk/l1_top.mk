@@ -17,6 +17,15 @@ L1_COVER_ECC_RESET := ecc_pending_dropped_by_reset,ecc_inj_armed,ecc_par_armed,e
 L1_COVER_ECC_SAT := ecc_corrected_saturated,read_ecc_corrected_max,ecc_cnt_cleared_at_max,ecc_upset_read_again
 L1_COVER_ECC_SAT_BOTH := $(L1_COVER_ECC_SAT),ecc_uncorrectable_saturated,read_ecc_uncorrectable_max
 
+# Counter clears and W1C writes meeting an event of their counter in each cycle of the
+# write, and irq checked in every cycle.
+L1_MEET_NONE :=
+L1_MEET_COMMA := ,
+L1_MEET_POINTS := $(foreach k,corrected uncorrectable parity ovf,$(foreach w,clear w1c,$(foreach p,setup first_access completing,meet_$(k)_$(w)_$(p))))
+L1_COVER_MEET := $(subst $(L1_MEET_NONE) ,$(L1_MEET_COMMA),$(L1_MEET_POINTS)),$\
+                 meet_ecc_clear_both,meet_ecc_w1c_both,meet_ovf_clear_both,meet_ovf_w1c_both,$\
+                 irq_checked,irq_rise_checked,irq_fall_checked,l1a_refused,read_300c,read_3010,read_3014,read_3018,read_0038
+
 # Every run also checks the offer rule of the readout in the testbench (+ro_rate) and prints
 # its beat rate. The rate test fails unless events of every window were measured.
 define L1_TOP_RULES
@@ -33,11 +42,14 @@ $(eval $(call TOP_TEST,test-top-l1-ecc-upset,small,63,l1_ecc_upset,200000,--cons
 $(eval $(call TOP_TEST,test-top-l1-ecc-reset,small,64,l1_ecc_reset,300000,--readout --require $(L1_COVER_ECC_RESET),+ro_rate))
 $(eval $(call TOP_TEST,test-top-l1-ecc-sat,small,65,l1_ecc_sat,900000,--constant-age --readout --require $(L1_COVER_ECC_SAT),+ro_rate))
 $(eval $(call TOP_TEST,l1-ecc-sat-both,small,66,l1_ecc_sat_both,1800000,--constant-age --readout --require $(L1_COVER_ECC_SAT_BOTH),+ro_rate))
+$(eval $(call TOP_TEST,test-top-l1-meet,small,67,l1_ecc_upset,150000,--constant-age --readout --require $(L1_COVER_MEET),+ro_rate +l1_meet))
+$(eval $(call TOP_TEST,test-top-l1-meet-large,large,68,l1_ecc_upset,150000,--constant-age --readout --require $(L1_COVER_MEET),+ro_rate +l1_meet))
 endef
 TOP_LATE_RULES += L1_TOP_RULES
 
 TEST_TARGETS += test-top-l1-rate test-top-l1 test-top-l1-full test-top-l1-reset test-top-l1-regs test-top-l1-ovf test-top-l1-large
 TEST_TARGETS += test-top-l1-ecc-inj test-top-l1-ecc-inj-large test-top-l1-ecc-upset test-top-l1-ecc-reset test-top-l1-ecc-sat
+TEST_TARGETS += test-top-l1-meet test-top-l1-meet-large
 # Saturation of both error counters takes twice the CI run's crossings and runs alone.
 .PHONY: l1-ecc-sat-both
 # The saturation run is the longest of the small testbench.

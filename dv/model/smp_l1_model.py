@@ -8,7 +8,7 @@ from collections import defaultdict
 import numpy as np
 
 from smp_model import CYC_PER_XING, TX1_XL_USED, TX_NOT_ISO, tx_frames
-from smp_regs import inj_refused
+from smp_regs import IRQ_MASK_BITS, REG_IRQ_MASK, inj_refused
 
 # REGISTERS
 REG_IRQ_STATUS = 0x0038
@@ -45,6 +45,14 @@ READ_SPAN = (1, 4)
 # is accepted from the write until the end of the next crossing.
 THR_SPAN = 2 * CYC_PER_XING
 MAX_REPORTED = 20
+
+# An APB transfer logged at edge e has its setup cycle at e - 3, its first access cycle at
+# e - 2 and its completing cycle at e - 1. A counter clear or W1C is applied at the end of
+# the first access cycle, ahead of the events counted in that cycle.
+FIRST_ACCESS = 2
+COMPLETING = 1
+MEET_PHASES = {-1: "setup", 0: "first_access", 1: "completing"}
+IRQ_FLAG_LSB = 7  # L1_STICKY bit n drives IRQ_STATUS bit 7 + n
 
 
 def l1_register(addr):
@@ -94,6 +102,7 @@ PARITY_BIT = COL_W - 1
 DATA_MASK = (1 << DATA_W) - 1
 CNT_MAX = 0xFFFF
 CLEAN, CORRECTED, UNCORRECTABLE = 0, 1, 2
+ECC_NAMES = {CORRECTED: "corrected", UNCORRECTABLE: "uncorrectable"}  # L1_STICKY bit = outcome
 
 # data bit j sits at the j-th codeword position that is not a power of two
 POSITIONS = [p for p in range(1, DATA_W + CHECK_W + 1) if p & (p - 1)]
@@ -305,6 +314,31 @@ class ReadoutLog:
         return log
 
 
+class PinsLog:
+    """irq and ro_tready of a run, (cycle, level) at every change, written by tests that check irq."""
+
+    def __init__(self):
+        self.irq = []
+        self.ready = []
+        self.ready_starts = []
+
+    @classmethod
+    def load(cls, path):
+        if not os.path.exists(path):
+            return None
+        pins = cls()
+        with open(path) as text:
+            for line in text:
+                fields = line.split()
+                if not fields:
+                    continue
+                if fields[0] not in ("irq", "ready") or len(fields) != 3:
+                    raise ValueError(f"unparsed line in pins.log: {line.strip()}")
+                getattr(pins, fields[0]).append((int(fields[1]), int(fields[2])))
+        pins.ready_starts = [cycle for cycle, _ in pins.ready]
+        return pins
+
+
 class Epoch:
     """Time from one release of rst_sys_n to the next assertion."""
 
@@ -391,13 +425,17 @@ class EccEpoch:
         self.beats = beats
         self.changes = []  # (first cycle, EccState)
         self.parity = []  # (earliest, latest or None) cycles of the count of one parity error
-        self.par_clears = []
-        self.par_w1c = []
+        self.par_clears = []  # first access cycles of the L1_PAR_CNT clears
+        self.par_w1c = []  # first access cycles of the W1C writes of PARITY
         self.upset_reads = {}
         self.starts = []
-        self.counted = (None, 0, 0)  # counting cycle and errors of the last count
         self.armed_at = None  # completing cycle of the last INJ command
-        self.set_cycle = {CORRECTED: None, UNCORRECTABLE: None}
+        self.count_cycle = {CORRECTED: None, UNCORRECTABLE: None}  # last counting cycle of each kind
+        self.last_clear = None  # first access cycle of the last L1_ECC_CNT clear
+        self.clear_meets = set()  # cycles of it with a count, 0 first access and 1 completing
+        self.last_w1c = (None, 0)  # first access cycle and data of the last W1C of L1_STICKY
+        self.w1c_meets = set()
+        self.dips = []  # (flag bit, first access cycle) of a W1C met in its completing cycle
 
     def crossing_cycle(self, crossing, cycle):
         return self.epoch.first_strobe + CYC_PER_XING * crossing + cycle
@@ -438,7 +476,8 @@ class EccEpoch:
                     if read < epoch.stop:
                         push(read, 0, "read", (event, k, word, crossing))
         for edge, write, addr, data, strb, slverr in model.apb:
-            cycle = edge - 1
+            cycle = edge - COMPLETING
+            access = edge - FIRST_ACCESS
             if not write or not epoch.release <= cycle < epoch.stop:
                 continue
             word = addr & 0xFFFC
@@ -447,11 +486,11 @@ class EccEpoch:
             elif word == REG_L1_CMD and strb & 1:
                 push(cycle, 1, "cmd", data)
             elif word == REG_L1_STICKY and strb & 1:
-                push(cycle, 1, "w1c", data)
+                push(access, 1, "w1c", data)
             elif word == REG_L1_ECC_CNT and strb:
-                push(cycle, 3, "clear", None)
+                push(access, 1, "clear", None)
             elif word == REG_L1_PAR_CNT and strb:
-                self.par_clears.append(cycle)
+                self.par_clears.append(access)
 
         state = EccState()
         self.changes.append((epoch.release, state.copy()))
@@ -478,28 +517,33 @@ class EccEpoch:
                     state.par_pend = (col, word)
                     model.cover["ecc_par_armed"] += 1
             elif kind == "w1c":
-                # an error counted in the first access cycle keeps its flag set
-                if payload & 2 and self.set_cycle[CORRECTED] in (cycle, cycle - 1):
-                    model.cover["ecc_w1c_meets_count"] += 1
-                if payload & 2 and self.set_cycle[CORRECTED] != cycle - 1:
+                # errors of this cycle and the next are counted after it
+                for outcome in (CORRECTED, UNCORRECTABLE):
+                    if payload & (1 << outcome) and self.count_cycle[outcome] == cycle - 1:
+                        model.cover[f"meet_{ECC_NAMES[outcome]}_w1c_setup"] += 1
+                if payload & 2:
                     state.sticky_corrected = False
-                if payload & 4 and self.set_cycle[UNCORRECTABLE] != cycle - 1:
+                if payload & 4:
                     state.sticky_uncorrectable = False
                 if payload & 8:
                     self.par_w1c.append(cycle)
+                self.last_w1c = (cycle, payload)
+                self.w1c_meets = set()
             elif kind == "clear":
                 if state.corrected == CNT_MAX or state.uncorrectable == CNT_MAX:
                     model.cover["ecc_cnt_cleared_at_max"] += 1
-                if self.counted[0] == cycle:
-                    model.cover["ecc_cnt_clear_meets_count"] += 1
-                # errors counted in the first access cycle are counted after the clear
-                kept = self.counted if self.counted[0] == cycle - 1 else (None, 0, 0)
-                state.corrected = kept[1]
-                state.uncorrectable = kept[2]
+                for outcome in (CORRECTED, UNCORRECTABLE):
+                    if self.count_cycle[outcome] == cycle - 1:
+                        model.cover[f"meet_{ECC_NAMES[outcome]}_clear_setup"] += 1
+                state.corrected = 0
+                state.uncorrectable = 0
+                self.last_clear = cycle
+                self.clear_meets = set()
             self.changes.append((cycle + 1, state.copy()))
             self.starts.append(cycle + 1)
         if epoch.cut and (state.inj_pend is not None or state.par_pend is not None):
             model.cover["ecc_pending_dropped_by_reset"] += 1
+        self.parity_meets()
         return self
 
     def read(self, state, cycle, push, event, k, word, crossing):
@@ -560,18 +604,43 @@ class EccEpoch:
             return
         state.par_pend = None
         self.model.cover["ecc_parity_flipped"] += 1
+        earliest = cycle + 1
         latest = None
         if event.first is not None:
             pos = event.first + 1 + k * self.model.rb + self.layout.first_beat[word]
             if pos < len(self.beats):
                 latest = self.beats[pos][0]
-        self.parity.append((cycle + 1, latest))
+                # The error is counted in the first cycle in which the beat is offered. That
+                # is after the beat before it has left and after the last cycle with ro_tready
+                # high, because an offered beat would have left then.
+                earliest = max(earliest, self.beats[pos - 1][0] + 1)
+                ready = self.model.ready_high_before(latest)
+                if ready is not None:
+                    earliest = max(earliest, ready + 1)
+        self.parity.append((earliest, latest))
 
     def count(self, state, cycle, crossing, word, errors):
-        corrected = sum(1 for _, outcome in errors if outcome == CORRECTED)
-        self.counted = (cycle, corrected, len(errors) - corrected)
+        cover = self.model.cover
         for col, outcome in errors:
-            self.set_cycle[outcome] = cycle
+            self.count_cycle[outcome] = cycle
+            name = ECC_NAMES[outcome]
+            if self.last_clear is not None and cycle - self.last_clear in (0, 1):
+                offset = cycle - self.last_clear
+                cover[f"meet_{name}_clear_{MEET_PHASES[offset]}"] += 1
+                cover["ecc_cnt_clear_meets_count"] += 1
+                self.clear_meets.add(offset)
+                if self.clear_meets == {0, 1}:
+                    cover["meet_ecc_clear_both"] += 1
+            access, data = self.last_w1c
+            if access is not None and cycle - access in (0, 1) and data & (1 << outcome):
+                offset = cycle - access
+                cover[f"meet_{name}_w1c_{MEET_PHASES[offset]}"] += 1
+                cover["ecc_w1c_meets_count"] += 1
+                self.w1c_meets.add(offset)
+                if self.w1c_meets == {0, 1}:
+                    cover["meet_ecc_w1c_both"] += 1
+                if offset == 1:
+                    self.dips.append((outcome, access))
             if outcome == CORRECTED:
                 if state.corrected == CNT_MAX:
                     self.model.cover["ecc_corrected_saturated"] += 1
@@ -613,15 +682,30 @@ class EccEpoch:
         return self.changes[max(pos, 0)][1]
 
     def parity_span(self, cycle, clears):
-        """Parity errors counted since the last clear before this cycle, as (fewest, most)."""
-        last = max((c for c in clears if c < cycle), default=-1)
+        """Parity errors seen in this cycle, as (fewest, most). An error is seen from the cycle
+        after its counting cycle, and a clear in first access cycle A removes those counted
+        before A."""
+        last = max((c for c in clears if c < cycle), default=None)
         low = high = 0
         for earliest, latest in self.parity:
-            if earliest > last and latest is not None and latest < cycle:
+            if earliest >= cycle:
+                continue
+            if latest is not None and latest < cycle and (last is None or earliest >= last):
                 low += 1
-            if (latest is None or latest >= last) and earliest <= cycle:
+            if last is None or latest is None or latest >= last:
                 high += 1
         return min(low, CNT_MAX), min(high, CNT_MAX)
+
+    def parity_meets(self):
+        """Cover points of parity errors counted around a clear or a W1C of PARITY."""
+        cover = self.model.cover
+        for earliest, latest in self.parity:
+            for write, accesses in (("clear", self.par_clears), ("w1c", self.par_w1c)):
+                for access in accesses:
+                    if latest == earliest and latest - access in MEET_PHASES:
+                        cover[f"meet_parity_{write}_{MEET_PHASES[latest - access]}"] += 1
+                    if write == "w1c" and earliest <= access + 1 and (latest is None or latest >= access + 1):
+                        self.dips.append((3, access))
 
 
 # MODEL
@@ -633,7 +717,7 @@ class L1Model:
     apb is a list of (edge, write, addr, data, strb, slverr) in time order.
     """
 
-    def __init__(self, build, log, apb, bcr_edges, strobe_starts, bc_of, record_of, upsets=()):
+    def __init__(self, build, log, apb, bcr_edges, strobe_starts, bc_of, record_of, upsets=(), pins=None):
         self.build = build
         self.layout = RecordLayout(build)
         self.upsets = sorted(upsets)  # (cycle, address, column, bit) flipped in the pipeline macro
@@ -656,6 +740,8 @@ class L1Model:
         self.cover = defaultdict(int)
         self.events = []
         self.refused = []
+        self.dips = []  # (L1_STICKY bit, first access cycle) of a W1C met in its completing cycle
+        self.pins = pins
 
     def error(self, kind, text):
         self.error_count[kind] += 1
@@ -723,9 +809,9 @@ class L1Model:
                 if l1_register(word) and word != REG_L1_INJ and slverr:
                     self.error("register", f"write {word:#06x} at edge {edge} has PSLVERR")
                 if word == REG_L1_OVF and strb:
-                    self.ovf_clears.append(cycle)
+                    self.ovf_clears.append(edge - FIRST_ACCESS)
                 if word == REG_L1_STICKY and (strb & 1) and (data & 1):
-                    self.sticky_clears.append(cycle)
+                    self.sticky_clears.append(edge - FIRST_ACCESS)
         for cycle in resets[reset_pos:]:
             self.cfg_changes.append((cycle, None, L1_CFG_RESET))
 
@@ -767,32 +853,44 @@ class L1Model:
         lost = False
         ovf = 0
         sticky = False
-        changes = []  # (cycle, evcnt, ovf, sticky) from this cycle on
+        changes = []  # (cycle, evcnt) from this cycle on
+        flag_changes = []  # (cycle, ovf, sticky) from this cycle on
         gap = 0  # L1As refused since the last stored event
         previous = None  # crossing and window of the last L1A, stored or refused
+        # A refusal is counted in the cycle after its L1A, so L1As are stamped one cycle before
+        # their counting cycle, and so are the clears, which go ahead of the counts of their
+        # first access cycle. Both are seen two cycles after their stamp.
         stamps = []
         for cycle in log.ecr:
             if epoch.release <= cycle < epoch.stop:
                 stamps.append((cycle, 0, "ecr"))
-        for cycle in self.sticky_clears:
-            if epoch.release <= cycle < epoch.stop:
-                stamps.append((cycle, 1, "sticky"))
+        for access in self.sticky_clears:
+            if epoch.release <= access < epoch.stop:
+                stamps.append((access - 1, 1, "sticky"))
+        for access in self.ovf_clears:
+            if epoch.release <= access < epoch.stop:
+                stamps.append((access - 1, 1, "ovf"))
         for cycle in log.l1a:
             if epoch.release <= cycle < epoch.stop:
                 stamps.append((cycle, 2, "l1a"))
-        for cycle in self.ovf_clears:
-            if epoch.release <= cycle < epoch.stop:
-                stamps.append((cycle, 3, "ovf"))
         stamps.sort()
+        last_refusal = None
+        clear_at = {"ovf": None, "sticky": None}
+        clear_meets = {"ovf": set(), "sticky": set()}
         for cycle, _, kind in stamps:
             if kind == "ecr":
                 number = 0
-            elif kind == "sticky":
-                sticky = False
-            elif kind == "ovf":
-                if ovf == OVF_MAX:
-                    self.cover["ovf_cleared_at_max"] += 1
-                ovf = 0
+            elif kind in clear_at:
+                if last_refusal == cycle - 1:
+                    self.cover[f"meet_ovf_{'clear' if kind == 'ovf' else 'w1c'}_setup"] += 1
+                clear_at[kind] = cycle
+                clear_meets[kind] = set()
+                if kind == "sticky":
+                    sticky = False
+                else:
+                    if ovf == OVF_MAX:
+                        self.cover["ovf_cleared_at_max"] += 1
+                    ovf = 0
             else:
                 if epoch.run_from is None or cycle < epoch.run_from:
                     self.cover["l1a_ignored_stopped"] += 1
@@ -814,6 +912,18 @@ class L1Model:
                 if stored >= DEPTH:
                     self.refused.append((cycle, crossing, number))
                     self.cover["l1a_refused"] += 1
+                    last_refusal = cycle
+                    for write, stamp in clear_at.items():
+                        if stamp is None or cycle - stamp not in (0, 1):
+                            continue
+                        offset = cycle - stamp
+                        name = "clear" if write == "ovf" else "w1c"
+                        self.cover[f"meet_ovf_{name}_{MEET_PHASES[offset]}"] += 1
+                        clear_meets[write].add(offset)
+                        if clear_meets[write] == {0, 1}:
+                            self.cover[f"meet_ovf_{name}_both"] += 1
+                        if write == "sticky" and offset == 1:
+                            self.dips.append((0, stamp + 1))
                     if any(e.last == cycle for e in total):
                         self.cover["l1a_refused_as_last_beat_leaves"] += 1
                     if previous is not None and crossing - previous[0] < previous[1]:
@@ -846,8 +956,9 @@ class L1Model:
                         self.cover["derandomizer_full"] += 1
                 number = (number + 1) & EVENT_MASK
                 previous = (crossing, window)
-            changes.append((cycle + 1, number, ovf, sticky))
-        return total, changes
+            changes.append((cycle + 1, number))
+            flag_changes.append((cycle + 2, ovf, sticky))
+        return total, changes, flag_changes
 
     # CHECKS
     def expected_beats(self, epoch, event):
@@ -1013,14 +1124,15 @@ class L1Model:
         return len(bad)
 
     @staticmethod
-    def state_at(cycle, changes, starts):
+    def state_at(cycle, changes, starts, default):
         pos = bisect.bisect_right(starts, cycle) - 1
         if pos < 0:
-            return 0, 0, False
+            return default
         return changes[pos][1:]
 
-    def check_reads(self, epochs, change_sets):
+    def check_reads(self, epochs, change_sets, flag_sets):
         start_sets = [[c for c, *_ in changes] for changes in change_sets]
+        flag_starts = [[c for c, *_ in changes] for changes in flag_sets]
         for edge, word, data in self.reads:
             if word not in L1_REGISTERS and word != REG_IRQ_STATUS:
                 continue
@@ -1033,7 +1145,8 @@ class L1Model:
                 if epoch_pos is None:
                     continue
                 epoch = epochs[epoch_pos]
-                number, ovf, sticky = self.state_at(cycle, change_sets[epoch_pos], start_sets[epoch_pos])
+                number, = self.state_at(cycle, change_sets[epoch_pos], start_sets[epoch_pos], (0,))
+                ovf, sticky = self.state_at(cycle, flag_sets[epoch_pos], flag_starts[epoch_pos], (0, False))
                 ecc_epoch = self.ecc[epoch_pos]
                 ecc = ecc_epoch.state_at(cycle)
                 parity = {int(n > 0) for n in ecc_epoch.parity_span(cycle, ecc_epoch.par_w1c)}
@@ -1107,13 +1220,16 @@ class L1Model:
         epochs = self.epochs()
         event_sets = []
         change_sets = []
+        flag_sets = []
         for epoch in epochs:
             beats = [b for b in log.beats if epoch.release <= b[0] < epoch.stop]
-            events, changes = self.run_epoch(epoch, beats)
+            events, changes, flag_changes = self.run_epoch(epoch, beats)
             self.ecc.append(EccEpoch(self, epoch, events, beats).run())
+            self.dips += self.ecc[-1].dips
             self.check_beats(epoch, events, beats)
             event_sets.append(events)
             change_sets.append(changes)
+            flag_sets.append(flag_changes)
             self.events += events
         for (word, col), bits in self.single_bits.items():
             if len(bits) == COL_W:
@@ -1123,8 +1239,137 @@ class L1Model:
         if outside:
             self.error("readout", f"beat transferred in reset at cycle {outside[0][0]}")
         self.check_busy(epochs, event_sets)
-        self.check_reads(epochs, change_sets)
+        self.check_reads(epochs, change_sets, flag_sets)
+        if self.pins is not None:
+            self.check_irq(epochs, flag_sets)
         return self
+
+    # IRQ PIN
+    def ready_high_before(self, cycle):
+        """Last cycle before this one with ro_tready high, or None where pins.log does not tell."""
+        if self.pins is None or not self.pins.ready or cycle <= self.pins.ready[0][0]:
+            return None
+        starts = self.pins.ready_starts
+        pos = bisect.bisect_right(starts, cycle - 1) - 1
+        start, level = self.pins.ready[pos]
+        if level:
+            return cycle - 1
+        return start - 1 if pos > 0 else None
+
+    def flag_arrays(self, epochs, flag_sets, low, size):
+        """L1_STICKY bits that must be and may be set in each cycle, before the W1C writes whose
+        completing cycle meets an event of their kind are widened."""
+        must = np.zeros((4, size), dtype=bool)
+        may = np.zeros((4, size), dtype=bool)
+
+        def fill(bit, begin, stop, value):
+            begin = max(begin - low, 0)
+            stop = min(stop - low, size)
+            if begin < stop:
+                must[bit, begin:stop] = value
+                may[bit, begin:stop] = value
+
+        # A parity error sets PARITY from the cycle after its count up to the first access cycle
+        # of the first W1C that follows the counting cycle, which is the last cycle it shows.
+        def cleared(ecc, epoch, count):
+            after = [access for access in ecc.par_w1c if access >= count + 1]
+            return min(after) + 1 if after else epoch.stop
+
+        for epoch, flag_changes, ecc in zip(epochs, flag_sets, self.ecc):
+            for pos, (start, _, sticky) in enumerate(flag_changes):
+                stop = flag_changes[pos + 1][0] if pos + 1 < len(flag_changes) else epoch.stop
+                fill(0, start, min(stop, epoch.stop), sticky)
+            for pos, (start, state) in enumerate(ecc.changes):
+                stop = ecc.changes[pos + 1][0] if pos + 1 < len(ecc.changes) else epoch.stop
+                fill(1, start, min(stop, epoch.stop), state.sticky_corrected)
+                fill(2, start, min(stop, epoch.stop), state.sticky_uncorrectable)
+            for earliest, latest in ecc.parity:
+                if latest is not None:
+                    begin, stop = max(latest + 1 - low, 0), min(cleared(ecc, epoch, earliest) - low, size)
+                    if begin < stop:
+                        must[3, begin:stop] = True
+                begin = max(earliest + 1 - low, 0)
+                stop = min((cleared(ecc, epoch, latest) if latest is not None else epoch.stop) - low, size)
+                if begin < stop:
+                    may[3, begin:stop] = True
+        return must, may
+
+    def check_irq(self, epochs, flag_sets):
+        """irq is the registered OR of IRQ_STATUS and IRQ_MASK. It is checked in every cycle in
+        which IRQ_MASK holds level-1 bits only, so that flags the model does not hold are out."""
+        pins = self.pins
+        if not pins.irq:
+            self.error("irq", "pins.log has no irq sample")
+            return
+        low = pins.irq[0][0]
+        high = self.log.end
+        size = high - low + 1
+        if size <= 1:
+            return
+        seen = np.zeros(size, dtype=bool)
+        for pos, (cycle, level) in enumerate(pins.irq):
+            stop = pins.irq[pos + 1][0] if pos + 1 < len(pins.irq) else high + 1
+            seen[cycle - low:stop - low] = bool(level)
+
+        # IRQ_MASK, seen from the completing cycle of its write, and cleared by rst_sys_n
+        mask = np.zeros(size, dtype=np.int64)
+        checked = np.zeros(size, dtype=bool)
+        for epoch in epochs:
+            begin, stop = max(epoch.release - low, 0), min(epoch.stop - low, size)
+            if begin < stop:
+                checked[begin:stop] = True
+        for epoch in epochs:
+            value = 0
+            for edge, write, addr, data, strb, _ in self.apb:
+                cycle = edge - COMPLETING
+                if not write or addr & 0xFFFC != REG_IRQ_MASK or not epoch.release <= cycle < epoch.stop:
+                    continue
+                value = merge(value, data, strb) & IRQ_MASK_BITS
+                begin, stop = max(cycle - low, 0), min(epoch.stop - low, size)
+                if begin < stop:
+                    mask[begin:stop] = value
+
+        must, may = self.flag_arrays(epochs, flag_sets, low, size)
+        strict_may = may.copy()
+        for bit, access in self.dips:
+            # The flag in the completing cycle of the W1C is open: it may still show the value
+            # before the write, because the specification says that it stays set.
+            if low <= access and access + 1 - low < size:
+                may[bit, access + 1 - low] |= may[bit, access - low]
+        bits = np.array([1 << (IRQ_FLAG_LSB + n) for n in range(4)], dtype=np.int64)[:, None]
+        enabled = (mask[None, :] & bits) != 0
+        want_must = np.any(must & enabled, axis=0)
+        want_may = np.any(may & enabled, axis=0)
+        strict = np.any(strict_may & enabled, axis=0)
+
+        # irq in cycle c follows the cycle before
+        use = checked[:-1] & checked[1:] & ((mask[:-1] & ~IRQ_L1_BITS) == 0)
+        got = seen[1:]
+        bad = np.nonzero(use & ((got & ~want_may[:-1]) | (~got & want_must[:-1])))[0]
+        for index in bad[:MAX_REPORTED]:
+            cycle = low + 1 + int(index)
+            flags = "".join(str(int(may[n, index])) if must[n, index] == may[n, index] else "x"
+                            for n in range(4))
+            self.error("irq", f"cycle {cycle}: irq {int(got[index])}, expected "
+                       f"{int(want_must[index])} (L1_STICKY bits 0 to 3 {flags} and IRQ_MASK "
+                       f"{int(mask[index]):#x} in the cycle before)")
+        if len(bad) > MAX_REPORTED:
+            self.error_count["irq"] += len(bad) - MAX_REPORTED
+        known = use & (want_must[:-1] == want_may[:-1])
+        self.cover["irq_checked"] += int(np.count_nonzero(use & (mask[:-1] != 0)))
+        self.cover["irq_high_checked"] += int(np.count_nonzero(known & got))
+        rise = known[1:] & known[:-1] & got[1:] & ~got[:-1]
+        fall = known[1:] & known[:-1] & ~got[1:] & got[:-1]
+        self.cover["irq_rise_checked"] += int(np.count_nonzero(rise))
+        self.cover["irq_fall_checked"] += int(np.count_nonzero(fall))
+        # which reading the design takes, where irq shows it
+        for bit, access in self.dips:
+            index = access + 1 - low
+            if not 0 < index < size - 1 or not use[index] or strict[index]:
+                continue
+            others = np.any(may[:, index] & enabled[:, index] & (np.arange(4) != bit))
+            if enabled[bit, index] and must[bit, index - 1] and not others:
+                self.cover[f"w1c_completing_flag_{'kept' if got[index] else 'cleared'}"] += 1
 
 
 # HOOK FOR THE TX CHECKER
@@ -1187,7 +1432,8 @@ def check_readout(checker):
         return cache[strobe.edge]
 
     upsets = load_upsets(os.path.join(checker.dir, "upset.log"))
-    model = L1Model(checker.build, log, apb, bcr_edges, starts, bc_of, record_of, upsets).run()
+    pins = PinsLog.load(os.path.join(checker.dir, "pins.log"))
+    model = L1Model(checker.build, log, apb, bcr_edges, starts, bc_of, record_of, upsets, pins).run()
     for line in model.errors:
         kind, text = line.split(": ", 1)
         checker.error(f"l1-{kind}", text)

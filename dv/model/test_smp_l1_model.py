@@ -5,7 +5,7 @@ import copy
 
 import numpy as np
 
-from smp_l1_model import (CLEAN, CORRECTED, UNCORRECTABLE, L1Model, ReadoutLog, RecordLayout, header_word,
+from smp_l1_model import (CLEAN, CORRECTED, UNCORRECTABLE, L1Model, PinsLog, ReadoutLog, RecordLayout, header_word,
                           record_beats, secded_decode, secded_encode)
 from smp_model import Build
 
@@ -139,6 +139,7 @@ def test_l1_model(expect):
     test_secded(expect)
     test_layout(expect)
     test_l1_ecc(expect)
+    test_l1_meet(expect)
 
     corrupt(flip_lost, "header")
     corrupt(drop_beat, "tlast")
@@ -465,3 +466,182 @@ def test_l1_ecc(expect):
     model = run_ecc(build, log, apb, records, upsets)
     expect(not model.errors, f"upset run: {model.errors[:3]}")
     expect(model.cover["ecc_upset_read_again"] == 1, "upset read twice")
+
+
+# COUNTER CLEARS AND W1C WRITES MEETING AN EVENT
+def stepped(end, counts, clears, w1cs, clear_first=True):
+    """Counter and flag seen in each cycle, stepped cycle by cycle. A clear or W1C applies at
+    the end of its first access cycle, ahead of the events counted in that cycle."""
+    value = flag = 0
+    seen = []
+    for cycle in range(end):
+        seen.append((value, flag))
+        if clear_first and cycle in clears:
+            value = 0
+        if cycle in w1cs:
+            flag = 0
+        if counts.get(cycle):
+            value += counts[cycle]
+            flag = 1
+        if not clear_first and cycle in clears:
+            value = 0
+    return seen
+
+
+def pins_of(seen, mask_from, ready, keep=None):
+    """irq follows the flag of the cycle before once IRQ_MASK enables it. In cycle keep the
+    flag shows its value from before the W1C instead."""
+    pins = PinsLog()
+    level = None
+    for cycle in range(1, len(seen)):
+        flag = seen[cycle - 2][1] if cycle - 1 == keep else seen[cycle - 1][1]
+        irq = int(cycle - 1 >= mask_from and bool(flag))
+        if irq != level:
+            pins.irq.append((cycle, irq))
+            level = irq
+    pins.ready = ready
+    pins.ready_starts = [cycle for cycle, _ in ready]
+    return pins
+
+
+def write_entry(count, phase, addr, data):
+    """APB log entry of a write whose setup (-1), first access (0) or completing (1) cycle
+    is the counting cycle, and its first access cycle."""
+    access = count - phase
+    return (access + 2, True, addr, data, 0xF, 0), access
+
+
+def ovf_meet_run(phase, w1c, both=False):
+    """Eight events held by a stalled stream, a refused L1A to set the flag and one whose
+    counting cycle meets an L1_OVF clear or a W1C of OVERFLOW, then the release."""
+    build = Build(8, 16)
+    latency, window = 3, 1
+    stored_l1a = [FIRST_STROBE + 11 * t + 2 for t in range(8)]
+    refusals = [FIRST_STROBE + 11 * 10 + 2]
+    # counted in cycle 5 of crossing 20, or with both in cycle 0 and 1 from L1As in two crossings
+    count = FIRST_STROBE + 11 * 20 + (1 if both else 5)
+    refusals += [count - 2, count - 1] if both else [count - 1]
+    apb = [(12, True, 0x3000, SAT_CFG, 0xF, 0), (20, True, 0x0034, 0x80, 0xF, 0)]
+    entry, access = write_entry(count - int(both), phase, 0x3010 if w1c else 0x300C, 1 if w1c else 0)
+    apb.append(entry)
+    release = FIRST_STROBE + 11 * 40
+    beats = []
+    cycle = release
+    lasts = []
+    for number, t in enumerate(range(8)):
+        words = [header_word(number, t % 40, window, latency, False, t - latency < 0)]
+        for n in range(t - latency, t - latency + window):
+            words += [0] * 10 if n < 0 else record_beats(build, *record(n))
+        for pos, word in enumerate(words):
+            beats.append((cycle, word, int(pos == len(words) - 1)))
+            cycle += 1
+        lasts.append(cycle - 1)
+    end = cycle + 30
+    stored = np.zeros(end + 2, dtype=np.int32)
+    for start, last in zip(stored_l1a, lasts):
+        stored[start + 1] += 1
+        stored[last + 1] -= 1
+    stored = np.cumsum(stored)
+    log = readout_log(sorted(stored_l1a + refusals), beats, end, lambda c: stored[c], 3)
+    counts = {c + 1: 1 for c in refusals}
+    clears = set() if w1c else {access}
+    w1cs = {access} if w1c else set()
+    return build, log, apb, counts, clears, w1cs, end, [(1, 0), (release, 1)]
+
+
+def ecc_meet_run(kind, phase, w1c):
+    """A corrected, uncorrectable or parity error of the second event of ecc_run counted in
+    the setup, first access or completing cycle of a clear of its counter or a W1C of its flag."""
+    inject = FIRST_STROBE + 11 * 13
+    double = kind == "uncorrectable"
+    if kind == "parity":
+        command = (0, 2)
+        count = FIRST_STROBE + 11 * 15 + 10  # record beat 0, after the header of cycle 9
+        counter, flag_bit = 0x3018, 3
+    else:
+        command = (9 | (1 << 17) | ((10 << 8) | (1 << 18) if double else 0), 1)
+        count = FIRST_STROBE + 11 * 15 + 6  # record 0 word 1 read in cycle 3, counted in 6
+        counter, flag_bit = 0x3014, 2 if double else 1
+    entry, access = write_entry(count, phase, 0x3010 if w1c else counter, (1 << flag_bit) if w1c else 0)
+    build, log, apb, records, upsets = ecc_run(inject, command)
+    apb += [entry, (20, True, 0x0034, 1 << (7 + flag_bit), 0xF, 0)]
+    if kind != "parity":
+        second = next(i for i, b in enumerate(log.beats) if (b[1] & 0xFFFFFF) == 1 and log.beats[i - 1][2])
+        cycle, data, last = log.beats[second]
+        log.beats[second] = (cycle, data | (1 << (51 if double else 50)), last)
+        if double:
+            layout = RecordLayout(build)
+            words = list(layout.words_of(*records[10]))
+            flipped, _ = layout.read_word(1, words[1], {0: {9, 10}})
+            for pos, beat in enumerate(layout.beats_of(words[0], flipped)):
+                cycle, data, last = log.beats[second + 1 + pos]
+                log.beats[second + 1 + pos] = (cycle, beat, last)
+    clears = set() if w1c else {access}
+    w1cs = {access} if w1c else set()
+    shift = 16 if double else 0
+    return build, log, apb, records, upsets, {count: 1}, clears, w1cs, counter, flag_bit, shift
+
+
+def run_meet(build, log, apb, records, upsets, pins):
+    return L1Model(build, log, sorted(apb), [BCR_EDGE], [FIRST_STROBE], lambda epoch, t: t % 40,
+                   lambda epoch, n: records(n), upsets, pins).run()
+
+
+def test_l1_meet(expect):
+    mask_from = 19
+    phases = ("setup", "first_access", "completing")
+    for phase in (-1, 0, 1):
+        for w1c in (False, True):
+            write = "w1c" if w1c else "clear"
+
+            # refused L1As
+            build, log, apb, counts, clears, w1cs, end, ready = ovf_meet_run(phase, w1c)
+            seen = stepped(end, counts, clears, w1cs)
+            read_at = FIRST_STROBE + 11 * 30
+            reads = [(read_at + 2, False, 0x300C, seen[read_at][0], 0, 0),
+                     (read_at + 7, False, 0x3010, seen[read_at + 5][1], 0, 0)]
+            expect(seen[read_at][0] == (2 if w1c else int(phase >= 0)), f"stepped L1_OVF, {write} phase {phase}")
+            keeps = (None, min(w1cs) + 1) if w1c and phase == 1 else (None,)
+            for keep in keeps:
+                model = run_meet(build, log, apb + reads, record, (), pins_of(seen, mask_from, ready, keep))
+                expect(not model.errors, f"overflow meets {write} in phase {phase}: {model.errors[:3]}")
+            name = f"meet_ovf_{write}_{phases[phase + 1]}"
+            expect(model.cover[name] == 1, f"cover point {name}")
+            if not w1c and phase == 0:
+                # the rule of the release before: a refusal of the first access cycle is lost
+                old = stepped(end, counts, clears, w1cs, clear_first=False)
+                bad = [(read_at + 2, False, 0x300C, old[read_at][0], 0, 0)]
+                model = run_meet(build, log, apb + bad, record, (), pins_of(seen, mask_from, ready))
+                expect(model.error_count.get("register", 0) > 0, "model misses a refusal lost with the clear")
+            if w1c and phase == -1:
+                late = pins_of(seen, mask_from, ready)
+                late.irq = [(late.irq[0][0], late.irq[0][1])] + [(c + 1, v) for c, v in late.irq[1:]]
+                model = run_meet(build, log, apb, record, (), late)
+                expect(model.error_count.get("irq", 0) > 0, "model misses irq one cycle late")
+
+            # codeword and parity errors
+            for kind in ("corrected", "uncorrectable", "parity"):
+                (build, log, apb, records, upsets, counts, clears, w1cs, counter, flag_bit,
+                 shift) = ecc_meet_run(kind, phase, w1c)
+                seen = stepped(log.end + 1, counts, clears, w1cs)
+                read_at = FIRST_STROBE + 11 * 20
+                reads = [(read_at + 2, False, counter, seen[read_at][0] << shift, 0, 0),
+                         (read_at + 7, False, 0x3010, seen[read_at + 5][1] << flag_bit, 0, 0)]
+                pins = pins_of(seen, mask_from, [(1, 1)])
+                model = run_meet(build, log, apb + reads, records.get, upsets, pins)
+                expect(not model.errors, f"{kind} meets {write} in phase {phase}: {model.errors[:3]}")
+                name = f"meet_{kind}_{write}_{phases[phase + 1]}"
+                expect(model.cover[name] == 1, f"cover point {name}")
+                if not w1c:
+                    bad = [(read_at + 2, False, counter, (1 - seen[read_at][0]) << shift, 0, 0)]
+                    model = run_meet(build, log, apb + bad, records.get, upsets, pins)
+                    expect(model.error_count.get("register", 0) > 0, f"model misses a wrong {kind} count")
+
+    # two refusals, counted in the first access and the completing cycle
+    build, log, apb, counts, clears, w1cs, end, ready = ovf_meet_run(0, False, both=True)
+    seen = stepped(end, counts, clears, w1cs)
+    read_at = FIRST_STROBE + 11 * 30
+    model = run_meet(build, log, apb + [(read_at + 2, False, 0x300C, 2, 0, 0)], record, (),
+                     pins_of(seen, mask_from, ready))
+    expect(not model.errors and seen[read_at][0] == 2, f"two refusals after the clear: {model.errors[:3]}")
+    expect(model.cover["meet_ovf_clear_both"] == 1, "cover point meet_ovf_clear_both")

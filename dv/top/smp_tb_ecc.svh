@@ -220,6 +220,11 @@ task test_l1_ecc_upset();
   logic [31:0] data;
   longint now_xing;
   longint base;
+  // The dispatch names the upset test only, so the meeting case is selected by a plusarg.
+  if ($test$plusargs("l1_meet")) begin
+    test_l1_meet();
+    return;
+  end
   ecc_start();
 
   // Each crossing upsets the record written four crossings before and sends an L1A that reads
@@ -434,5 +439,181 @@ task test_l1_ecc_reset();
   wait_xings(4);
   ecc_flags("after the resets");
   l1_drain(120);
+  log_check(1'b0);
+endtask
+
+// COUNTER CLEARS AND W1C WRITES MEETING AN EVENT
+// Each event is placed so that its counting cycle is the setup (-1), first access (0) or
+// completing (1) cycle of a write to its counter or of a W1C of its L1_STICKY flag. The model
+// checks the counts and flags read afterwards and irq in every cycle from pins.log.
+localparam int L1_MEET_CORRECTED = 0;
+localparam int L1_MEET_UNCORRECTABLE = 1;
+localparam int L1_MEET_PARITY = 2;
+localparam int L1_MEET_LATENCY = 10;
+
+// First edge of a cycle of a crossing, in the numbering of l1_xing.
+function longint l1_xing_edge(input longint crossing, input int cycle);
+  return timing_start + 1 + longint'(ttc_phase) + CYC * crossing + longint'(cycle);
+endfunction
+
+// The L1A is driven from a process of its own, so that L1As in two consecutive cycles can
+// go with a write that is being placed.
+task l1_force_at(input longint cycle);
+  fork
+    begin
+      automatic longint at = cycle;
+      while (sys_edge < at) @(posedge vif.clk_sys);
+      l1_force_edge = at;
+    end
+  join_none
+endtask
+
+task l1_meet_write(input longint count_edge, input int phase, input logic [15:0] addr, input logic [31:0] data);
+  logic [31:0] rdata;
+  bit slverr;
+  apb_placed(count_edge + 1 - longint'(phase), 1'b1, addr, data, rdata, slverr);
+endtask
+
+task l1_meet_flags(input string where);
+  logic [31:0] data;
+  reg_read(REG_L1_OVF, data);
+  reg_read(REG_L1_STICKY, data);
+  ecc_flags(where);
+endtask
+
+function logic [31:0] l1_meet_flag(input int kind);
+  return (kind == L1_MEET_CORRECTED) ? 32'h2 : (kind == L1_MEET_UNCORRECTABLE) ? 32'h4 : 32'h8;
+endfunction
+
+// Arms a flip of record word 0 and sends an L1A in cycle 1 of a crossing t. A codeword error
+// is counted in cycle 5 of crossing t + 1, after the derandomizer write of cycle 4. With
+// window 1 and nothing else to send, the header leaves in cycle 8 and record beat 0 in cycle
+// 9, where its parity error is counted.
+task l1_meet_ecc_event(input int kind, output longint count_edge);
+  longint crossing;
+  crossing = l1_xing(sys_edge) + 3;
+  case (kind)
+    L1_MEET_CORRECTED: ecc_arm(30, 0, 0, 0, 1'b0, L1_CMD_INJ);
+    L1_MEET_UNCORRECTABLE: ecc_arm(31, 200, 0, 0, 1'b1, L1_CMD_INJ);
+    default: ecc_arm(0, 0, 0, 0, 1'b0, L1_CMD_PAR);
+  endcase
+  fire_l1a(crossing);
+  count_edge = l1_xing_edge(crossing + 1, (kind == L1_MEET_PARITY) ? 9 : 5);
+endtask
+
+task l1_meet_ecc_round(input int kind, input bit w1c, input int phase);
+  longint count_edge;
+  string label;
+  label = $sformatf("%s %s, counted in phase %0d", (kind == L1_MEET_CORRECTED) ? "corrected" :
+                    (kind == L1_MEET_UNCORRECTABLE) ? "uncorrectable" : "parity", w1c ? "W1C" : "clear", phase);
+  log_point(label);
+
+  // one event of the kind, so that the count is not zero and only its flag is set
+  reg_write(REG_L1_STICKY, 32'hF);
+  l1_meet_ecc_event(kind, count_edge);
+  wait_xings(3);
+
+  l1_meet_ecc_event(kind, count_edge);
+  if (w1c) l1_meet_write(count_edge, phase, REG_L1_STICKY, l1_meet_flag(kind));
+  else l1_meet_write(count_edge, phase, (kind == L1_MEET_PARITY) ? REG_L1_PAR_CNT : REG_L1_ECC_CNT, 32'h0);
+  wait_xings(3);
+  l1_meet_flags(label);
+endtask
+
+// A corrected error in word 0 and an uncorrectable one in word 1 of one record, counted in
+// cycles 5 and 6, the first access and completing cycles of the write.
+task l1_meet_ecc_both(input bit w1c);
+  longint crossing;
+  string label;
+  label = $sformatf("corrected and uncorrectable, %s in both access cycles", w1c ? "W1C" : "clear");
+  log_point(label);
+  reg_write(REG_L1_STICKY, 32'hF);
+  crossing = l1_xing(sys_edge) + 2;
+  wait_xing_cycle(crossing, 0);
+  upset(crossing - longint'(L1_MEET_LATENCY), 0, 0, 77);
+  upset(crossing - longint'(L1_MEET_LATENCY), 1, 0, 12);
+  upset(crossing - longint'(L1_MEET_LATENCY), 1, 0, 140);
+  l1_force_edge = sys_edge + 1;
+  if (w1c) l1_meet_write(l1_xing_edge(crossing + 1, 5), 0, REG_L1_STICKY, 32'h6);
+  else l1_meet_write(l1_xing_edge(crossing + 1, 5), 0, REG_L1_ECC_CNT, 32'h0);
+  wait_xings(3);
+  l1_meet_flags(label);
+endtask
+
+// Refused L1As, with eight events held by ro_tready low. A refusal is counted in the cycle
+// after its L1A.
+task l1_meet_ovf_round(input bit w1c, input int phase);
+  longint crossing;
+  longint count_edge;
+  string label;
+  label = $sformatf("overflow %s, counted in phase %0d", w1c ? "W1C" : "clear", phase);
+  log_point(label);
+  reg_write(REG_L1_STICKY, 32'hF);
+  crossing = l1_xing(sys_edge) + 2;
+  l1_force_at(l1_xing_edge(crossing, 4));
+  wait_xings(3);
+
+  crossing = l1_xing(sys_edge) + 2;
+  count_edge = l1_xing_edge(crossing, 4) + 1;
+  l1_force_at(count_edge - 1);
+  if (w1c) l1_meet_write(count_edge, phase, REG_L1_STICKY, 32'h1);
+  else l1_meet_write(count_edge, phase, REG_L1_OVF, 32'h0);
+  wait_xings(2);
+  l1_meet_flags(label);
+endtask
+
+// L1As in cycle 10 of one crossing and cycle 0 of the next, counted in both access cycles.
+task l1_meet_ovf_both(input bit w1c);
+  longint crossing;
+  longint count_edge;
+  string label;
+  label = $sformatf("overflow %s in both access cycles", w1c ? "W1C" : "clear");
+  log_point(label);
+  reg_write(REG_L1_STICKY, 32'hF);
+  crossing = l1_xing(sys_edge) + 2;
+  l1_force_at(l1_xing_edge(crossing, 4));
+  wait_xings(3);
+
+  crossing = l1_xing(sys_edge) + 2;
+  count_edge = l1_xing_edge(crossing, 10) + 1;
+  l1_force_at(count_edge - 1);
+  l1_force_at(count_edge);
+  if (w1c) l1_meet_write(count_edge, 0, REG_L1_STICKY, 32'h1);
+  else l1_meet_write(count_edge, 0, REG_L1_OVF, 32'h0);
+  wait_xings(2);
+  l1_meet_flags(label);
+endtask
+
+task test_l1_meet();
+  ecc_start();
+  pins_start();
+  l1_config(L1_MEET_LATENCY, 1, 7);
+  l1_traffic(0, 0, 0, 65536, 0);
+  l1_quiet = 1'b1;
+  wait_xings(4);
+
+  for (int kind = L1_MEET_CORRECTED; kind <= L1_MEET_PARITY; kind++)
+    for (int w1c = 0; w1c < 2; w1c++)
+      for (int phase = -1; phase <= 1; phase++) l1_meet_ecc_round(kind, 1'(w1c), phase);
+  l1_meet_ecc_both(1'b0);
+  l1_meet_ecc_both(1'b1);
+
+  // eight events held, so that every later L1A is refused
+  log_point("derandomizer held full");
+  ready_hold_low = 1'b1;
+  for (int k = 0; k < 8; k++) fire_l1a(l1_xing(sys_edge) + 1);
+  wait_xings(3);
+  l1_expect(REG_L1_STATUS, 32'h08, 32'h0F, "eight events held");
+  for (int w1c = 0; w1c < 2; w1c++)
+    for (int phase = -1; phase <= 1; phase++) l1_meet_ovf_round(1'(w1c), phase);
+  l1_meet_ovf_both(1'b0);
+  l1_meet_ovf_both(1'b1);
+
+  log_point("release");
+  l1_drain(30);
+  reg_write(REG_L1_STICKY, 32'hF);
+  l1_meet_flags("after the release");
+  repeat (4) @(posedge vif.clk_sys);
+  if (vif.irq) tb_error("irq high after every level-1 flag was cleared");
   log_check(1'b0);
 endtask

@@ -88,13 +88,54 @@ endfunction
 
 // Called at the rising cycle that starts cycle cycle.
 function bit ready_next(longint cycle);
-  if (ready_hold_low || cycle < stall_until) return 1'b0;
-  if (stall_rate > 0 && grid_cycle(cycle) == 0 && draw(cycle, 7, 65536) < stall_rate) begin
+  bit ready;
+  if (ready_hold_low || cycle < stall_until) begin
+    ready = 1'b0;
+  end else if (stall_rate > 0 && grid_cycle(cycle) == 0 && draw(cycle, 7, 65536) < stall_rate) begin
     stall_until = cycle + 50 + longint'(draw(cycle, 8, stall_max));
-    return 1'b0;
+    ready = 1'b0;
+  end else begin
+    ready = draw(cycle, 9, 65536) < ready_rate;
   end
-  return draw(cycle, 9, 65536) < ready_rate;
+  pins_ready(cycle, ready);
+  return ready;
 endfunction
+
+// PIN LOG
+// Tests that check irq write irq and ro_tready to pins.log at every change. The readout model
+// checks irq in every cycle from it, and places each parity error on the ro_tready it saw.
+int pins_fd;
+int pins_ready_level = -1;
+int pins_irq_level = -1;
+
+function void pins_ready(longint cycle, bit level);
+  if (pins_fd == 0 || int'(level) == pins_ready_level) return;
+  pins_ready_level = int'(level);
+  $fwrite(pins_fd, "ready %0d %0d\n", cycle, level);
+  $fflush(pins_fd);
+endfunction
+
+// irq is a register, sampled at the falling edge of the cycle.
+task pins_start();
+  string dir;
+  dir = "build/verif/run";
+  void'($value$plusargs("logdir=%s", dir));
+  pins_fd = $fopen({dir, "/pins.log"}, "w");
+  if (pins_fd == 0) begin
+    tb_error("cannot open pins.log");
+    return;
+  end
+  fork
+    forever begin
+      @(negedge vif.clk_sys);
+      if (int'(vif.irq) != pins_irq_level) begin
+        pins_irq_level = int'(vif.irq);
+        $fwrite(pins_fd, "irq %0d %0d\n", sys_edge, pins_irq_level);
+        $fflush(pins_fd);
+      end
+    end
+  join_none
+endtask
 
 // REGISTER STEPS
 // L1_CFG is written with the trigger quiet around it, because the new value applies from
@@ -613,13 +654,14 @@ task test_l1_regs();
   repeat (4) @(posedge vif.clk_sys);
   if (vif.irq) tb_error("irq high after the overflow flag was cleared");
 
-  // a refused L1A in the access cycle of the L1_OVF clear and of the W1C
+  // A refused L1A sampled in the first access cycle of the L1_OVF clear and of the W1C, so
+  // that it is counted in the completing cycle, after the clear.
   log_point("clear meets overflow");
   @(posedge vif.clk_sys);
   l1_force_edge = sys_edge + 1;
   reg_write_status(REG_L1_OVF, 32'h0, 4'hF, slverr);
-  l1_expect(REG_L1_OVF, 32'h0, 32'hFFFF_FFFF, "clear and overflow in one cycle");
-  l1_expect(REG_L1_STICKY, 32'h1, 32'h1, "flag of an overflow lost from the count");
+  l1_expect(REG_L1_OVF, 32'h1, 32'hFFFF_FFFF, "overflow counted after the clear");
+  l1_expect(REG_L1_STICKY, 32'h1, 32'h1, "flag of an overflow counted after the clear");
   wait_xings(1);
   @(posedge vif.clk_sys);
   l1_force_edge = sys_edge + 1;
