@@ -698,8 +698,14 @@ Clock-domain crossings
        until a pulse starts the write side after frame lock has returned, so
        it is never high together with the PRBS lock and never changes at the
        same edge. Each input thus changes at most once per edge and cannot
-       glitch, except at a link reset, which clears the lock flag and the
-       mode at once.
+       glitch, except at a link reset of a locked checker, which clears the
+       lock flag and the mode at once. A pulse on ``LOCK`` from unequal reset
+       arrival, taken by the synchronizer before the reset is seen in the
+       system domain, would with ``AUTO`` set ask for one alignment pulse. That
+       pulse finds the link in reset or before frame lock, so
+       ``START_MISSED`` reads 1 until the next pulse. ``LINK_DOWN`` and
+       ``irq`` are set by the reset itself, and the link rejoins by
+       auto-realign as after any link reset.
    * - every other synchronizer input (status, toggles, reset)
      - false path into a two-register synchronizer
      - Single bits or toggles, resolved by the synchronizer.
@@ -1948,9 +1954,18 @@ Requests that meet
      - The pulse is issued at the next strobe edge. The link has no frame
        lock yet, so ``START_MISSED`` is set and, when ``ALIGN_BUSY`` clears,
        ``LINK_DOWN``. With ``AUTO`` set the link rejoins once it is locked.
-   * - ``lnk_rst_n[l]`` asserted while link ``l`` is in PRBS mode
+   * - ``lnk_rst_n[l]`` asserted while ``LNK_CFG.PRBS`` of link ``l`` is set
      - The checker and the count restart after the release, unlocked (see
        PRBS test). ``LINK_DOWN`` is not set.
+   * - ``lnk_rst_n[l]`` asserted after ``LNK_CFG.PRBS`` of link ``l`` is
+       cleared, while the link domain is still in PRBS mode with the checker
+       locked
+     - The reset acts as for a link in frame mode. ``LINK_DOWN`` is set, and
+       ``irq`` under its mask. ``RUN`` can show the old PRBS lock until the
+       reset is seen, ``PRBS_LOCK`` reads 0 and ``START_MISSED`` stays 0
+       (see Clock-domain crossings for the one exception). With ``AUTO`` set
+       the link rejoins by auto-realign after frame lock, as after a reset
+       with ``PRBS`` never set.
    * - ``rst_sys_n`` asserted while links are in PRBS mode
      - Every link leaves PRBS mode and its counters are cleared. The time
        base, ``PRBS_TIME`` and the flags read 0 after the release.

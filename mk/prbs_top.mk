@@ -7,8 +7,11 @@
 # checkers go to the log of the target.
 PRBS_TOP_PYTHON ?= python3
 PRBS_COVER := record_compared,event_checked,prbs_link_left_out,prbs_change_crossing
+# Link resets that the mode-change bounds place before or after the link leaves PRBS mode
+PRBS_RESET_COVER := prbs_reset_before_mode_change,prbs_reset_after_mode_change
 
-# $(1) target, $(2) build, $(3) seed, $(4) test, $(5) watchdog cycles
+# $(1) target, $(2) build, $(3) seed, $(4) test, $(5) watchdog cycles, $(6) extra run arguments,
+# $(7) options of the PRBS model
 define PRBS_TOP_TEST
 .PHONY: $(1) $(1)-build
 $(1)-build: $$(TOP_OUT)/$(2)/Vtb_smp_top
@@ -17,18 +20,20 @@ $(1): $(1)-build $$(TOP_MODEL_DEPS)
 	@rm -rf $$(TOP_OUT)/$(1)
 	@mkdir -p $$(TOP_OUT)/$(1)
 	@$$(TOP_OUT)/$(2)/Vtb_smp_top +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
-	  +test=$(4) +watchdog=$(5) +logdir=$$(TOP_OUT)/$(1) +ro_rate $$(call COVER_FILE,$(1)) \
+	  +test=$(4) +watchdog=$(5) +logdir=$$(TOP_OUT)/$(1) +ro_rate $(6) $$(call COVER_FILE,$(1)) \
 	  > $$(TOP_OUT)/$(1)/sim.log 2>&1 || true
 	@grep -E '^(ERROR|SIM-|prbs:|cover: (status_|mode_change_)|%Error|%Warning)' $$(TOP_OUT)/$(1)/sim.log || true
 	@$$(PRBS_TOP_PYTHON) dv/model/smp_check.py $$(TOP_OUT)/$(1) --name $(1)-frames --constant-age --readout \
 	  --require $$(PRBS_COVER)
-	@$$(PRBS_TOP_PYTHON) dv/model/smp_prbs_model.py $$(TOP_OUT)/$(1) --name $(1)
+	@$$(PRBS_TOP_PYTHON) dv/model/smp_prbs_model.py $$(TOP_OUT)/$(1) --name $(1) $(7)
 endef
 
 define PRBS_TOP_RULES
 $(eval $(call PRBS_TOP_TEST,test-top-prbs,small,61,prbs,60000))
 $(eval $(call PRBS_TOP_TEST,test-top-prbs-large,large,62,prbs_large,80000))
+$(eval $(call PRBS_TOP_TEST,test-top-prbs-reset,small,63,prbs,60000,+prbs_reset,--require $(PRBS_RESET_COVER)))
+$(eval $(call PRBS_TOP_TEST,test-top-prbs-reset-large,large,64,prbs_large,80000,+prbs_reset,--require $(PRBS_RESET_COVER)))
 endef
 TOP_LATE_RULES += PRBS_TOP_RULES
 
-TEST_TARGETS += test-top-prbs test-top-prbs-large
+TEST_TARGETS += test-top-prbs test-top-prbs-large test-top-prbs-reset test-top-prbs-reset-large

@@ -35,6 +35,10 @@ CMD_EDGES = 6
 MODE_EDGES = 7
 # After a link reset the mode crosses again from the release on.
 RESET_MODE_EDGES = 9
+# A locked link leaves PRBS mode three link edges after the LNK_CFG write reaches the link
+# configuration at the earliest: two synchronizer edges, one that drops the lock and one that
+# changes the mode. A link reset asserted before that edge meets the link in PRBS mode.
+MODE_FIRST_EDGE = 3
 # A PRBS15 change is used from the next word on, and that word may see a mix of patterns.
 PATTERN_EDGES = 3
 MAX_REPORTED = 20
@@ -155,9 +159,11 @@ class Link:
 
 
 class Model:
-    def __init__(self, test_dir, name):
+    def __init__(self, test_dir, name, require=""):
         self.dir = test_dir
         self.name = name
+        self.require = [r for r in require.split(",") if r]
+        self.cover = defaultdict(int)
         self.errors = []
         self.error_count = 0
         self.notes = []
@@ -232,6 +238,7 @@ class Model:
         self.prbs_any = []  # (apply edge, any link in PRBS mode from the next cycle)
         self.time_events = []  # (apply edge, 'clear' | 'snap' | 'reset')
         self.reads = []  # (edge, kind, link, value)
+        self.prbs_clears = []  # (link, first link edge at or after the write reaches the link)
         in_reset = False
         for fs, _, kind, fields in self.records:
             if kind == "bcr":
@@ -323,6 +330,8 @@ class Model:
                         pattern = 15 if new & 8 else 7
                         if (new ^ old) & 4:
                             state.events.append(((reach, reach + MODE_EDGES), "mode", (new & 4, pattern)))
+                            if not new & 4:
+                                self.prbs_clears.append((link, reach))
                         else:
                             state.events.append(((reach, reach + PATTERN_EDGES), "pattern", pattern))
                     any_mode = any(c & 4 for c in lnk_cfg)
@@ -358,8 +367,8 @@ class Model:
 
     def simulate(self, state, choice):
         """One history of the link for one choice of the uncertain mode and pattern edges.
-        Returns the prefix sums of counted words, the edges at which the count was zeroed, and
-        the edges spent in PRBS mode."""
+        Returns the prefix sums of counted words, the edges at which the count was zeroed, the
+        edges spent in PRBS mode, and the edges after which the checker is locked."""
         timed = []
         for n, (when, kind, value) in enumerate(state.events):
             if kind in ("clear", "snap", "hold"):
@@ -378,6 +387,7 @@ class Model:
         prefix = {}
         zeros = []
         in_mode = set()
+        locked = set()
         for edge in range(first, state.end_edge + 1):
             while pos < len(timed) and timed[pos][0] <= edge:
                 _, _, kind, value = timed[pos]
@@ -407,9 +417,11 @@ class Model:
                     counted = checker.check(word, pattern, self.lock_loss_at(state.grid + edge * WORD_FS))
             if mode:
                 in_mode.add(edge)
+                if checker.locked:
+                    locked.add(edge)
             total += counted
             prefix[edge] = total
-        return prefix, zeros, in_mode
+        return prefix, zeros, in_mode, locked
 
     def link_takes(self, state):
         """Range of every snapshot of one link over the uncertain edges."""
@@ -436,6 +448,7 @@ class Model:
             lo, hi = state.events[n][0]
             choices.extend({n: e} for e in range(lo + 1, hi + 1))
         histories = [self.simulate(state, choice) for choice in choices]
+        self.locked[state.link] = set.intersection(*[h[3] for h in histories])
 
         result = {}
         zero_windows = [(when if isinstance(when, tuple) else (when, when))
@@ -450,7 +463,7 @@ class Model:
             s_lo, s_hi = when
             lo = hi = None
             kinds = set()
-            for prefix, zeros, in_mode in histories:
+            for prefix, zeros, in_mode, _ in histories:
                 windows = [w for w in zero_windows if w[0] <= s_hi] + [(z, z) for z in zeros if z <= s_hi]
                 windows.sort()
                 near = windows[-3:]
@@ -472,6 +485,7 @@ class Model:
     # CHECKS
     def check(self):
         latest = {}
+        self.locked = {}
         for link, state in self.links.items():
             takes = self.link_takes(state)
             ordered = [(state.grid + edge * WORD_FS, (lo, hi, kinds)) for lo, hi, kinds, edge in takes.values()]
@@ -506,6 +520,29 @@ class Model:
                 self.error(f"link {link}: LNK_COUNT read at edge {edge} gives {got}, the model expects "
                            f"{lo if lo == hi else f'{lo} to {hi}'}")
         self.check_time_base()
+        self.reset_cover()
+
+    def reset_cover(self):
+        """Link resets in the first link cycles after a PRBS clear of a locked checker, placed by
+        the bounds of the mode change: before its earliest edge, after its latest, or in between."""
+        for link, reach in self.prbs_clears:
+            state = self.links[link]
+            resets = [when for when, kind, _ in state.events
+                      if kind == "lreset" and reach <= when <= reach + MODE_EDGES + RESET_MODE_EDGES]
+            if not resets:
+                continue
+            distance = resets[0] - reach
+            if reach - 1 not in self.locked[link]:
+                place = "unlocked_at_clear"
+            elif distance <= MODE_FIRST_EDGE:
+                place = "before_mode_change"
+            elif distance > MODE_EDGES:
+                place = "after_mode_change"
+            else:
+                place = "mode_change_open"
+            self.cover[f"prbs_reset_{place}"] += 1
+            self.notes.append(f"prbs-model: link {link} reset {distance} link edges after the PRBS clear "
+                              f"reaches it: {place.replace('_', ' ')}")
 
     def prbs_any_at(self, edge):
         """Any link in PRBS mode in the cycle that starts at edge."""
@@ -571,6 +608,8 @@ class Model:
         self.check()
         for line in self.notes:
             print(line)
+        for key in sorted(self.cover):
+            print(f"cover: {key} {self.cover[key]}")
         for line in self.errors:
             print(f"mismatch: {line}")
         print(f"prbs-model: {self.checked_counts} counts checked, {self.exact_counts} of them exact, "
@@ -583,6 +622,9 @@ class Model:
             reasons.append("no PRBS count checked")
         if self.checked_times == 0:
             reasons.append("no time base read checked")
+        missing = [r for r in self.require if self.cover[r] == 0]
+        if missing:
+            reasons.append("cover points not hit: " + " ".join(missing))
         return reasons
 
 
@@ -590,8 +632,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("test_dir")
     parser.add_argument("--name", required=True)
+    parser.add_argument("--require", default="", help="comma-separated cover points that must be hit")
     args = parser.parse_args()
-    model = Model(args.test_dir, args.name)
+    model = Model(args.test_dir, args.name, args.require)
     try:
         reasons = model.run()
     except (OSError, ValueError, KeyError) as exc:

@@ -327,6 +327,320 @@ task prbs_sys_reset();
   log_check(1'b1);
 endtask
 
+// LINK RESET AROUND THE END OF PRBS MODE
+localparam int RESET_NEVER = 0;  // frame mode, PRBS never set on the link
+localparam int RESET_WINDOW = 1;  // reset a set number of link cycles after the PRBS clear
+localparam int RESET_EXIT = 2;  // PRBS clear alone, no reset
+localparam int RESET_AFTER = 3;  // frame mode again, well after the PRBS clear
+localparam int RESET_PULSE = 4;  // PRBS clear and LNK_CMD.ALIGN before frame lock, no reset
+localparam int RESET_OFFSETS = 9;
+localparam int RESET_HOLD_EDGES = 6;
+localparam logic [10:0] RESET_STATUS_BITS = 11'h2DF;  // every LNK_STATUS bit but ALIVE and the snapshot
+
+bit rs_sweep;  // every link but rs_link must be in each TX used-link map
+bit rs_active;  // a case is being recorded
+int rs_link;
+int rs_frames_seen;
+int rs_map_errors;
+longint rs_irq_edge;
+longint rs_from_strobe;
+bit rs_gone;
+longint rs_rejoin_strobe;
+longint rs_request_fs;
+bit rs_request_reset;
+bit rs_request_frames;
+longint rs_reset_edge;
+int rs_cases;
+int rs_missed;
+int rs_slow;
+
+function string rs_kind_name(int kind);
+  case (kind)
+    RESET_NEVER: return "never";
+    RESET_WINDOW: return "window";
+    RESET_EXIT: return "exit";
+    RESET_PULSE: return "pulse";
+    default: return "after";
+  endcase
+endfunction
+
+function longint rs_strobe_at(longint at_edge);
+  return at_edge - longint'(pos_mod(int'(at_edge - longint'(ttc_shift)), int'(CYC)));
+endfunction
+
+// Time of a rising edge of a link clock, counted from the first at or after a time, on the grid
+// of the link model.
+function longint rs_link_edge_fs(int link, longint from_fs, int index);
+  longint phase;
+  longint first;
+  phase = longint'(pos_mod(lk_phase[link], UI_PER_WORD)) * UI_FS;
+  first = (from_fs <= phase) ? 0 : (from_fs - phase + WORD_FS - 1) / WORD_FS;
+  return (first + longint'(index)) * WORD_FS + phase;
+endfunction
+
+// Other links in the map of every frame, and the first frame with the link back once it was out.
+task rs_monitor();
+  fork
+    forever begin
+      @(posedge vif.clk_sys);
+      if (rs_active && vif.irq && rs_irq_edge < 0) rs_irq_edge = sys_edge;
+      if (tx_frames != rs_frames_seen) begin
+        rs_frames_seen = tx_frames;
+        if (rs_sweep) begin
+          for (int l = 0; l < nl; l++) begin
+            if (l == rs_link || tx_last_map[l]) continue;
+            rs_map_errors++;
+            if (rs_map_errors <= 10)
+              tb_error($sformatf("link %0d missing from the used-link map of the frame at edge %0d", l,
+                                 tx_last_edge));
+          end
+        end
+        if (rs_active && tx_last_edge - tx_start > rs_from_strobe) begin
+          if (!tx_last_map[rs_link]) rs_gone = 1'b1;
+          else if (rs_gone && rs_rejoin_strobe < 0) rs_rejoin_strobe = tx_last_edge - tx_start;
+        end
+      end
+    end
+  join_none
+endtask
+
+// The request is raised a quarter word after a rising edge of the link clock, so the link model
+// asserts the reset at the falling edge of that cycle and the sender changes at the next word.
+task rs_request(input int link, input longint at_fs, input bit reset, input bit frames);
+  rs_link = link;
+  rs_request_fs = at_fs;
+  rs_request_reset = reset;
+  rs_request_frames = frames;
+  rs_reset_edge = -1;
+  fork
+    begin
+      wait_until_fs(rs_request_fs);
+      if (rs_request_frames) lk_prbs[rs_link] = 1'b0;
+      if (rs_request_reset) begin
+        lk_rst_edges[rs_link] = RESET_HOLD_EDGES;
+        lk_rst_req[rs_link]++;
+        rs_reset_edge = sys_edge;
+      end
+    end
+  join_none
+endtask
+
+// Only byte 0 is written, so the admission of the link is not touched.
+task rs_write_mode(input int link, input bit on);
+  logic [31:0] data;
+  bit slverr;
+  data = {24'h0, 1'b0, 3'(cfg_delay[link]), prbs_pattern15[link], on, cfg_auto[link], cfg_mask[link]};
+  reg_write_status(lnk_addr(link, LNK_CFG), data, 4'b0001, slverr);
+  if (slverr) tb_error($sformatf("LNK_CFG byte 0 write of link %0d refused", link));
+  prbs_mode[link] = on;
+endtask
+
+task rs_arm(input int link);
+  rs_link = link;
+  rs_irq_edge = -1;
+  rs_gone = 1'b0;
+  rs_rejoin_strobe = -1;
+  rs_from_strobe = rs_strobe_at(sys_edge);
+  rs_active = 1'b1;
+endtask
+
+// Status reads from the arm point until the link is back in the map and reads UP. LOCK before
+// four frame periods after frames resume cannot be frame lock.
+task rs_observe(input int link, input int kind, input int offset, input longint t0_edge,
+                input longint early_from_fs);
+  logic [31:0] status;
+  logic [10:0] bits;
+  logic [10:0] seen;
+  logic [10:0] last;
+  logic [3:0] flags;
+  linkset_t flagged;
+  string trace;
+  longint limit;
+  longint sample_fs;
+  longint early_until_fs;
+  longint reset_strobe;
+  bit early_lock;
+  bit admitted_low;
+  int rejoin;
+  int busy;
+  int bound;
+  int irq;
+  seen = '0;
+  last = '1;
+  trace = "";
+  early_lock = 1'b0;
+  admitted_low = 1'b0;
+  bits = '0;
+  early_until_fs = rs_request_fs + 24 * WORD_FS;
+  if (kind != RESET_EXIT && kind != RESET_PULSE)
+    early_until_fs += longint'(RESET_HOLD_EDGES) * WORD_FS + WORD_FS;
+  limit = sys_edge + 60 * CYC;
+  while (sys_edge < limit) begin
+    read_status(link, status);
+    sample_fs = sys_edge_fs(sys_edge - 1);
+    bits = status[10:0] & RESET_STATUS_BITS;
+    seen |= bits;
+    if (!bits[ST_ADMITTED]) admitted_low = 1'b1;
+    if (bits[ST_LOCK] && sample_fs > early_from_fs && sample_fs < early_until_fs) early_lock = 1'b1;
+    if (bits != last) trace = {trace, $sformatf(" %0d:%03h", sys_edge - 1 - t0_edge, bits)};
+    last = bits;
+    if (rs_rejoin_strobe >= 0 && bits[ST_UP]) break;
+  end
+  rs_active = 1'b0;
+
+  // what software sees
+  read_sticky(link, flags);
+  read_linkset(REG_LINK_FLAGGED, flagged);
+  flagged[link] = 1'b0;
+  if (flagged != 0)
+    tb_error($sformatf("other links flagged during the %s case of link %0d", rs_kind_name(kind), link));
+  irq = int'(rs_irq_edge >= 0);
+  reset_strobe = rs_strobe_at((rs_reset_edge < 0) ? t0_edge : rs_reset_edge);
+  rejoin = (rs_rejoin_strobe < 0) ? -1 : int'((rs_rejoin_strobe - reset_strobe) / CYC);
+
+  // Frame lock within five crossings of the first word, the request issued within two, the
+  // busy time of the offset and the crossing after UP rises, with one crossing of margin. The
+  // missed pulse adds its own busy time and two crossings.
+  busy = 2 + pos_mod(6 - cfg_offset[link], 8);
+  bound = 10 + busy;
+  if (kind == RESET_PULSE) bound += busy + 2;
+  $display("prbs: reset %s link %0d (%s) offset %s %s", rs_kind_name(kind), link, link_kind(link),
+           (kind == RESET_WINDOW) ? $sformatf("%0d", offset) : "-",
+           $sformatf("LINK_DOWN %0d irq %0d START_MISSED %0d rejoin %0d crossings, status seen %03h",
+                     flags[STK_DOWN], irq, seen[ST_START_MISSED], rejoin, seen));
+  $display("prbs: reset trace link %0d %s %s:%s", link, rs_kind_name(kind),
+           (kind == RESET_WINDOW) ? $sformatf("%0d", offset) : "-", trace);
+  rs_cases++;
+  if (seen[ST_START_MISSED] && kind != RESET_PULSE) rs_missed++;
+
+  // checks
+  if (kind == RESET_EXIT) begin
+    if (flags[STK_DOWN] || irq != 0)
+      tb_error($sformatf("link %0d: LINK_DOWN %0d irq %0d after leaving PRBS mode without a reset", link,
+                         flags[STK_DOWN], irq));
+  end else if (!flags[STK_DOWN] || irq != 1) begin
+    tb_error($sformatf("link %0d %s: LINK_DOWN %0d irq %0d, expected both set", link, rs_kind_name(kind),
+                       flags[STK_DOWN], irq));
+  end
+  if (kind != RESET_EXIT && kind != RESET_PULSE && !seen[ST_RESET])
+    tb_error($sformatf("link %0d %s reset: RESET never read 1", link, rs_kind_name(kind)));
+  if (kind == RESET_PULSE && !seen[ST_START_MISSED])
+    tb_error($sformatf("link %0d: a pulse before frame lock left START_MISSED at 0", link));
+  if (kind != RESET_PULSE && seen[ST_START_MISSED])
+    tb_error($sformatf("link %0d %s offset %0d: START_MISSED read 1, so a pulse came before frame lock", link,
+                       rs_kind_name(kind), offset));
+  if (early_lock)
+    tb_error($sformatf("link %0d %s offset %0d: LOCK read 1 before four frame periods on the line", link,
+                       rs_kind_name(kind), offset));
+  if (seen[ST_PRBS_LOCK])
+    tb_error($sformatf("link %0d %s offset %0d: PRBS_LOCK read 1 with PRBS clear", link, rs_kind_name(kind),
+                       offset));
+  if (admitted_low)
+    tb_error($sformatf("link %0d %s offset %0d: ADMITTED read 0", link, rs_kind_name(kind), offset));
+  if (rejoin < 1 || rejoin > bound || !bits[ST_UP]) begin
+    rs_slow++;
+    tb_error($sformatf("link %0d %s offset %0d: back in the map after %0d crossings, UP %0d, bound %0d", link,
+                       rs_kind_name(kind), offset, rejoin, bits[ST_UP], bound));
+  end
+endtask
+
+// One case of a kind above. A window case resets the link in the link cycle that starts at the
+// given edge, counted from the first edge at or after the end of the completing cycle of the
+// write that clears PRBS. The sender sends frames again from the reset on.
+task rs_case(input int link, input int kind, input int offset);
+  logic [31:0] status;
+  longint t0_fs;
+  longint t0_edge;
+  bit ok;
+  log_point($sformatf("PRBS reset %s link %0d offset %0d", rs_kind_name(kind), link, offset));
+  clear_flags(all_links());
+  wait_xings(1);
+  if (vif.irq) tb_error($sformatf("irq high before the %s case of link %0d", rs_kind_name(kind), link));
+  log_dc(link, 1'b1);
+  rs_link = link;
+
+  if (kind == RESET_WINDOW || kind == RESET_EXIT || kind == RESET_PULSE) begin
+    prbs_list = '{link};
+    rs_write_mode(link, 1'b1);
+    wait_xings(1);
+    prbs_sender(link, 1'b1, prbs_pattern15[link]);
+    prbs_wait_lock(20, ok);
+    if (!ok) tb_error($sformatf("PRBS checker of link %0d not locked", link));
+    prbs_cmd(CMD_PRBS_CLEAR);
+    wait_xings(2);
+    prbs_snap_read($sformatf("link %0d before the clear", link), 1'b1);
+    read_status(link, status);
+    if (!status[ST_PRBS_LOCK]) tb_error($sformatf("link %0d PRBS_LOCK reads 0 before the clear", link));
+    wait_cycle(tb_rand(11));
+    rs_arm(link);
+    rs_write_mode(link, 1'b0);
+    t0_fs = now_fs();
+    t0_edge = sys_edge;
+    if (kind == RESET_WINDOW)
+      rs_request(link, rs_link_edge_fs(link, t0_fs, offset) + WORD_FS / 4, 1'b1, 1'b1);
+    else rs_request(link, rs_link_edge_fs(link, t0_fs, 0) + WORD_FS / 4, 1'b0, 1'b1);
+    if (kind == RESET_PULSE) align_links(single(link));
+    rs_observe(link, kind, offset, t0_edge, t0_fs);
+  end else begin
+    read_status(link, status);
+    if (!status[ST_UP]) tb_error($sformatf("link %0d not up before its %s reset", link, rs_kind_name(kind)));
+    wait_cycle(tb_rand(11));
+    rs_arm(link);
+    t0_fs = now_fs();
+    t0_edge = sys_edge;
+    rs_request(link, rs_link_edge_fs(link, t0_fs, 0) + WORD_FS / 4, 1'b1, 1'b0);
+    rs_observe(link, kind, offset, t0_edge, rs_request_fs + WORD_FS / 4 + 4 * T_SYS_FS);
+  end
+
+  // the link back in traffic before the next case
+  wait_up(single(link), 40, ok);
+  if (!ok) begin
+    align_links(single(link));
+    wait_up(single(link), 40, ok);
+    if (!ok) tb_error($sformatf("link %0d not up after its %s case", link, rs_kind_name(kind)));
+  end
+  wait_xings(2);
+  log_dc(link, 1'b0);
+  wait_xings(3);
+endtask
+
+task test_prbs_reset();
+  int age;
+  int links[2];
+  test_name = "prbs_reset";
+  log_line($sformatf("cfg 0 test %s", test_name));
+  l1_quiet = 1'b1;
+  random_phases(1'b0);
+  bring_up(64, tb_rand(4), tb_rand(11), 0, 1'b1);
+  align_min_latency(age);
+  log_check(1'b1);
+  rs_monitor();
+  if (nl > 24) links = '{29, num_barrel + 40};
+  else links = '{2, num_barrel + 5};
+  prbs_pattern15[links[0]] = 1'b0;
+  prbs_pattern15[links[1]] = 1'b1;
+  clear_flags(all_links());
+  l1_wait_filled();
+  l1_quiet = 1'b0;
+  reg_write(REG_IRQ_MASK, 32'(1 << IRQ_LINK_DOWN));
+  rs_sweep = 1'b1;
+
+  foreach (links[i]) begin
+    rs_case(links[i], RESET_NEVER, 0);
+    for (int offset = 0; offset < RESET_OFFSETS; offset++) rs_case(links[i], RESET_WINDOW, offset);
+    rs_case(links[i], RESET_EXIT, 0);
+    wait_xings(4);
+    rs_case(links[i], RESET_AFTER, 0);
+    rs_case(links[i], RESET_PULSE, 0);
+  end
+
+  rs_sweep = 1'b0;
+  $display("prbs: reset %0d cases, %0d with START_MISSED and no early pulse, %0d late or not back, %0d frames %s",
+           rs_cases, rs_missed, rs_slow, rs_map_errors, "without another link");
+  l1_drain(40);
+  log_check(1'b0);
+endtask
+
 // TEST
 task test_prbs(input int rounds);
   int age;
@@ -335,6 +649,11 @@ task test_prbs(input int rounds);
   logic [31:0] status;
   logic [31:0] data;
   linkset_t back;
+  // The dispatch names the PRBS test only, so the reset sweep is selected by a plusarg.
+  if ($test$plusargs("prbs_reset")) begin
+    test_prbs_reset();
+    return;
+  end
   l1_quiet = 1'b1;
   random_phases(1'b0);
   bring_up(64, tb_rand(4), tb_rand(11), 0, 1'b1);
