@@ -136,8 +136,8 @@ $(TOP_OUT)/ring/ring.stamp: $(TOP_TB_DEPS) dv/top/tb_smp_ring.vlt dv/top/tb_smp_
 	  { tail -n 40 $(@D)/build.log; exit 1; }
 	@touch $@
 
-# $(1) target, $(2) seed, $(3) test, $(4) watchdog cycles, $(5) model options. Both chips print
-# to one sim.log, which each chip folder gets a copy of.
+# $(1) target, $(2) seed, $(3) test, $(4) watchdog cycles, $(5) model options, $(6) extra run
+# arguments. Both chips print to one sim.log, which each chip folder gets a copy of.
 define TOP_RING_TEST
 .PHONY: $(1) $(1)-build
 $(1)-build: $(TOP_OUT)/ring/Vtb_smp_ring
@@ -146,7 +146,7 @@ $(1): $(1)-build $(TOP_MODEL_DEPS)
 	@rm -rf $(TOP_OUT)/$(1)
 	@mkdir -p $(TOP_OUT)/$(1)/chip0 $(TOP_OUT)/$(1)/chip1
 	@$(TOP_OUT)/ring/Vtb_smp_ring +verilator+rand+reset+2 +verilator+seed+$(2) +seed=$(2) \
-	  +test=$(3) +watchdog=$(4) +logdir=$(TOP_OUT)/$(1) $(call COVER_FILE,$(1)) > $(TOP_OUT)/$(1)/sim.log 2>&1 || true
+	  +test=$(3) +watchdog=$(4) +logdir=$(TOP_OUT)/$(1) $(6) $(call COVER_FILE,$(1)) > $(TOP_OUT)/$(1)/sim.log 2>&1 || true
 	@grep -E '^(ERROR|SIM-|xchg:|%Error|%Warning)' $(TOP_OUT)/$(1)/sim.log || true
 	@status=0; for chip in 0 1; do \
 	  cp $(TOP_OUT)/$(1)/sim.log $(TOP_OUT)/$(1)/chip$$$$chip/sim.log; \
@@ -171,3 +171,17 @@ $(eval $(call TOP_RING_TEST,test-top-xchg-cases,82,xchg_cases,80000,--readout --
 $(eval $(call TOP_TEST,test-top-xchg-large,large,83,xchg_large,80000,--constant-age --readout --require $(TOP_COVER_XCH_LARGE)))
 TEST_TARGETS += test-top-xchg-ring test-top-xchg-cases test-top-xchg-large
 TEST_FIRST += test-top-xchg-cases
+
+# Exchange flags, XCH_CNT and irq: bad words of each cause under each IRQ_MASK setting, XCH_CNT
+# clears meeting a count, and accesses in the first cycle after the system reset of one chip. The
+# cases run in the binaries of the tests above, chosen by +xchg_flags.
+TOP_XCH_IRQ = $(foreach c,$(1),irq_rise_$(c) irq_masked_$(c)) irq_fall \
+              cnt_clear_meets_setup cnt_clear_meets_access cnt_clear_meets_completing
+TOP_COVER_XCH_FLAGS := $(call TOP_XCH_LIST,$(call TOP_XCH_ENDS,$(call TOP_XCH_IRQ,reset flip disabled) \
+                       first_ignored tx_first_launch) xch_irq_cycles xch_first_cycle_cfg xch_first_cycle_cnt \
+                       xch_first_cycle_table)
+TOP_COVER_XCH_FLAGS_LARGE := $(call TOP_XCH_LIST,$(call TOP_XCH_ENDS,$(call TOP_XCH_IRQ,reset flip)) xch_irq_cycles)
+
+$(eval $(call TOP_RING_TEST,test-top-xchg-flags,84,xchg_cases,80000,--require $(TOP_COVER_XCH_FLAGS),+xchg_flags))
+$(eval $(call TOP_TEST,test-top-xchg-flags-large,large,85,xchg_large,80000,--require $(TOP_COVER_XCH_FLAGS_LARGE),+xchg_flags))
+TEST_TARGETS += test-top-xchg-flags test-top-xchg-flags-large

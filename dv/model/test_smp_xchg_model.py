@@ -6,9 +6,10 @@ import random
 import sys
 import tempfile
 
-from smp_model import CYC_PER_XING, Build, sys_edge_fs, tx_frames
+from smp_model import CYC_PER_XING, T_SYS_FS, Build, sys_edge_fs, tx_frames
 from smp_check import Checker
 from test_smp_model import run_checker
+from smp_xchg_check import check_registers
 from smp_xchg_model import (BAD, DISABLED, FIRST, GOOD, LOWER, UPPER, XCH_A_MASK, XCH_BCID_LSB, XCH_CRC_LSB, XCH_END,
                             XCH_MARK, XchSettings, cross_chip, edge_links, full_word, receive_state, send_word,
                             word_faults, xch_crc)
@@ -303,10 +304,12 @@ def port_lines(kind, end, old, new, launch):
     return lines
 
 
-def exchange_run(directory, corrupt=None, clear_offset=None):
+def exchange_run(directory, corrupt=None, clear_offset=None, irq_mask=None, first_bad=False):
     """Ten crossings with both ends enabled. Crossing 0 is the first after the release, the lower
     end's word has a bad CRC in crossing 2 and the upper end's a wrong BCID in crossing 3. With
-    clear_offset, XCH_CNT is cleared by a write logged that many edges after the count of crossing 2."""
+    clear_offset, XCH_CNT is cleared by a write logged that many edges after the count of crossing 2.
+    With irq_mask, IRQ_MASK is written before the BCR and the irq pin is logged as the specification
+    has it. With first_bad, the lower end's word has a wrong BCID in crossing 0 too."""
     build = SMALL
     rng = random.Random(21)
     first = BCR_EDGE + 1
@@ -336,6 +339,8 @@ def exchange_run(directory, corrupt=None, clear_offset=None):
             received[LOWER] ^= 1 << (XCH_CRC_LSB + 1)
         if k == 3:
             received[UPPER] = send_word(build, ABOVE, LOWER, above, bc + 1)
+        if k == 0 and first_bad:
+            received[LOWER] = send_word(build, BELOW, UPPER, below, bc + 1)
         for end in (LOWER, UPPER):
             stim += port_lines("xrx", end, got[end], received[end], strobe + 2)
             got[end] = received[end]
@@ -367,7 +372,7 @@ def exchange_run(directory, corrupt=None, clear_offset=None):
     if clear_offset is not None:
         clear = first + CYC_PER_XING * 2 + 5 + clear_offset
         stim.append(f"apb {sys_edge_fs(clear)} {clear} w 0070 00000000 2 0")
-        count = 0x00010000 if clear_offset == 0 else 0x00010001
+        count = 0x00010000 if clear_offset == 2 else 0x00010001
     stim += [f"apb {sys_edge_fs(reads)} {reads} r 0070 {count:08x} 0 0",
              f"apb {sys_edge_fs(reads + 3)} {reads + 3} r 0030 {0xC if corrupt != 'sticky' else 0x4:08x} 0 0",
              f"apb {sys_edge_fs(reads + 6)} {reads + 6} r 0038 00001800 0 0",
@@ -377,6 +382,17 @@ def exchange_run(directory, corrupt=None, clear_offset=None):
              f"apb {sys_edge_fs(reads + 18)} {reads + 18} r 0070 00000000 0 0"]
     if corrupt == "parse":
         stim.append(f"xtx {sys_edge_fs(reads)} 2 0")
+    if irq_mask is not None:
+        # rises in the cycle after the count of the crossing whose flag is unmasked, falls in the
+        # cycle after the W1C of XL_ERR is applied
+        stim.append(f"apb {sys_edge_fs(BCR_EDGE - 20)} {BCR_EDGE - 20} w 0034 {irq_mask:08x} f 0")
+        stim.append(f"point {sys_edge_fs(first + CYC_PER_XING) + 1} irq flip of one word")
+        rise = first + CYC_PER_XING * (2 if irq_mask & 0x800 else 3) + 6 + (corrupt == "irq_late")
+        lines = [(BCR_EDGE - 30, 0), (rise, 1)]
+        if irq_mask & 0x800:
+            lines.append((reads + 9, 0))
+        for edge, level in lines:
+            stim.append(f"xirq {sys_edge_fs(edge) + T_SYS_FS // 2} 0 {level}")
     end = first + CYC_PER_XING * XINGS - 1
     stim.append(f"end {sys_edge_fs(end)} {end}")
     stim.sort(key=lambda line: int(line.split()[1]))
@@ -400,14 +416,104 @@ def test_checker_clean():
 
 
 def test_count_meets_clear():
-    """A count at the edge that ends the completing cycle of the clear is lost, one at the edge
-    before is counted after the clear."""
-    for offset in (-1, 0, 1):
+    """XCH_CNT is cleared at the edge that ends the first access cycle of the write. A count in the
+    first access or the completing cycle is counted after the clear, and one in the setup cycle is
+    cleared with the count."""
+    cycles = {0: "completing", 1: "access", 2: "setup"}
+    for offset in (-1, 0, 1, 2):
         with tempfile.TemporaryDirectory() as directory:
             exchange_run(directory, clear_offset=offset)
             checker, reasons = run_checker(directory)
         assert not reasons, (offset, reasons)
         assert checker.cover["xch_cnt_clear_meets_count"] == (offset in (0, 1)), offset
+        for cycle in cycles.values():
+            assert checker.cover[f"xch_xl_cnt_clear_meets_{cycle}"] == (cycles.get(offset) == cycle), (offset, cycle)
+    # the old rule, a count in the completing cycle lost, is a mismatch
+    with tempfile.TemporaryDirectory() as directory:
+        exchange_run(directory, clear_offset=0)
+        path = os.path.join(directory, "stim.log")
+        with open(path) as f:
+            text = f.read()
+        with open(path, "w") as f:
+            f.write(text.replace(" r 0070 00010001 ", " r 0070 00010000 "))
+        checker, reasons = run_checker(directory)
+    assert checker.error_count.get("xch-reg", 0) == 1, dict(checker.error_count)
+
+
+def test_irq_pin():
+    """irq rises in the cycle after the edge that sets an unmasked flag, stays low for a masked one
+    and falls in the cycle after the edge that applies the W1C."""
+    with tempfile.TemporaryDirectory() as directory:
+        exchange_run(directory, irq_mask=0x800)
+        checker, reasons = run_checker(directory, "xch_irq_cycles")
+    assert not reasons, reasons
+    assert checker.cover["xch_xl_irq_rise_flip"] == 1 and checker.cover["xch_xu_irq_masked_flip"] == 0
+    assert checker.cover["xch_xl_irq_fall"] == 1, dict(checker.cover)
+    with tempfile.TemporaryDirectory() as directory:
+        exchange_run(directory, irq_mask=0x1000)
+        checker, reasons = run_checker(directory)
+    assert not reasons, reasons
+    assert checker.cover["xch_xu_irq_rise_flip"] == 1 and checker.cover["xch_xl_irq_masked_flip"] == 1
+    for mask in (0x800, 0x1000):
+        with tempfile.TemporaryDirectory() as directory:
+            exchange_run(directory, corrupt="irq_late", irq_mask=mask)
+            checker, reasons = run_checker(directory)
+        assert checker.error_count.get("xch-irq", 0) == 1, (mask, dict(checker.error_count))
+    # other mask bits: only a high irq that the exchange flags call for is checked
+    with tempfile.TemporaryDirectory() as directory:
+        exchange_run(directory, irq_mask=0x801)
+        path = os.path.join(directory, "stim.log")
+        with open(path) as f:
+            text = f.read()
+        with open(path, "w") as f:
+            f.write(text + f"xirq {sys_edge_fs(BCR_EDGE + 5) + T_SYS_FS // 2} 0 1\n")
+        checker, reasons = run_checker(directory)
+    assert not reasons, reasons
+
+
+def test_first_crossing_ignored():
+    """A bad word in the first crossing after the release is neither counted nor flagged."""
+    with tempfile.TemporaryDirectory() as directory:
+        exchange_run(directory, first_bad=True)
+        checker, reasons = run_checker(directory, "xch_xl_first_ignored")
+    assert not reasons, reasons
+
+
+def test_trig_age_of_frame_bcid():
+    """The frame BCID takes the TRIG_AGE held in cycle 9 of the crossing before: a write completing in
+    cycle 10 acts a crossing later than one completing in cycle 9."""
+    first = BCR_EDGE + 1
+    late, early = first + CYC_PER_XING, first + CYC_PER_XING * 3 - 1
+    stim = ["cfg 0 num_barrel 8", "cfg 0 num_endcap 16", f"apb {sys_edge_fs(10)} 10 w 0014 00000010 f 0",
+            f"bcr {sys_edge_fs(BCR_EDGE)} {BCR_EDGE}", f"apb {sys_edge_fs(late)} {late} w 001c 00000005 f 0",
+            f"apb {sys_edge_fs(early)} {early} w 001c 00000007 f 0", f"end {sys_edge_fs(first + 60)} {first + 60}"]
+    with tempfile.TemporaryDirectory() as directory:
+        with open(os.path.join(directory, "stim.log"), "w") as f:
+            f.write("\n".join(stim) + "\n")
+        open(os.path.join(directory, "tx.log"), "w").close()
+        checker = Checker(directory, "synthetic", "")
+        checker.load()
+        checker.timeline()
+    ages = [checker.frame_ages[first + CYC_PER_XING * k] for k in range(5)]
+    assert ages == [0, 0, 5, 7, 7], ages
+
+
+def test_first_cycle_access():
+    """Transfers logged at the edge of a setup phase in the first cycle after the release."""
+    stim = ["cfg 0 num_barrel 8", "cfg 0 num_endcap 16", "rsys 100 0 0", f"rsys {sys_edge_fs(5) + 700_000} 1 5",
+            f"apb {sys_edge_fs(10)} 10 w 006c 00000003 f 0", f"apb {sys_edge_fs(13)} 13 r 0070 00000000 0 0",
+            f"rsys {sys_edge_fs(20)} 0 20", f"rsys {sys_edge_fs(25) + 700_000} 1 25",
+            f"apb {sys_edge_fs(30)} 30 w 5c84 0000005a f 0", f"end {sys_edge_fs(60)} 60"]
+    with tempfile.TemporaryDirectory() as directory:
+        with open(os.path.join(directory, "stim.log"), "w") as f:
+            f.write("\n".join(stim) + "\n")
+        open(os.path.join(directory, "tx.log"), "w").close()
+        checker = Checker(directory, "synthetic", "")
+        checker.load()
+        checker.timeline()
+        check_registers(checker)
+    assert checker.cover["xch_first_cycle_cfg"] == 1 and checker.cover["xch_first_cycle_table"] == 1
+    assert checker.cover["xch_first_cycle_cnt"] == 0, dict(checker.cover)
 
 
 def test_checker_faults():

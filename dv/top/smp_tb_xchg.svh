@@ -143,6 +143,104 @@ task xch_write_in_cycle(input logic [15:0] addr, input int value, input int cycl
     tb_error($sformatf("exchange write %04h completed in cycle %0d, not %0d", addr, grid_cycle(sys_edge - 1), cycle));
 endtask
 
+// IRQ PIN
+// irq is a register, so it is sampled at the falling edge, and each change goes to stim.log,
+// where the model checks it in every cycle.
+int xch_irq_mask;
+
+task xch_set_irq_mask(input int value);
+  reg_write(REG_IRQ_MASK, 32'(value));
+  xch_irq_mask = value;
+endtask
+
+task xch_irq_monitor();
+  int level;
+  level = -1;
+  forever begin
+    @(negedge vif.clk_sys);
+    if (int'(vif.irq) != level) begin
+      level = int'(vif.irq);
+      log_line($sformatf("xirq %0d 0 %0d", now_fs(), level));
+    end
+  end
+endtask
+
+// Reads the count and the flags for the model, then clears the flag of the end whose IRQ_MASK
+// bit is clear first and the other second, each with its own W1C, so that irq falls at the
+// second. Then XCH_CNT.
+task xch_clear_in_turn();
+  logic [31:0] data;
+  bit lower_first;
+  reg_read(REG_XCH_CNT, data);
+  reg_read(REG_STICKY, data);
+  reg_read(REG_IRQ_STAT, data);
+  lower_first = (xch_irq_mask & 32'h0800) == 0;
+  reg_write(REG_STICKY, lower_first ? 32'h4 : 32'h8);
+  reg_write(REG_STICKY, lower_first ? 32'h8 : 32'h4);
+  reg_write(REG_XCH_CNT, 32'h0);
+endtask
+
+// ACCESS IN THE FIRST CYCLE AFTER THE RELEASE
+// sys_reset_release raises rst_sys_n a third of a period after an edge, and the second edge
+// after that starts the first cycle after the release.
+localparam int FIRST_NONE = -1;
+localparam int FIRST_CFG_WRITE = 0;
+localparam int FIRST_CFG_READ = 1;
+localparam int FIRST_CNT_WRITE = 2;
+localparam int FIRST_CNT_READ = 3;
+localparam int FIRST_OVL_WRITE = 4;  // upper end, boundary 3, entry 1
+localparam int FIRST_ISO_WRITE = 5;
+
+task xch_first_cycle(input int access);
+  logic [31:0] data;
+  logic [15:0] addr;
+  bit slverr;
+  bit write;
+  int value;
+  longint setup;
+  string what;
+  string kind;
+  write = access == FIRST_CFG_WRITE || access == FIRST_CNT_WRITE || access == FIRST_OVL_WRITE ||
+      access == FIRST_ISO_WRITE;
+  if (write) kind = "write";
+  else kind = "read";
+  case (access)
+    FIRST_CFG_WRITE, FIRST_CFG_READ: begin
+      addr = REG_XCH_CFG;
+      value = xch_cfg_shadow;
+      what = "XCH_CFG";
+    end
+    FIRST_CNT_WRITE, FIRST_CNT_READ: begin
+      addr = REG_XCH_CNT;
+      value = 0;
+      what = "XCH_CNT";
+    end
+    default: begin
+      addr = xch_addr(access == FIRST_ISO_WRITE, 1, 3, 1);
+      value = xch_entry('h5A + access, 1'b0);
+      what = $sformatf("cross-chip entry %04h", addr);
+      if (access == FIRST_ISO_WRITE) xch_iso_shadow[15] = value;
+      else xch_ovl_shadow[15] = value;
+    end
+  endcase
+
+  repeat (2) @(posedge vif.clk_sys);
+  setup = sys_edge;
+  if (write) reg_write_status(addr, 32'(value), 4'hF, slverr);
+  else apb_xfer(1'b0, addr, 32'h0, 4'h0, data, slverr);
+  if (sys_edge - setup != 3)
+    tb_error($sformatf("%s %s with its setup phase in the first cycle after the release took %0d wait states",
+                       what, kind, sys_edge - setup - 2));
+  if (slverr) tb_error($sformatf("%s %s in the first cycle after the release has PSLVERR", what, kind));
+  $display("xchg: %s %s in the first cycle after the release, %0d wait state(s)", what, kind, sys_edge - setup - 2);
+
+  // reset values, or the value written
+  if (write && addr != REG_XCH_CNT) reg_read(addr, data);
+  if (!write) value = 0;
+  if (addr != REG_XCH_CNT && int'(data) != value)
+    tb_error($sformatf("%s reads %08h after the first-cycle access, expected %08h", what, data, value));
+endtask
+
 // FIRST FRAME
 // Call with tx_keep set from before the first BCR.
 function void check_first_frame();
@@ -448,8 +546,9 @@ task standing_pair();
 endtask
 
 // System reset of this chip in traffic, then the registers again and a new alignment. The BCR
-// is held back until PHASE_ADJ is written.
-task ring_restart(input int phase_adj, input int shift);
+// is held back until PHASE_ADJ is written. An access other than FIRST_NONE has its setup phase
+// in the first cycle after the release.
+task ring_restart(input int phase_adj, input int shift, input int first_access = FIRST_NONE);
   int orbit;
   int bc_load;
   int age;
@@ -469,6 +568,7 @@ task ring_restart(input int phase_adj, input int shift);
   sys_reset_assert();
   wait_xings(4);
   sys_reset_release();
+  if (first_access != FIRST_NONE) xch_first_cycle(first_access);
   reg_write(REG_TIM_CFG, 32'(phase_adj));
   ttc_phase = phase_adj;
   ttc_shift = shift;
@@ -476,6 +576,7 @@ task ring_restart(input int phase_adj, input int shift);
   for (int e = 0; e < 2 * num_bounds(); e++) if (ovl_shadow[e] != 0) reg_write(OVL_BASE + 16'(4 * e), 32'(ovl_shadow[e]));
   restore_isolation();
   xch_restore();
+  if (xch_irq_mask != 0) reg_write(REG_IRQ_MASK, 32'(xch_irq_mask));
 
   // the first crossings after the BCR are checked, so that the model sees the received word
   // ignored in the first one
@@ -504,6 +605,11 @@ task test_xchg_cases();
   int age;
   int phase_adj;
   int value;
+  // the flag cases share this binary
+  if ($test$plusargs("xchg_flags")) begin
+    test_xchg_flags();
+    return;
+  end
   if (ring_chip < 0) begin
     tb_error("test needs the ring testbench");
     return;
@@ -897,6 +1003,11 @@ endtask
 task test_xchg_large(input int xings);
   int age;
   int kinds[7] = '{NBR_OFF, NBR_MARK, NBR_END, NBR_BCID, NBR_LATE, NBR_EARLY, NBR_CRC};
+  // the flag cases share this binary
+  if ($test$plusargs("xchg_flags")) begin
+    test_xchg_flags_large();
+    return;
+  end
   random_phases(1'b0);
   tx_kept_edge.delete();
   tx_kept_words.delete();
@@ -960,4 +1071,180 @@ task test_xchg_large(input int xings);
   $display("xchg: neighbour words sent good %0d off %0d mark %0d end %0d bcid %0d late %0d early %0d crc %0d",
            nbr_words[NBR_GOOD], nbr_words[NBR_OFF], nbr_words[NBR_MARK], nbr_words[NBR_END], nbr_words[NBR_BCID],
            nbr_words[NBR_LATE], nbr_words[NBR_EARLY], nbr_words[NBR_CRC]);
+endtask
+
+// EXCHANGE FLAGS AND IRQ
+// Bad words at each end under each IRQ_MASK setting, XCH_CNT clears meeting a count, and accesses
+// in the first cycle after a system reset. The model checks the counts, the flags and irq in every
+// cycle. A point label "irq <cause> ..." names the cause of the bad words under it.
+localparam int FLAG_MASKS[3] = '{32'h0800, 32'h1000, 0};
+
+function string end_name(int x);
+  return (x != 0) ? "upper" : "lower";
+endfunction
+
+// Each chip holds the input of its own end x at zero, so every crossing there is bad. An XCH_CNT
+// write completing in cycle 4, 5 and 6 meets the count of cycle 4 in its completing, first access
+// and setup cycle. The W1C in cycle 0 before leaves the flag to that count alone.
+task xch_clear_meets_count(input int x);
+  logic [31:0] count;
+  logic [31:0] sticky;
+  string cycles[3] = '{"completing", "first access", "setup"};
+  for (int position = 0; position < 3; position++) begin
+    xch_write_in_cycle(REG_STICKY, 32'hC, 0);
+    xch_write_in_cycle(REG_XCH_CNT, 0, 4 + position);
+    reg_read(REG_XCH_CNT, count);
+    reg_read(REG_STICKY, sticky);
+    $display("xchg: XCH_CNT clear with a count at the %s end in its %s cycle: XCH_CNT %08h STICKY %08h",
+             end_name(x), cycles[position], count, sticky);
+  end
+endtask
+
+task flip_one_word(input int chip, input int x);
+  longint strobe;
+  wait_cycle(0);
+  strobe = sys_edge;
+  board_flip(chip, x, 2, sys_edge_fs(strobe + 1) + BOARD_FS, sys_edge_fs(strobe + 12) + BOARD_FS);
+endtask
+
+task ring_flags_clear();
+  wait_xings(3);
+  ring_meet();
+  xch_clear_in_turn();
+  ring_meet();
+endtask
+
+task test_xchg_flags();
+  int age;
+  int phase_adj;
+  int first_access[6] = '{FIRST_CFG_WRITE, FIRST_CNT_READ, FIRST_OVL_WRITE, FIRST_ISO_WRITE, FIRST_CNT_WRITE,
+                          FIRST_CFG_READ};
+  if (ring_chip < 0) begin
+    tb_error("test needs the ring testbench");
+    return;
+  end
+  test_name = "xchg_flags";
+  fork
+    xch_irq_monitor();
+  join_none
+  ring_bring_up(age);
+  phase_adj = ttc_phase;
+  xch_set_cfg(3);
+  ring_meet();
+  wait_xings(4);
+  xch_clear_errors();
+  log_check(1'b1);
+
+  for (int m = 0; m < 3; m++) begin
+    xch_set_irq_mask(FLAG_MASKS[m]);
+    ring_meet();
+
+    // one word with a PT bit inverted on the board, into each port in turn
+    for (int port = 0; port < 4; port++) begin
+      log_point($sformatf("irq flip into the %s end of chip %0d, IRQ_MASK %04h", end_name(port % 2), port / 2,
+                          FLAG_MASKS[m]));
+      if (ring_chip == 0) flip_one_word(port / 2, port % 2);
+      ring_meet();
+      ring_flags_clear();
+    end
+
+    // XCH_EN of one end cleared for three crossings, so the facing end of the other chip
+    // receives zero words
+    for (int chip = 0; chip < 2; chip++) begin
+      for (int x = 0; x < 2; x++) begin
+        log_point($sformatf("irq disabled at the %s end of chip %0d, IRQ_MASK %04h", end_name(x), chip,
+                            FLAG_MASKS[m]));
+        if (ring_chip == chip) begin
+          xch_set_cfg(3 & ~(1 << x));
+          wait_xings(3);
+          xch_set_cfg(3);
+        end
+        ring_meet();
+        ring_flags_clear();
+      end
+    end
+
+    // system reset of one chip with an access in its first cycle after the release, while the
+    // other chip sees bad words at both ends
+    for (int chip = 0; chip < 2; chip++) begin
+      log_point($sformatf("irq reset of chip %0d, IRQ_MASK %04h", chip, FLAG_MASKS[m]));
+      if (ring_chip == chip) ring_restart(phase_adj, 0, first_access[2*m+chip]);
+      ring_meet();
+      ring_flags_clear();
+    end
+  end
+
+  xch_set_irq_mask(32'h1800);
+  for (int x = 0; x < 2; x++) begin
+    log_point($sformatf("XCH_CNT clears meeting counts at the %s end", end_name(x)));
+    open_end[ring_chip][x] = 1'b1;
+    ring_meet();
+    wait_xings(2);
+    xch_clear_meets_count(x);
+    open_end[ring_chip][x] = 1'b0;
+    ring_meet();
+    ring_flags_clear();
+  end
+  xch_expect_bad(1'b0, 1'b0, "after the flag cases");
+  log_check(1'b0);
+  xch_read_back();
+  ring_meet();
+endtask
+
+task large_flags_clear();
+  wait_xings(3);
+  xch_clear_in_turn();
+endtask
+
+// The neighbour model sends the same zero word for a neighbour in reset and for one with
+// XCH_EN clear, so one case stands for both.
+task test_xchg_flags_large();
+  int age;
+  test_name = "xchg_flags_large";
+  fork
+    xch_irq_monitor();
+  join_none
+  random_phases(1'b0);
+  bring_up(40, tb_rand(4), tb_rand(11), 0, 1'b0);
+  align_min_latency(age);
+  nbr_kind[0] = NBR_GOOD;
+  nbr_kind[1] = NBR_GOOD;
+  fork
+    nbr_run();
+  join_none
+  xch_set_cfg(3);
+  wait_xings(3);
+  xch_clear_errors();
+  log_check(1'b1);
+
+  for (int m = 0; m < 3; m++) begin
+    xch_set_irq_mask(FLAG_MASKS[m]);
+    for (int x = 0; x < 2; x++) begin
+      log_point($sformatf("irq reset of the neighbour at the %s end, IRQ_MASK %04h", end_name(x), FLAG_MASKS[m]));
+      nbr_kind[x] = NBR_OFF;
+      wait_xings(3);
+      nbr_kind[x] = NBR_GOOD;
+      large_flags_clear();
+      log_point($sformatf("irq flip of a CRC bit at the %s end, IRQ_MASK %04h", end_name(x), FLAG_MASKS[m]));
+      nbr_kind[x] = NBR_CRC;
+      wait_xings(1);
+      nbr_kind[x] = NBR_GOOD;
+      large_flags_clear();
+    end
+  end
+
+  xch_set_irq_mask(32'h1800);
+  for (int x = 0; x < 2; x++) begin
+    log_point($sformatf("XCH_CNT clears meeting counts at the %s end", end_name(x)));
+    nbr_kind[x] = NBR_OFF;
+    wait_xings(2);
+    xch_clear_meets_count(x);
+    nbr_kind[x] = NBR_GOOD;
+    large_flags_clear();
+  end
+  xch_expect_bad(1'b0, 1'b0, "after the flag cases");
+  log_check(1'b0);
+  xch_read_back();
+  $display("xchg: neighbour words sent good %0d off %0d crc %0d", nbr_words[NBR_GOOD], nbr_words[NBR_OFF],
+           nbr_words[NBR_CRC]);
 endtask
