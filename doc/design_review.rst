@@ -10,7 +10,8 @@ the synchronizer resolution, the large-build calibration tests, the bounded
 proofs and the pulse path budget added R-10 to R-16, and a review of the
 requests that meet on one register added R-17 and R-18. A review of main
 before release added R-19 to R-32, covering the overlap read-back timing,
-the slot-to-system constraint, CI time and the verification holes. Every
+the slot-to-system constraint, CI time and the verification holes, and one
+before release 1.2 added R-33 to R-36 (at the end of this page). Every
 finding below changed the plan, the specification, the constraints or the
 tests, and each row names the test or run that covers it.
 
@@ -648,7 +649,8 @@ of ``doc/verification.rst``.
        limit of 80,000.
      - ``test-link`` (PRBS mode entered while frame-locked, left while
        locked and entered again before frame lock), ``test-top-prbs``,
-       ``test-top-prbs-large``
+       ``test-top-prbs-large``, ``test-top-prbs-reset``,
+       ``test-top-prbs-reset-large``
 
 Later work, second round
 ------------------------
@@ -754,3 +756,69 @@ across the chip boundary, built with the exchange.
        bad in every crossing and no cross-chip veto applied; one cycle
        early: the word used and the results equal to the model),
        ``formal-xchg``
+
+Review before release 1.2
+-------------------------
+
+The isolation flags and the candidate exchange were read on main after they
+landed, against the specification and the tests. The RTL was complete. The
+findings below are in the checks and in one rule of the register file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R-33
+     - The top level reads ``IRQ_STATUS`` but never the ``irq`` pin for the
+       exchange flags. A mask bit wired to the wrong flag, or an ``irq``
+       that stays high after the W1C clear, passes every test.
+     - medium
+     - The ring test and the large build's exchange test check the pin in
+       every cycle against the flags that the model predicts, with each
+       end's mask bit set in turn and then clear, for a neighbour reset, a
+       bit flipped on the board and ``XCH_EN`` cleared on the neighbour.
+     - ``test-top-xchg-flags``, ``test-top-xchg-flags-large``
+   * - R-34
+     - A bad crossing counted in the completing cycle of an ``XCH_CNT``
+       write was dropped from the count, and the level-1 error counts and
+       ``L1_OVF`` did the same (``L1_OVF`` also dropped a refusal in the
+       first access cycle, and ``L1_STICKY.OVERFLOW`` lost one). Software
+       that clears a count and then reads it cannot tell a clean interval
+       from one with a lost event.
+     - medium
+     - Every counter write clears at the edge that ends its first access
+       cycle and counts the events of the first access and the completing
+       cycle after the clear. ``OVERFLOW`` is set-wins like the other flags.
+       The request-meeting table states the outcome, including the one
+       cycle in which a flag set again after its W1C reads 0.
+     - ``test-regs``, ``test-l1``, ``test-top-l1-meet``,
+       ``test-top-l1-meet-large``, ``test-top-xchg-flags``,
+       ``test-top-xchg-flags-large``
+   * - R-35
+     - The reset of the chip under test itself was not checked against its
+       exchange ports: outputs before the first BCR, words received in the
+       first crossing after the release, and APB accesses to the exchange
+       registers in the first cycle after the release.
+     - low
+     - A directed case resets one chip of the ring alone in traffic and
+       checks its outputs, its counts and flags and those accesses against
+       the model.
+     - ``test-top-xchg-flags``
+   * - R-36
+     - A link reset of a locked PRBS checker, in the link cycles after
+       ``LNK_CFG.PRBS`` is cleared, clears the lock flag and the mode at
+       once, so the ``LOCK`` gate into the status synchronizer can pulse.
+       The outcome was not stated, and no test placed a reset there.
+     - low
+     - The specification states what software sees (the outcome of a link
+       reset in frame mode) and the bounded effect of a captured pulse (one
+       alignment pulse that misses, ``START_MISSED`` until the next pulse).
+       A register behind the gate would cost 104 flip-flops over the limit.
+     - ``test-top-prbs-reset``, ``test-top-prbs-reset-large`` (a reset at
+       every link cycle from 0 to 8 after the clear, both link types, against
+       resets outside the window)

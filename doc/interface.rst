@@ -1833,10 +1833,9 @@ Requests that meet
    * - ``XCH_CNT`` write and a bad crossing counted in its first access or
        its completing cycle
      - The counter is cleared at the edge that ends the first access cycle,
-       and the bad crossing is counted after the clear, so the count reads 1
-       (2 when one bad crossing falls in each cycle). Its ``STICKY`` flag is
-       set. A bad crossing counted in the setup cycle is cleared with the
-       count.
+       and the bad crossing is counted after the clear, so the count reads 1.
+       Its ``STICKY`` flag is set. A bad crossing counted in the setup cycle
+       is cleared with the count.
    * - W1C write of ``STICKY.XL_ERR`` or ``XU_ERR`` and a bad crossing counted
        in the first access or the completing cycle of the write
      - A bad crossing counted in the first access cycle keeps the flag set.

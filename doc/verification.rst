@@ -339,7 +339,7 @@ The tests ``test-top-e2e-large``, ``test-top-l1-large``,
 ``test-top-cal-corner-large``, ``test-top-cal-admit-large``,
 ``test-top-cal-wait-large``, ``test-top-cfg-meet-large``,
 ``test-top-meet-link-large``, ``test-top-prbs-large``,
-``test-top-recal-large``, ``test-top-l1-ecc-inj-large``, ``test-top-iso-large``, ``sweep-cal-large``,
+``test-top-recal-large``, ``test-top-l1-ecc-inj-large``, ``test-top-l1-meet-large``, ``test-top-prbs-reset-large``, ``test-top-xchg-flags-large``, ``test-top-iso-large``, ``sweep-cal-large``,
 ``sweep-cal-large-phyreset`` and ``sweep-recal-large`` use the large build,
 and all others the small
 build.
@@ -1340,8 +1340,10 @@ rules, and the pulses, beats and resets from ``ro.log``.
   set at the strobe of crossing 130.
 - Reads of ``L1_CFG``, ``L1_STATUS``, ``L1_EVCNT``, ``L1_OVF``, ``L1_STICKY`` and
   bit 7 of ``IRQ_STATUS`` must match the model in one of the four cycles before
-  the read completes. ``L1_OVF`` and ``L1_STICKY`` follow the same-cycle rules of
-  Requests that meet, with the access cycle of the write as its cycle.
+  the read completes. A refused L1A is counted in ``L1_OVF`` and sets
+  ``OVERFLOW`` at the end of the cycle after its L1A. An ``L1_OVF`` clear or a W1C
+  of ``OVERFLOW`` is applied at the end of its first access cycle, ahead of a
+  refusal counted in that cycle (see Clears and W1C writes that meet an event).
 
 Tests
 ~~~~~
@@ -1382,7 +1384,8 @@ Tests
        threshold, partial strobes and reserved bits; ``L1_EVCNT`` after L1As,
        after an ECR and after an L1A with an ECR in one cycle; ``L1_OVF`` clear
        with and without strobes, ``L1_STICKY`` W1C, ``irq`` bit 7, and a refused
-       L1A in the access cycle of each clear
+       L1A counted in the completing cycle of an ``L1_OVF`` clear (read back as
+       1) and of a W1C (the flag stays set)
      - DR-08, DR-12
    * - ``test-top-l1-ovf``
      - latency 2, window 1 and ``BUSY_THR`` 1, an L1A in every crossing against
@@ -1515,8 +1518,10 @@ Requests that meet and the higher column in ``L1_ECC_ADDR`` when both
 codewords of a large word 0 fail. A parity error is counted between the
 derandomizer write of its word and the transfer of the beat that reads it,
 so reads of ``L1_PAR_CNT`` and of the ``PARITY`` flag accept any value in that
-span. ``L1_INJ`` writes are checked against the refusal rules, with either
-answer accepted when a flip is taken within two cycles of the write. Reads
+span. In a run that writes ``pins.log`` the span starts after the last cycle
+with ``ro_tready`` high before the transfer, so it is one cycle while
+``ro_tready`` stays high. ``L1_INJ`` writes are checked against the refusal
+rules, with either answer accepted when a flip is taken within two cycles of the write. Reads
 of ``L1_ECC_CNT``, ``L1_PAR_CNT``, ``L1_ECC_ADDR``, ``L1_INJ``, ``L1_CMD``,
 ``L1_STATUS`` bits 6 and 7, ``L1_STICKY`` and ``IRQ_STATUS`` bits 8 to 10
 follow the same four-cycle rule as the other level-1 reads. The testbench
@@ -1636,8 +1641,8 @@ testbench (``l1_ecc_inj``, ``l1_ecc_upset``, ``l1_ecc_reset``,
      - an upset overwritten before any copy read it
      - ``test-top-l1-ecc-upset``
    * - ``ecc_cnt_clear_meets_count``, ``ecc_w1c_meets_count``
-     - an ``L1_ECC_CNT`` clear completing in a counting cycle, a W1C of
-       ``CORRECTED`` completing in or one cycle after a counting cycle
+     - a codeword error counted in the first access or completing cycle of an
+       ``L1_ECC_CNT`` clear, or of a W1C of its flag
      - ``test-top-l1-ecc-upset``
    * - ``ecc_pending_dropped_by_reset``
      - an epoch that ends in reset with a flip pending
@@ -1699,7 +1704,9 @@ by copy cycles.
 Open points of error protection:
 
 - A parity error is judged over a span of cycles, because its memory read
-  is not visible at the ports. A parity count one cycle early or late passes.
+  is not visible at the ports. A parity count one cycle early or late passes,
+  except in ``test-top-l1-meet`` and ``test-top-l1-meet-large``, which hold
+  ``ro_tready`` high and log it.
 - Parity is not saturated in any run. One parity error needs one
   ``L1_CMD`` and the derandomizer memory model is not flipped from the
   testbench, so 65,535 of them would take about 130,000 crossings.
@@ -1715,13 +1722,191 @@ Open points of error protection:
 - Register reads are judged with the four-cycle ``READ_SPAN`` of the other
   level-1 reads, so a counting cycle one to three cycles off the
   specification passes as long as the header and the beats are right.
-- The sweep of clears around a counting cycle hits the completing cycle of
-  the count once each for ``L1_ECC_CNT`` and ``L1_STICKY``. A clear whose
-  first access cycle is the counting cycle is modelled but not required as a
-  cover point.
+- The sweep of clears around a counting cycle in ``test-top-l1-ecc-upset``
+  puts a corrected error once in each of the setup, first access and
+  completing cycles of an ``L1_ECC_CNT`` clear and of a W1C of ``CORRECTED``.
+  The full set of cases is required by ``test-top-l1-meet``.
 - Macro upsets and three-flip reads run on the small build only. The large
   build gets the register injections, which reach word 0 column 1 with
   single and double flips.
+
+Clears and W1C writes that meet an event
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write to ``L1_OVF``, ``L1_ECC_CNT`` or ``L1_PAR_CNT`` clears the counter at the
+edge that ends its first access cycle. An event whose counting cycle is the
+first access or the completing cycle of the write is counted after the clear,
+and one counted in the setup cycle is cleared with the count. A W1C of
+``OVERFLOW``, ``CORRECTED``, ``UNCORRECTABLE`` or ``PARITY`` that meets an event of
+its kind counted in the first access or completing cycle leaves the flag set.
+The counting cycle is the cycle after the L1A for a refusal, cycle
+``5 + 2r + w`` of the copy for a codeword error, and the first cycle in which
+the beat can be offered for a parity error. These cases were checked against
+the Requests that meet and Error reports sections only.
+
+Model
+^^^^^
+
+- ``dv/model/smp_l1_model.py`` applies a clear or W1C in the first access
+  cycle of its write (two cycles before the logged edge), ahead of the counts
+  of that cycle. A count changes the counter and the flag at the end of its
+  counting cycle. Refusals, codeword errors and parity errors follow the same
+  order.
+- ``test-top-model`` checks the rule against a second implementation that
+  steps the counter and the flag cycle by cycle. The synthetic runs place a
+  refusal, a corrected, an uncorrectable and a parity error in each of the
+  three cycles of a clear and of a W1C, and two refusals in both access
+  cycles of one clear. The model must catch a refusal lost with the clear of
+  its first access cycle (the rule of release 1.1), a wrong count, and ``irq``
+  one cycle late.
+- A test that calls ``pins_start`` writes ``pins.log`` in the run folder, with
+  every change of ``irq`` (sampled at the falling edge) and of ``ro_tready``.
+  The model then checks ``irq`` in every cycle as the OR of the level-1 flags
+  and ``IRQ_MASK`` of the cycle before. The check covers the cycles in which
+  ``IRQ_MASK`` enables level-1 bits only, because the model holds no other
+  flag.
+- A W1C that meets an event counted in its completing cycle leaves the flag
+  at 0 in that cycle, as the request-meeting table states, so ``irq`` drops
+  for one cycle. The model expects exactly that, and the cover point
+  ``w1c_completing_flag_cleared`` counts the rounds in which ``irq`` shows it.
+
+Stimulus
+^^^^^^^^
+
+``test_l1_meet`` in ``dv/top/smp_tb_ecc.svh`` runs with latency 10, window 1,
+``ro_tready`` high and ``IRQ_MASK`` set to the four level-1 bits. Each round
+clears every level-1 flag, makes one event of its kind so that the count is
+not zero and only its flag is set, and then a second event whose counting
+cycle is the setup, first access or completing cycle of a write placed with
+``apb_placed``.
+
+- Corrected and uncorrectable errors come from a single and a double flip of
+  word 0 armed through ``L1_INJ`` and ``L1_CMD``, with an L1A in cycle 1 of the
+  crossing, so they are counted in cycle 5 of the next one.
+- Parity errors come from ``L1_CMD.PAR`` on word 0. With nothing else to send,
+  record beat 0 is offered in cycle 9 of the crossing after the L1A.
+- A corrected error in word 0 and an uncorrectable one in word 1 of one
+  record, made by macro upsets, are counted in the first access and
+  completing cycles of one ``L1_ECC_CNT`` clear and of one W1C of both flags.
+- With eight events held by ``ro_tready`` low, a refused L1A is placed in each
+  cycle of an ``L1_OVF`` clear and of a W1C of ``OVERFLOW``. Two more refusals,
+  from L1As in cycle 10 of one crossing and cycle 0 of the next, meet both
+  access cycles of one write.
+- The test is selected by ``+l1_meet`` on the ``l1_ecc_upset`` test, because
+  the dispatcher in ``dv/top/smp_tb_tests.svh`` has no entry for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+     - Review items
+   * - ``test-top-l1-meet``
+     - the rounds above on the small build
+     - none
+   * - ``test-top-l1-meet-large``
+     - the same on the large build
+     - none
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counted when
+     - Required by
+   * - ``meet_<kind>_<write>_<cycle>``
+     - an event of kind ``corrected``, ``uncorrectable``, ``parity`` or ``ovf``
+       counted in cycle ``setup``, ``first_access`` or ``completing`` of a
+       ``clear`` of its counter or a ``w1c`` of its flag (24 points)
+     - ``test-top-l1-meet``, ``test-top-l1-meet-large``
+   * - ``meet_ecc_clear_both``, ``meet_ecc_w1c_both``,
+       ``meet_ovf_clear_both``, ``meet_ovf_w1c_both``
+     - events counted in both the first access and the completing cycle of
+       one write
+     - ``test-top-l1-meet``, ``test-top-l1-meet-large``
+   * - ``irq_checked``, ``irq_rise_checked``, ``irq_fall_checked``
+     - a cycle with ``irq`` checked and ``IRQ_MASK`` not zero, a rise and a fall
+       of ``irq`` where the model has one answer
+     - ``test-top-l1-meet``, ``test-top-l1-meet-large``
+   * - ``w1c_completing_flag_kept``, ``w1c_completing_flag_cleared``
+     - ``irq`` showed the flag kept or cleared in the completing cycle of a W1C
+       that met an event of that cycle (kept is an error of the model)
+     - ``w1c_completing_flag_cleared`` by ``test-top-l1-meet`` and
+       ``test-top-l1-meet-large``
+
+Results
+^^^^^^^
+
+We ran every level-1 target below after the model change, each with
+``make BUILD=<folder> VLT_JOBS=2 <target>`` on its fixed seed. Every target passed,
+and a second run of the whole list gave the same figures.
+``l1-ecc-sat-both`` was not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Checked
+   * - ``test-top-model``
+     - pass
+     - synthetic runs, including the meeting cases above
+   * - ``test-top-l1-meet``
+     - pass
+     - 550 crossings, 46 events, 18 L1As refused, 14 corrected, 14
+       uncorrectable and 12 parity errors, every required cover point,
+       ``irq`` checked in 4,593 cycles with 28 rises and 28 falls
+   * - ``test-top-l1-meet-large``
+     - pass
+     - 550 crossings, 46 events, 18 L1As refused, the same errors and cover
+       points, ``irq`` checked in 4,602 cycles with 28 rises and 28 falls
+   * - ``test-top-l1``
+     - pass
+     - 1,189 crossings, 237 events, 243 L1As refused
+   * - ``test-top-l1-full``
+     - pass
+     - 1,167 crossings, 56 events, 782 L1As refused
+   * - ``test-top-l1-reset``
+     - pass
+     - 472 crossings, 174 events, 38 L1As refused
+   * - ``test-top-l1-regs``
+     - pass
+     - 331 crossings, 18 events, 13 L1As refused
+   * - ``test-top-l1-ovf``
+     - pass
+     - 250 crossings compared, 41 events, 65,619 L1As refused
+   * - ``test-top-l1-large``
+     - pass
+     - 513 crossings, 65 events, 56 L1As refused
+   * - ``test-top-l1-rate``
+     - pass
+     - 2,061 crossings, 541 events, 10,051 beats, 0.875, 0.857 and 0.851
+       beats per cycle for windows 1 to 3
+   * - ``test-top-l1-ecc-inj``
+     - pass
+     - 2,279 crossings, 898 events, 538 corrected and 20 uncorrectable
+       codeword reads, 7 parity errors
+   * - ``test-top-l1-ecc-inj-large``
+     - pass
+     - 3,176 crossings, 1,333 events, 794 corrected and 30 uncorrectable
+       codeword reads, 10 parity errors
+   * - ``test-top-l1-ecc-upset``
+     - pass
+     - 1,004 crossings, 145 events, 91 upset codeword reads, a corrected error
+       in each of the three cycles of a clear and of a W1C
+   * - ``test-top-l1-ecc-reset``
+     - pass
+     - 500 crossings, 40 events, 27 L1As refused
+   * - ``test-top-l1-ecc-sat``
+     - pass
+     - 38,200 TX frames, 11,104 events, 66,587 corrected codeword reads
+
+Open points
+^^^^^^^^^^^
+
+- A parity error is placed exactly only because ``ro_tready`` is held high and
+  logged. With ``ro_tready`` low before the beat, the model still accepts a
+  span of cycles.
 
 PRBS checker
 ------------
@@ -1750,6 +1935,12 @@ Stimulus
 - Two links in traffic (the witnesses) get short code-error bursts around the
   PRBS commands, so that their event counts are not zero when a command could
   touch them.
+- A link reset is placed on a link clock edge. The testbench raises the
+  request a quarter word after a rising edge, so the link model asserts
+  ``lnk_rst_n`` at the falling edge of that link cycle, and it holds the
+  reset for six link cycles. In the reset tests the sender goes back from
+  PRBS to frames at the word after the reset is asserted, or at the word
+  after the clear where the link is not reset.
 
 Model
 ~~~~~
@@ -1781,6 +1972,15 @@ checked the TX frames and the readout of the same run.
   snapshot's, counted when a link has ``LNK_CFG.PRBS`` set in that cycle and
   the timing unit runs. A snapshot with no clear since the last system reset
   is not predicted, and a read of it fails the run.
+- A link reset that follows a write clearing ``PRBS`` within 16 link edges
+  is placed against the mode change. Edges are counted from the first link
+  edge at or after the end of the write's completing cycle. A locked link
+  changes mode at the third edge at the earliest (two synchronizer edges, one
+  that drops the lock and one that changes the mode), so a reset that takes
+  effect at that edge or earlier meets the link in PRBS mode. One that takes
+  effect after the seventh edge, the end of the window used for the counts,
+  meets it in frame mode. Only a clear whose checker the model has locked at
+  the edge before counts.
 - ``smp_check.py`` treats a link with ``LNK_CFG.PRBS`` set as out of the
   trigger. It must not be used, except in the crossings around the write
   that sets or clears ``PRBS``, where its use is open and a frame it
@@ -1818,6 +2018,19 @@ Tests
        and 29 (PRBS-15) and endcap links 37 (PRBS-7, then PRBS-15), 72
        (PRBS-15) and 103 (PRBS-7), witnesses 3 and 73, and 8 rounds
      - DR-15, DR-18
+   * - ``test-top-prbs-reset``
+     - after minimum-latency alignment and ``FILLED``, with L1As and every
+       TX frame and record checked and only ``LINK_DOWN`` in ``IRQ_MASK``,
+       barrel link 2 (PRBS-7) and endcap link 13 (PRBS-15) with ``AUTO`` set
+       go through the cases of Link reset after the PRBS clear. ``PRBS`` is
+       set and cleared by writes of ``LNK_CFG`` byte 0 only. Before each
+       clear a ``PRBS_CLEAR`` and ``PRBS_SNAP`` must give a count equal to
+       the sender record (0), and ``PRBS_LOCK`` must read 1.
+     - DR-19
+   * - ``test-top-prbs-reset-large``
+     - the same cases on the large build with barrel link 29 (PRBS-7) and
+       endcap link 72 (PRBS-15)
+     - DR-19
 
 Cover points
 ~~~~~~~~~~~~
@@ -1850,6 +2063,18 @@ Cover points
      - a mode change that starts while the receiver is locked; printed by
        the receiver checker of each link that had one
      - ``test-link``, ``test-top-prbs``, ``test-top-prbs-large``
+   * - ``prbs_reset_before_mode_change``
+     - a link reset that takes effect at the third link edge or earlier
+       after a ``PRBS`` clear of a locked checker reaches the link;
+       counted by ``smp_prbs_model.py``
+     - ``test-top-prbs-reset``, ``test-top-prbs-reset-large``
+   * - ``prbs_reset_after_mode_change``
+     - the same after the seventh link edge
+     - ``test-top-prbs-reset``, ``test-top-prbs-reset-large``
+   * - ``prbs_reset_mode_change_open``
+     - the same in between, where the specification leaves the order open;
+       printed only
+     - none
 
 Status bits with gates
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1876,6 +2101,111 @@ edge of the exit and had not regained frame lock at the edge of the entry,
 and it then checks the count of a clean interval against its bit-serial
 reference.
 
+Link reset after the PRBS clear
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A link reset that comes after ``LNK_CFG.PRBS`` is cleared, while the link
+domain is still in PRBS mode with the checker locked, clears the lock flag
+and the mode at once. This is the exception to the rule of the clock-domain
+crossing table, and a pulse on ``LOCK`` there would, with ``AUTO`` set, ask
+for an alignment before frame lock (DR-19). ``test-top-prbs-reset`` and
+``test-top-prbs-reset-large`` show what software sees in that case and in
+four others, on one barrel and one endcap link of each build:
+
+- never: the link is reset in frame mode, with ``PRBS`` never set on it,
+- window: the checker is locked, ``PRBS`` is cleared and the link is reset
+  in link cycle 0 to 8, counted from the first link edge at or after the end
+  of the write's completing cycle,
+- exit: the checker is locked and ``PRBS`` is cleared with no reset,
+- after: the link is reset four crossings after the exit case, up in frame
+  mode,
+- pulse: the checker is locked, ``PRBS`` is cleared and ``LNK_CMD.ALIGN``
+  follows at once, which gives the pulse issued before ``LOCK`` reads 1 that
+  the specification describes.
+
+From the write, or from a random cycle where there is none, the testbench
+reads ``LNK_STATUS`` back to back (one read every three cycles) until the
+link is back in the used-link map of the TX frames and reads ``UP``. It
+watches the ``irq`` pin with only ``LINK_DOWN`` in ``IRQ_MASK``, and reads
+``LNK_STICKY`` and ``LINK_FLAGGED`` at the end. A case fails unless:
+
+- ``LINK_DOWN`` and ``irq`` are set after every reset and after the pulse,
+  and neither after the exit case. The system domain sees every reset with
+  ``PRBS`` clear, so the rule of the Frame monitor section applies,
+- ``START_MISSED`` reads 1 in the pulse case only, because auto-realign asks
+  for a pulse only once ``LOCK`` reads 1,
+- ``RESET`` reads 1 after every reset, ``PRBS_LOCK`` reads 0 and
+  ``ADMITTED`` reads 1 throughout, and ``LOCK`` does not read 1 before four
+  frame periods can have been sent,
+- the link is back in the used-link map by auto-realign within 10 crossings
+  plus its busy time ``2 + (6 - RD_OFFSET) mod 8``, counted from the
+  crossing of the reset or of the write. The pulse case is allowed its busy
+  time and two crossings more,
+- every other link is in the used-link map of every TX frame and has no
+  sticky flag.
+
+The bound checkers run as in every top-level test. Each case prints one
+``prbs: reset`` line with what software saw and one line with the changes of
+``LNK_STATUS`` (bits 0 to 4, 6, 7 and 9) in cycles from the write. Both
+targets passed. The crossings to rejoin of each build are given as barrel
+link / endcap link.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``LINK_DOWN``
+     - ``irq``
+     - ``START_MISSED``
+     - Crossings to rejoin, small (links 2 / 13)
+     - Crossings to rejoin, large (links 29 / 72)
+   * - never
+     - 1
+     - 1
+     - 0
+     - 10 / 9
+     - 9 / 10
+   * - window, offsets 0 to 8
+     - 1
+     - 1
+     - 0
+     - 10 to 11 / 9 to 10
+     - 9 to 10 / 9 to 10
+   * - exit
+     - 0
+     - 0
+     - 0
+     - 9 / 8
+     - 9 / 9
+   * - after
+     - 1
+     - 1
+     - 0
+     - 10 / 9
+     - 10 / 9
+   * - pulse
+     - 1
+     - 1
+     - 1
+     - 10 / 9
+     - 10 / 10
+
+- In every window case the first read, two cycles after the write, shows
+  ``RUN`` 1 with ``LOCK`` 0. This is the old PRBS lock on the shared
+  synchronizer bit, which the specification allows until the mode change
+  and three cycles after. With the reset in link cycles 0 and 1 (and in
+  cycle 2 on links 2, 29 and 72) the next change is to ``RESET``, and from
+  cycle 3 on ``RUN`` reads 0 before ``RESET`` reads 1.
+- A window case rejoins in the same number of crossings as a reset with
+  ``PRBS`` never set, to within one crossing.
+- The zero-delay simulation clears the lock flag and the mode at the same
+  instant, so a pulse that unequal reset arrival times could put on the
+  ``LOCK`` gate of the circuit cannot appear in it. The pulse case shows
+  what software would see if such a pulse were taken: ``START_MISSED`` reads
+  1 besides the ``LINK_DOWN`` and ``irq`` that the reset sets anyway, and the
+  link rejoins in the same number of crossings, because the missed pulse is
+  over before frame lock returns.
+
 Open points
 ~~~~~~~~~~~
 
@@ -1897,13 +2227,24 @@ Open points
   PRBS mode.
 - ``LNK_STATUS.PRBS_LOCK`` and ``PRBS_UNLOCKED`` are checked by the testbench
   at points where the test fixes them, not against the model.
+- The row of Requests that meet for ``lnk_rst_n[l]`` asserted while link
+  ``l`` is in PRBS mode says that ``LINK_DOWN`` is not set. The reset tests
+  take PRBS mode there as ``LNK_CFG.PRBS`` set, as the Frame monitor section
+  states it, so they expect ``LINK_DOWN`` after a reset that follows the
+  clear even while the link domain is still in PRBS mode. The design agrees.
+- Resets in link cycles 3 to 6 after the clear fall inside the range that
+  the specification gives for the mode change, so whether they met the link
+  in PRBS mode is not known from the outside. They are counted as
+  ``prbs_reset_mode_change_open``.
+- A pulse on ``LOCK`` from a link reset in the window is not reproduced by
+  simulation (see Link reset after the PRBS clear).
 
 Results
 ~~~~~~~
 
-Each row comes from one run of its make target on the RTL of this feature,
-on its fixed seed. Both targets passed. The run times are those of the run
-alone, with the testbench already built.
+Each row comes from one run of its make target on its fixed seed. All four
+targets passed. The run times are those of the run alone, with the
+testbench already built.
 
 .. list-table::
    :header-rows: 1
@@ -1913,16 +2254,28 @@ alone, with the testbench already built.
      - Checked
    * - ``test-top-prbs``
      - pass
-     - 484 crossings and 42 records against the model, 78 events; 26
+     - 485 crossings and 42 records against the model, 78 events; 26
        ``LNK_COUNT`` reads of PRBS links, 24 of them predicted exactly and
-       12 also equal to the sender record, 14 ``PRBS_TIME`` reads; 1,475
-       crossings with a PRBS link left out; 16 s
+       12 also equal to the sender record, 14 ``PRBS_TIME`` reads; 1,479
+       crossings with a PRBS link left out; 5 s
    * - ``test-top-prbs-large``
      - pass
-     - 463 crossings and 49 records against the model, 87 events; 32
+     - 463 crossings and 49 records against the model, 81 events; 32
        ``LNK_COUNT`` reads of PRBS links, 30 of them predicted exactly and
        15 also equal to the sender record, 14 ``PRBS_TIME`` reads; 1,604
-       crossings with a PRBS link left out; 119 s
+       crossings with a PRBS link left out; 40 s
+   * - ``test-top-prbs-reset``
+     - pass
+     - 26 cases; 766 crossings and 65 records against the model, 154
+       events; 22 ``LNK_COUNT`` reads, all predicted exactly and equal to
+       the sender record, 44 ``PRBS_TIME`` reads; resets placed 6 before,
+       4 after and 8 inside the range of the mode change; 6 s
+   * - ``test-top-prbs-reset-large``
+     - pass
+     - 26 cases; 833 crossings and 67 records against the model, 162
+       events; 22 ``LNK_COUNT`` reads, all predicted exactly and equal to
+       the sender record, 44 ``PRBS_TIME`` reads; resets placed 6 before,
+       4 after and 8 inside the range of the mode change; 43 s
 
 Isolation flags
 ---------------
@@ -2079,6 +2432,24 @@ Model
   checks ``XCH_CNT``, ``STICKY`` and ``IRQ_STATUS`` reads. A change is placed
   at the latest edge at or before its logged time, and the value at a capture
   edge is the last change before that edge.
+- The frame BCID that a received word is compared with, and that a sent
+  word carries, takes the ``TRIG_AGE`` held in cycle 9 of the crossing
+  before. A ``TRIG_AGE`` write completing in cycle 10 therefore acts one
+  crossing later than the configuration seen at the strobe edge.
+- The register check replays, in edge order, the resets, the counts of bad
+  crossings (at the edge that ends cycle 4), the ``XCH_CNT`` clears and the
+  W1C and ``IRQ_MASK`` writes (at the edge that ends their first access
+  cycle) and the reads (sampled at that edge). A clear acts before a count at
+  the same edge, so a count in the first access or the completing cycle of
+  the write is kept and one in its setup cycle is cleared. A flag set at the
+  edge of its W1C stays set.
+- Where the testbench logs the ``irq`` pin (``xirq`` lines, sampled at the
+  falling edge), the check compares it in every cycle with the registered OR
+  of the predicted exchange flags and ``IRQ_MASK`` of the cycle before, and
+  low from the assertion of ``rst_sys_n``. The model holds no other
+  ``IRQ_STATUS`` bit, so a cycle whose ``IRQ_MASK`` has other bits set is
+  only checked to be high where an exchange flag calls for it. The flag tests
+  never set other bits.
 - Each chip of a ring is checked alone, against the words at its own rx
   ports. The words a chip receives are the other chip's tx words, which are
   checked against the model in turn, so nothing expected comes from the
@@ -2087,7 +2458,11 @@ Model
   case, ties at each end, the CRC against a bit-serial implementation of its
   own, each reason of a bad word, ``XCH_EN`` clear, the first crossing after
   a reset, writes completing in cycles 0, 1 and 10, a clear of ``XCH_CNT``
-  meeting a count, and faults planted in the checker.
+  meeting a count in each cycle of the write (a log with the old rule, a
+  count in the completing cycle lost, is a mismatch), the ``irq`` pin under
+  each mask with a rise one cycle late planted, a bad word in the first
+  crossing, the accesses in the first cycle after a release, and faults
+  planted in the checker.
 
 Testbench
 ~~~~~~~~~
@@ -2106,6 +2481,14 @@ Testbench
 - The large build runs against a neighbour model at each end that builds its
   own words (random ``PT`` and ``ISO`` fields, the right ``BCID``, ``MARK``,
   ``END`` and CRC) and bad words of each kind.
+- The flag cases run in the binaries of ``test-top-xchg-cases`` and
+  ``test-top-xchg-large``, chosen by the run argument ``+xchg_flags``. They
+  log ``irq`` at each change. A point label ``irq <cause> ...`` names the
+  cause of the bad crossings under it, which the cover points take up.
+- A transfer in the first cycle after the release has its setup phase in
+  the cycle that the second edge sampling ``rst_sys_n`` high starts. The
+  testbench checks that it completes with one wait state, and the model
+  checks the value read or written.
 
 Tests
 ~~~~~
@@ -2136,6 +2519,25 @@ Tests
      - the large build against the neighbour model: good words at both ends,
        bad words of each kind, ends disabled and new tables, 200 checked
        crossings with TX frames and readout
+   * - ``test-top-xchg-flags``
+     - the ring with ``IRQ_MASK`` bit 11, then bit 12, then neither, on both
+       chips. Under each, one word with a ``PT`` bit inverted on the board
+       into each of the four ports, ``XCH_EN`` of each end of each chip
+       cleared for three crossings, and a system reset of each chip in
+       traffic. After each case both chips read the count and the flags and
+       clear the flag of the unmasked end last. Each reset has one access in
+       the reset chip's first cycle after the release (``XCH_CFG`` write and
+       read, ``XCH_CNT`` write and read, a ``0x5C00`` and a ``0x5C80`` entry
+       write), and the reset chip writes ``XCH_CFG`` and ``IRQ_MASK`` before
+       its first BCR. Then, with the input of one end held at zero, an
+       ``XCH_CNT`` write completing in cycle 4, 5 and 6 meets the count of
+       cycle 4 in its completing, first access and setup cycle, after a W1C
+       of both flags in cycle 0. The model checks ``irq`` in every cycle
+   * - ``test-top-xchg-flags-large``
+     - the same ``IRQ_MASK`` settings and ``XCH_CNT`` clears in the large
+       build against the neighbour model, with zero words for three crossings
+       (a neighbour in reset, or with ``XCH_EN`` clear, which sends the same
+       word) and one word with a CRC bit flipped, at each end
 
 Every top-level test checks the trigger-path latency, 18 cycles in the small
 build and 22 in the large one.
@@ -2143,9 +2545,12 @@ build and 22 in the large one.
 Cover points
 ~~~~~~~~~~~~
 
-The targets require these. ``test-top-xchg-ring`` requires the first group, the other two
-targets both groups, and ``test-top-xchg-cases`` also the first crossing and
-the write-timing points.
+The targets require these. ``test-top-xchg-ring`` requires the first group,
+``test-top-xchg-cases`` and ``test-top-xchg-large`` the first two groups, and
+``test-top-xchg-cases`` also the first crossing and the write-timing points.
+``test-top-xchg-flags`` requires every point from ``xch_xl_irq_rise_c`` on.
+``test-top-xchg-flags-large`` requires the ``irq`` points without the
+``disabled`` cause, ``xch_irq_cycles`` and the ``XCH_CNT`` clear points.
 
 .. list-table::
    :header-rows: 1
@@ -2179,6 +2584,30 @@ the write-timing points.
    * - ``xch_write_used_cycle_k``, ``xch_write_held_cycle_k``
      - a write completing in cycle ``k`` is seen in its first crossing, and
        not in the crossing before
+   * - ``xch_xl_irq_rise_c``, ``xch_xu_irq_rise_c``, with ``c`` one of
+       ``reset``, ``flip``, ``disabled``
+     - a bad crossing of cause ``c`` sets the flag with its mask bit set, and
+       ``irq`` rises in the cycle after the edge that sets it
+   * - ``xch_xl_irq_masked_c``, ``xch_xu_irq_masked_c``
+     - the same with its mask bit clear, and ``irq`` stays low
+   * - ``xch_xl_irq_fall``, ``xch_xu_irq_fall``
+     - ``irq`` falls in the cycle after the edge that applies the W1C of an
+       unmasked flag
+   * - ``xch_irq_cycles``
+     - cycles in which ``irq`` is checked in full
+   * - ``xch_xl_cnt_clear_meets_p``, ``xch_xu_cnt_clear_meets_p``, with ``p``
+       one of ``setup``, ``access``, ``completing``
+     - a bad crossing is counted in that cycle of an ``XCH_CNT`` write
+   * - ``xch_xl_first_ignored``, ``xch_xu_first_ignored``
+     - the word received in the first crossing after a release is bad, and
+       is neither counted nor flagged
+   * - ``xch_xl_tx_first_launch``, ``xch_xu_tx_first_launch``
+     - a tx port, zero since the reset, changes first at the launch edge of
+       the first crossing after the BCR
+   * - ``xch_first_cycle_cfg``, ``xch_first_cycle_cnt``,
+       ``xch_first_cycle_table``
+     - a transfer to ``XCH_CFG``, ``XCH_CNT`` or a cross-chip entry completes
+       at the edge of a setup phase in the first cycle after the release
 
 Proof
 ~~~~~
@@ -2201,14 +2630,56 @@ checker is bound in every top-level simulation.
 Open points
 ~~~~~~~~~~~
 
-- The ``irq`` pin is not checked against the exchange flags, only
-  ``IRQ_STATUS``.
+- ``irq`` is checked in every cycle only in the flag targets. The other
+  exchange targets check ``IRQ_STATUS`` at its reads.
+- The model cannot see the setup phase of a transfer, so it places the
+  first-cycle accesses by their log edge, and the one wait state that makes
+  that placement exact is checked by the testbench and ``smp_apb_chk``.
+- Seen at the port, a neighbour in reset and a neighbour with ``XCH_EN``
+  clear send the same zero word, so the neighbour model of the large build
+  has one case for both.
 - Around its own ``LNK_CFG`` and ``TRIG_AGE`` writes each chip of
   ``test-top-xchg-cases`` leaves a few crossings unchecked, as for a single
   chip. A reset chip is checked in its first two crossings after the BCR and
   then not until it is aligned again.
 - The two chips of the ring share one clock grid. Skew between the chips is
   covered only by the board delay, which uses the whole two-period budget.
+
+Runs
+~~~~
+
+We ran the exchange targets below one at a time on this tree, each on its
+fixed seed, with the two flag targets added. ``make test`` and ``make ci``
+were not run for them. Every required cover point was hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-top-model``
+     - pass
+     - 18 self-tests of the exchange model and checker
+   * - ``test-top-xchg-flags``
+     - pass, both chips
+     - 473 and 426 crossings checked, ``irq`` checked in 15,794 cycles of
+       each chip, six first-cycle accesses with one wait state, ``XCH_CNT``
+       read 1, 1 and 0 after clears meeting a count in the completing, first
+       access and setup cycle
+   * - ``test-top-xchg-flags-large``
+     - pass
+     - 107 crossings checked, ``irq`` checked in 19,900 cycles, the same
+       ``XCH_CNT`` readings
+   * - ``test-top-xchg-ring``
+     - pass, both chips
+     - 600 crossings checked per chip
+   * - ``test-top-xchg-cases``
+     - pass, both chips
+     - 643 and 425 crossings checked
+   * - ``test-top-xchg-large``
+     - pass
+     - 200 crossings checked
 
 Results
 -------
@@ -2528,6 +2999,115 @@ both builds. The second copy was not run in simulation. ``a_progress`` in
 L1A came with ``ro_tready`` high in every cycle since, in the segments of
 ``test-l1`` and ``test-top-l1-rate`` that hold ``ro_tready`` high.
 
+Counter clears in the unit tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test-regs`` and ``test-l1`` place the events of a counter in the setup,
+first access and completing cycle of the write that clears it, and of the
+W1C of its flag, on the small and the large build. The expected count and
+flag are computed in the testbench from the rows of Requests that meet:
+the clear acts at the edge that ends the first access cycle, an event of
+the setup cycle is cleared with the count, one of the first access or the
+completing cycle is counted after the clear, and every event sets its flag
+whatever W1C meets it.
+
+- ``test-regs`` puts bad crossings of either end in all 64 placements over
+  the three cycles of an ``XCH_CNT`` write, on counts of 4 and 2, and in the
+  same 64 placements around a W1C of ``XL_ERR`` and ``XU_ERR``. The count must
+  read 0 to 2 per end and ``STICKY`` every crossing placed. The register
+  model of the monitor follows the same rule in every cycle, and the random
+  phase places bad crossings in every cycle of its transfers.
+- ``test-l1`` fills the derandomizer against a stopped stream and places
+  refused L1As around an ``L1_OVF`` write and a W1C of ``OVERFLOW``, in the
+  seven placements that one refusal per crossing allows (14 cases). A
+  corrected and an uncorrectable error each meet an ``L1_ECC_CNT`` write and
+  a W1C of their flag, and a parity error meets an ``L1_PAR_CNT`` write and a
+  W1C of ``PARITY`` in both words. Two corrected errors in consecutive cycles,
+  from upsets of both words of one record, meet an ``L1_ECC_CNT`` write at
+  four offsets (counts 2, 2, 1 and 0). Reads of ``L1_OVF`` and of
+  ``OVERFLOW`` in traffic are compared with the model in the cycle of the
+  read.
+- ``smp_l1_chk`` asserts in every cycle that a clear of ``L1_OVF``,
+  ``L1_ECC_CNT`` or ``L1_PAR_CNT`` leaves the count of the events of its own
+  cycle (``a_ovf_clear``, ``a_ecc_cnt_clear``, ``a_par_cnt_clear``), that
+  ``L1_OVF`` and the uncorrectable count step by the events of the cycle
+  otherwise (``a_ovf_step``, ``a_unc_step``), and that an event sets its
+  ``L1_STICKY`` flag whatever W1C meets it (``a_ovf_sticky_set``,
+  ``a_err_sticky_set``). It is bound in ``test-l1`` and in
+  ``dv/top/tb_smp_top.sv``, and of the top-level targets
+  ``test-top-l1-regs`` and ``test-top-l1-ecc-upset`` were run with these
+  assertions and passed. No checker is bound into ``smp_regs``, so the
+  ``XCH_CNT`` rule is checked by the testbench alone.
+
+Both targets pass on this tree, each on its fixed seed. Over its directed
+and random phases ``test-regs`` met an ``XCH_CNT`` clear with a bad crossing
+in the setup cycle 51 and 53 times, in the first access cycle 56 and 53
+times and in the completing cycle 56 and 51 times (small and large build),
+and ``test-l1`` ran 46 placed cases on each build. On the RTL with the
+earlier rule, which drops an event of the completing cycle, and with its own
+checker, both testbenches fail: ``test-regs`` at the first ``XCH_CNT`` case
+with a bad crossing in the completing cycle, and ``test-l1`` with 216 and
+225 mismatches on the two builds.
+
+Mutant rows of the counter clears
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rows of ``rtl/smp_regs.v`` and ``rtl/smp_l1.v`` were moved to their
+lines on this tree. Row M042 was on the reset of ``l1_ecc_wr_q``, a register
+that the new rule removed, so the row left the table together with its
+equivalence proof and the proof's make target and harness.
+``scripts/mutants.py draw --since`` over the lines that the rule changed in
+the two files gave one row each, M074 and M075. Every such line is a control
+line, and the script takes half of each draw from datapath lines, so a draw
+of two or more rows per file finds too few lines. Lines 267 and 269 of
+``rtl/smp_l1.v`` (the clear of ``L1_OVF`` and the set of ``OVERFLOW``)
+therefore have no row. Each row below was run against its test with
+``scripts/mutants.py run --ids``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Test
+     - Result
+   * - M041 (moved)
+     - ``rtl/smp_l1.v`` 399
+     - ``test-l1``
+     - killed, ``L1_STATUS`` read after reset
+   * - M045 (moved)
+     - ``rtl/smp_l1.v`` 364
+     - ``test-l1``
+     - killed, ``l1_irq`` against ``L1_STICKY``
+   * - M052 (moved)
+     - ``rtl/smp_regs.v`` 696
+     - ``test-regs``
+     - killed, ``PRBS_TIME_LO`` read
+   * - M053 (moved)
+     - ``rtl/smp_regs.v`` 697
+     - ``test-regs``
+     - killed, ``PRBS_TIME_LO`` read
+   * - M058 (moved)
+     - ``rtl/smp_regs.v`` 635
+     - ``test-regs``
+     - killed, ``cfg_admit`` against the monitor
+   * - M074 (new, ``count != 16'hFFFF`` made ``==``)
+     - ``rtl/smp_regs.v`` 568
+     - ``test-regs``
+     - killed, ``XCH_CNT`` read
+   * - M075 (new, ``l1_refuse &&`` made ``||``)
+     - ``rtl/smp_l1.v`` 268
+     - ``test-l1``
+     - killed, ``a_ovf_step`` in ``smp_l1_chk``
+
+The other rows of the two tests were run as well, because both testbenches
+changed: M017 to M020, M032 to M034, M039, M043, M044, M064, M065 and M073
+were killed, and M066 survived and was accepted by its proof. The harness
+of ``formal-regs-m066`` lists every register of ``smp_regs``, and
+``xch_clr_r`` left that list with the new rule. The proof still applies to
+line 231 and passes (k-induction at depth 2, 10 s in
+``make formal-regs-m066``).
+
 Mutant proofs
 ~~~~~~~~~~~~~
 
@@ -2555,13 +3135,6 @@ Mutant proofs
   k-induction at depth 2 in a few seconds. A copy with an output inverted
   fails the base case, and a copy that sets the flag when a link is taken up
   is not proved.
-- M042 (reset value of ``l1_ecc_wr_q`` set to 1) is proved equivalent to the
-  design by ``formal-l1-m042``, on a miter of two copies of ``smp_l1`` (8
-  barrel and 16 endcap links, a pipeline of 8 crossings) with the stubs of
-  ``formal-l1`` tied between the copies. The flag only holds back the count
-  of the cycle after an ``L1_ECC_CNT`` write, and in the first cycle after a
-  reset neither copy holds an error report to count. A copy with another
-  reset value of ``l1_busy_q`` fails at step 1.
 - M051 (reset value of ``lrx_prbs_r`` set to 1) is proved equivalent to the
   design by ``formal-link-rx-m051``, with the eqy set-up of M023 for both
   receiver types. The flag takes the synchronizer output, which resets to 0,

@@ -24,7 +24,8 @@ L1_MEET_COMMA := ,
 L1_MEET_POINTS := $(foreach k,corrected uncorrectable parity ovf,$(foreach w,clear w1c,$(foreach p,setup first_access completing,meet_$(k)_$(w)_$(p))))
 L1_COVER_MEET := $(subst $(L1_MEET_NONE) ,$(L1_MEET_COMMA),$(L1_MEET_POINTS)),$\
                  meet_ecc_clear_both,meet_ecc_w1c_both,meet_ovf_clear_both,meet_ovf_w1c_both,$\
-                 irq_checked,irq_rise_checked,irq_fall_checked,l1a_refused,read_300c,read_3010,read_3014,read_3018,read_0038
+                 irq_checked,irq_rise_checked,irq_fall_checked,w1c_completing_flag_cleared,l1a_refused,read_300c,$\
+                 read_3010,read_3014,read_3018,read_0038
 
 # Every run also checks the offer rule of the readout in the testbench (+ro_rate) and prints
 # its beat rate. The rate test fails unless events of every window were measured.

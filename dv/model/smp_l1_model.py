@@ -1331,11 +1331,6 @@ class L1Model:
 
         must, may = self.flag_arrays(epochs, flag_sets, low, size)
         strict_may = may.copy()
-        for bit, access in self.dips:
-            # The flag in the completing cycle of the W1C is open: it may still show the value
-            # before the write, because the specification says that it stays set.
-            if low <= access and access + 1 - low < size:
-                may[bit, access + 1 - low] |= may[bit, access - low]
         bits = np.array([1 << (IRQ_FLAG_LSB + n) for n in range(4)], dtype=np.int64)[:, None]
         enabled = (mask[None, :] & bits) != 0
         want_must = np.any(must & enabled, axis=0)
