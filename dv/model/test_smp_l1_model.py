@@ -601,10 +601,13 @@ def test_l1_meet(expect):
             reads = [(read_at + 2, False, 0x300C, seen[read_at][0], 0, 0),
                      (read_at + 7, False, 0x3010, seen[read_at + 5][1], 0, 0)]
             expect(seen[read_at][0] == (2 if w1c else int(phase >= 0)), f"stepped L1_OVF, {write} phase {phase}")
-            keeps = (None, min(w1cs) + 1) if w1c and phase == 1 else (None,)
-            for keep in keeps:
-                model = run_meet(build, log, apb + reads, record, (), pins_of(seen, mask_from, ready, keep))
-                expect(not model.errors, f"overflow meets {write} in phase {phase}: {model.errors[:3]}")
+            model = run_meet(build, log, apb + reads, record, (), pins_of(seen, mask_from, ready))
+            expect(not model.errors, f"overflow meets {write} in phase {phase}: {model.errors[:3]}")
+            if w1c and phase == 1:
+                # the flag reads 0 in the completing cycle, so irq held high there is an error
+                kept = run_meet(build, log, apb + reads, record, (),
+                                pins_of(seen, mask_from, ready, min(w1cs) + 1))
+                expect(kept.error_count.get("irq", 0) > 0, "model misses irq held through a W1C")
             name = f"meet_ovf_{write}_{phases[phase + 1]}"
             expect(model.cover[name] == 1, f"cover point {name}")
             if not w1c and phase == 0:
