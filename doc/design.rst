@@ -673,8 +673,13 @@ over 256, the position compare that fans out to 247 bits, one XOR and the
 macro setup. We register the macro output once and decode in the following
 cycle, so the specification moves the copy schedule and the readout bound by
 one cycle. The timing of this path is reported with the unit in
-``make synth`` and ``make pnr``. On release 1.1 the layout of ``l1`` meets
-WC setup by 11 ps, on the ``rbus_l1_refuse`` output, not on this path.
+``make synth`` and ``make pnr``. On release 1.1 the layout of ``l1`` met
+WC setup by 11 ps, on the ``rbus_l1_refuse`` output, not on this path. That
+output is now decoded from the address and the data alone, without the
+write strobe of the bus, which arrives at 65% of the period. The register
+file takes a refusal only together with its own write strobe, so nothing
+changes at its ports, and the layout of release 1.2 meets WC setup by
+104 ps.
 
 Every read of a written record yields error reports three cycles after the
 read, one bit per column for corrected and uncorrectable. ``smp_l1`` turns

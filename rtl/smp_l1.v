@@ -186,7 +186,8 @@ module smp_l1 #(
   wire l1_cfg_bad = (l1_new_win == 2'd0) || ({5'd0, l1_new_win} >= l1_new_lat) ||
       (l1_new_thr == 3'd0);
 
-  wire l1_wr_cfg = rbus_l1_wr && (rbus_addr == REG_CFG[SMP_RBUS_AW+1:2]);
+  wire l1_sel_cfg = rbus_addr == REG_CFG[SMP_RBUS_AW+1:2];
+  wire l1_wr_cfg = rbus_l1_wr && l1_sel_cfg;
   wire l1_wr_ovf = rbus_l1_wr && (rbus_addr == REG_OVF[SMP_RBUS_AW+1:2]) && (|rbus_wmask);
   wire l1_wr_sticky = rbus_l1_wr && (rbus_addr == REG_STICKY[SMP_RBUS_AW+1:2]);
   wire l1_clr_overflow = l1_wr_sticky && rbus_wdata[SMP_L1_STICKY_OVERFLOW] &&
@@ -380,7 +381,8 @@ module smp_l1 #(
   wire l1_inj_taken;
   wire l1_par_taken;
 
-  wire l1_wr_inj = rbus_l1_wr && (rbus_addr == REG_INJ[SMP_RBUS_AW+1:2]);
+  wire l1_sel_inj = rbus_addr == REG_INJ[SMP_RBUS_AW+1:2];
+  wire l1_wr_inj = rbus_l1_wr && l1_sel_inj;
   wire l1_wr_cmd = rbus_l1_wr && (rbus_addr == REG_CMD[SMP_RBUS_AW+1:2]);
   wire [INJ_W-1:0] l1_new_inj = (l1_inj_q & ~rbus_wmask[INJ_W-1:0]) |
       (rbus_wdata[INJ_W-1:0] & rbus_wmask[INJ_W-1:0]);
@@ -611,7 +613,9 @@ module smp_l1 #(
   end
 
   assign rbus_l1_rdata = l1_rdata;
-  assign rbus_l1_refuse = (l1_wr_cfg && l1_cfg_bad) || (l1_wr_inj && l1_inj_bad);
+  // The register file qualifies the refusal with its own write strobe, so the
+  // late write input of the bus stays off this output.
+  assign rbus_l1_refuse = (l1_sel_cfg && l1_cfg_bad) || (l1_sel_inj && l1_inj_bad);
   assign l1_irq = {l1_err_sticky_q, l1_sticky_q};
   assign busy = l1_busy_q;
 
