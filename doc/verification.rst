@@ -3293,9 +3293,14 @@ initial value. The testbench drives the ports directly:
   from the ``LNK_BCID`` latches, so candidates reach the TX frames,
 - an APB read of every register right after the release, before the first
   BCR, and again with the links up: the global words ``0x0000`` to
-  ``0x005C``, the six words of every link, the calibration words and
-  ``CAL_RESULT`` of every link, the level-1 words and every overlap entry
-  (287 reads each),
+  ``0x0070``, the six words of every link, the calibration words and
+  ``CAL_RESULT`` of every link, the level-1 words, every overlap entry and
+  the 16 entries of each cross-chip table (324 reads each),
+- the exchange ports looped through the board, ``xu_tx_data`` into
+  ``xl_rx_data`` and ``xl_tx_data`` into ``xu_rx_data`` through one register
+  each (a ring of one chip, inside the two-period board budget). The
+  registers start at X. With the links up, every cross-chip entry is
+  enabled, ``ISO_PT_MIN`` is set to 4 and ``XCH_CFG`` enables both ends,
 - ``ORBIT_LEN`` 40 and BCRs on its grid, then random L1As, ECRs and
   ``ro_tready`` from crossing 150 (after ``FILLED``) to crossing 220.
 
@@ -3306,10 +3311,12 @@ falling edge of ``clk_sys`` and must be 0 or 1. ``tx0_data`` and
 ``tx1_data`` must be known in the 11 words from each ``tx0_sof``,
 ``ro_tdata`` in every cycle with ``ro_tvalid`` high, and ``apb_prdata`` at
 the end of every read. Every unknown sample is printed with the output and
-the cycle and fails the run, as do an ``ID`` other than ``0x534D0101``, a
+the cycle and fails the run, as do an ``ID`` other than ``0x534D0102``, a
 link not locked at the end, no link up and admitted, fewer than 325 TX
-frames, no frame with candidates, no readout event, a hung transfer and the
-watchdog. The run ends 330 crossings after the first BCR.
+frames, no frame with candidates, no TX1 frame with the exchange-used bits
+of both ends set, no readout event, a hung transfer and the watchdog. The
+exchange outputs ``xl_tx_data`` and ``xu_tx_data`` must be known in every
+cycle. The run ends 330 crossings after the first BCR.
 
 A run of the same testbench on a copy of the RTL without the reset of the
 ``sof`` register of ``smp_out_fmt`` reports ``tx0_sof`` and ``tx1_sof``
@@ -3335,8 +3342,10 @@ event, exactly as in ``test-top-l1``.
 Results
 ~~~~~~~
 
-Runs of ``make gls`` on release 1.1, whose X check compares ``ID`` with
-``0x534D0101``.
+Runs of ``make gls`` on commit 505092f, the commit that sets release 1.2,
+whose X check compares ``ID`` with ``0x534D0102``. ``gls-x-rtl`` ran again,
+with the same figures, on the release's level-1 unit, whose refusal output
+no longer uses the bus write strobe.
 
 .. list-table::
    :header-rows: 1
@@ -3347,25 +3356,25 @@ Runs of ``make gls`` on release 1.1, whose X check compares ``ID`` with
      - Run time
    * - ``gls-x-rtl``
      - pass, no unknown sample
-     - 4,821 cycles after the release, 333 crossings after the first BCR,
-       624 register reads, 332 TX frames (189 with candidates), 13 readout
-       events, 24 links locked, up and admitted
-     - about 25 s
+     - 5,117 cycles after the release, 346 crossings after the first BCR,
+       698 register reads, 345 TX frames (203 with candidates, 174 with the
+       words of both exchange ends used), 11 readout events, 24 links
+       locked, 8 of them up and admitted at the ``TRIG_AGE`` taken from link 0
+     - about 1 min
    * - ``gls-x-netlist``
      - pass, no unknown sample
      - the same figures as ``gls-x-rtl``
-     - about 15 min
+     - 42 min beside the layouts
    * - ``gls-top``
      - pass
      - 1,189 crossings and 1,785 TX frames, 237 readout events (243 L1As
        refused), the same figures as ``test-top-l1`` on the RTL
-     - build 10 to 16 min (3.4 GB), run 6 s
+     - build and run about 40 min beside the layouts
 
-The netlist had 188,356 cells (30,270 um2) with the two macros, among them
-22,697 ``DFFHQx4`` and 6,213 ``DFFASRHQNx1`` flops (release 1.0: 178,912
-cells, 22,410 and 5,894 flops). ``make -j3 gls`` took 1,271 s with the
-netlist already synthesized by ``make synth-small``, beside layouts and the
-synthesis of the large build.
+The netlist had 216,608 cells (34,220 um2) with the two macros, among them
+23,569 ``DFFHQx4`` and 8,150 ``DFFASRHQNx1`` flops (release 1.1: 188,356
+cells, 22,697 and 6,213 flops). The runs were made beside the layouts and
+the synthesis of the large build.
 
 No control register of the RTL was found to rely on an initial value.
 

@@ -1097,9 +1097,9 @@ module tb_smp_l1 #(
         end
       end
       if (reg_write && reg_addr == REG_CMD) cmd_unmodelled = 1'b0;
-    end else if (rbus_l1_refuse !== 1'b0) begin
-      error("refuse without a write");
     end
+    // The refusal is judged in write cycles only. The register file takes it
+    // together with its own write strobe, so it is free in every other cycle.
     if (rst_n) begin
       model_ttc(ovf_write, sticky_clear);
       model_errors(ecc_write, par_write, err_clear, par_now);

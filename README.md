@@ -98,10 +98,12 @@ pipeline that is read out over AXI4-Stream.
   it up gets its previous settings back, with one more pulse, when its
   recalibration fails, and `CAL_LAST.RESTORED` shows it.
 - APB4 register file with one wait state per transfer, an `ID` register
-  with the release number (release 1.1 reads `0x534D0101`), and a C header
+  with the release number (release 1.2 reads `0x534D0102`), and a C header
   (`sw/smp_regs.h`). Trigger age, orbit length and link offsets can be
   written in traffic without a crossing being labelled with another
-  crossing's BCID. Every output of the block leaves from a register.
+  crossing's BCID. A counter cleared by a write keeps every event from the
+  write's first access cycle on. Every output of the block leaves from a
+  register.
 
 The specification is `doc/interface.rst`. Design notes are in
 `doc/design.rst`, the review findings in `doc/design_review.rst` and the test
@@ -136,7 +138,7 @@ BCR in the same cycle and have the same `PHASE_ADJ`, `TRIG_AGE`, `ORBIT_LEN`,
 | `make formal-calib-eqv` | the eqy proof that mutant M038 is equivalent to the design (not in CI, see known issues; `make formal` proves it by k-induction) |
 | `make synth` | flip-flop count, synthesis and timing of the synthesized large build, and cells and area of every unit at the large build's parameters (not in CI) |
 | `make synth-small` | synthesis of the small build for its cell count, and cells and area of every unit at the small build's parameters (not in CI) |
-| `make gls` | gate-level checks of the synthesized small build: every control output known after reset from unknown state, in Icarus on the RTL (`gls-x-rtl`) and on the netlist (`gls-x-netlist`), and `test-top-l1` on the netlist in Verilator (`gls-top`) (not in CI) |
+| `make gls` | gate-level checks of the synthesized small build: every control output known after reset from unknown state, with the exchange ports looped from the upper to the lower end, in Icarus on the RTL (`gls-x-rtl`) and on the netlist (`gls-x-netlist`), and `test-top-l1` on the netlist in Verilator (`gls-top`) (not in CI) |
 | `make pnr` | layout of the small build unit by unit, each unit routed and timed at both corners, and a table of the results (not in CI) |
 | `make pnr-<unit>` | layout of one unit of the small build (`sort`, `overlap`, `link_endcap`, `link_barrel`, `regs`, `calib`, `xchg`, `l1`, `mult`, `cand_dec`, `out_fmt`, `timing`) |
 | `make sweep` | the full phase sweep with the software alignment procedure (not in CI) |
@@ -154,25 +156,29 @@ packages a new machine may lack and fails if an EDA tool is missing.
 ## Measured results
 
 Each figure names the target of the requirements and the make target that
-measured it. Release 1.1 (`ID` reads `0x534D0101`) adds SEC-DED on the
-pipeline memory, the PRBS checker and recalibration in operation to release
-1.0. This tree adds the isolation flags and the candidate exchange after
-release 1.1 and keeps its `ID`.
-On the tree with the isolation flags `make synth` (flop count, synthesis
-and timing before placement), `make synth-small`, the unit synthesis of both
-builds, the layouts of the units whose RTL changed and `make ci` ran. On
-this tree, with the exchange, the flop count step of `make synth`, the
-layouts of `xchg`, `link_endcap`, `link_barrel`, `cand_dec`, `regs`,
-`mult` and `out_fmt` and `make ci` ran; its synthesis of the large build did
-not finish its technology mapping in the time it had, so the synthesis,
-timing and area rows are those of the isolation tree and do not include
-the exchange (`smp_xchg` alone is 880 um2 in the small build's unit
-synthesis, and its logic does not depend on the build). The rows of
-`make gls`, the sweeps and the other units' layouts give the figures of
-release 1.1 (or of its tree, where a row says so), and were not run again.
-`make l1-ecc-sat-both` and `make formal-calib-eqv`, which are outside CI and
-outside the release runs, were not run on this tree. Rows that give a
-figure of release 1.0 say so.
+measured it. Release 1.2 (`ID` reads `0x534D0102`) adds the isolation flags
+and the candidate exchange to release 1.1, and counts an event that meets
+the clear of its counter after the clear.
+
+The release runs ran on commit 505092f, the commit that sets the release
+number: `make synth`, `make synth-small`, the layout of eleven units, `make
+gls` and the sweeps (`make sweep`, `make sweep-cal`, `make sweep-cal-large`).
+The layout of `l1` on that commit missed WC setup by 13.2 ps on its
+refusal output, so commit 970cd2f decodes that output without the bus write
+strobe (see Layout and area per unit), and the `l1` row is the layout of
+the released `rtl/smp_l1.v`. The refusal is used by the register file only
+together with its own write strobe, so the ports of the block do not see
+the change. Apart from it, the commits after 505092f change tests, models,
+documents, one comment of `rtl/smp_l1.v` and the minor release number in
+`sw/smp_regs.h`, and nothing else under `rtl/` or `syn/`. `gls-x-rtl` and
+`bash .ci/run` ran again on 970cd2f. The synthesis, `gls-x-netlist`,
+`gls-top` and the sweeps were not repeated on it. The layouts ran as `make
+pnr-<unit>` in up to three queues instead of one `make pnr`, because the
+sorter and overlap layouts cannot run side by side in the memory of this
+machine (see the known issues), and the table below was written by
+`scripts/pnr_table.py` as `make pnr` writes it. `make l1-ecc-sat-both` and
+`make formal-calib-eqv`, which are outside CI and outside the release runs,
+were not run for this release.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -183,12 +189,15 @@ figure of release 1.0 say so.
 | Running offsets free of errors at every calibration phase (software procedure, minimum latency) | -60 to +32 UI (one word is 20 UI) over 480 calibration phases, 2,558 crossings and 91,281 TX frames against the model | one word either way | `make sweep` |
 | Trigger-path latency, strobe to first TX0 word, every crossing | 22 cycles (50.0 ns) large, 18 cycles (40.9 ns) small, one more than before the exchange | at most 22 cycles, a new set every crossing | `make test` (`test-top-e2e-large`, `test-top-e2e`) |
 | Output BCID and frame age over 20 PHY resets per link, small build | unchanged (software alignment in target mode, engine in both modes, engine on the synchronizer resolution model) | identical | `make test` (`test-top-phyreset`, `test-top-cal-phyreset`, `test-top-meta-phyreset`) |
-| Output BCID and frame age over 20 PHY resets per link, large build, all 104 links after engine calibration, both modes | unchanged over 4,160 PHY resets (latency moved one word both ways on every link), every link in the used-link map after every round, no CRC or BCID flag, 0 model mismatches over 1,335 checked crossings, trigger-path latency 22 cycles on all 54,945 TX frames | identical | `make sweep-cal-large` (`sweep-cal-large-phyreset`) |
+| Output BCID and frame age over 20 PHY resets per link, large build, all 104 links after engine calibration, both modes | unchanged over 4,160 PHY resets (latency moved one word both ways on every link), every link in the used-link map after every round, no CRC or BCID flag, 0 model mismatches over 1,333 checked crossings, trigger-path latency 22 cycles on all 54,946 TX frames | identical | `make sweep-cal-large` (`sweep-cal-large-phyreset`) |
 | BCID and CRC errors after engine calibration, large build, all 104 links, running phase within one word, both modes | 0 at 104 calibration points per mode and 5 running offsets each (1,040 points), latency 2.273 to 33.210 ns, 57,260 TX frames against the model | 0, at most 35 ns | `make sweep-cal-large` |
-| Calibration run time against the bound of the specification | 6,140 to 6,154 crossings in 84 runs of 24 links at `ORBIT_LEN` 16 (bound 62,426); 26,623 to 26,632 crossings in 4 runs of 104 links (bound 270,506). These runs checked the tighter bound without the restore wait (62,018 and 268,738) | within the bound | `make sweep-cal`, `make sweep-cal-large` |
+| Calibration run time against the bound of the specification | 6,143 to 6,154 crossings in 80 runs of 24 links at `ORBIT_LEN` 16 (bound 62,426); 26,623 to 26,632 crossings in 4 runs of 104 links (bound 270,506) | within the bound | `make sweep-cal`, `make sweep-cal-large` |
 | Configuration writes in traffic: every TX frame against the frames the links sent, with `TRIG_AGE`, `BCID_OFS` and `ORBIT_LEN` writes completing in each of the 11 cycles | 0 errors over 2,175 TX frames of the small build and 4,479 of the large; the admission and labelling of the previous register file fail the small-build test on a copy with 1,409 errors | every frame BCID equal to the BCID of every frame used | `make test` (`test-top-cfg-meet`, `test-top-cfg-meet-large`) |
 | Isolation flags, every TX0 frame against the model with boundary and same-link entries of both link types, partners below `ISO_PT_MIN`, vetoed partners, partners on unused links, and table and `ISO_PT_MIN` writes completing in each of the 11 cycles | 0 errors over 228 checked crossings of the small build and 94 of the large, every isolation cover point hit; 17 and 22 cycles from strobe to TX0 (before the exchange moved the small build to 18) | `NOT_ISO` as specified, trigger path unchanged | `make test` (`test-top-iso`, `test-top-iso-large`) |
-| Candidate exchange, both chips of a two-chip ring of small builds and the large build against a neighbour model, every TX frame, level-1 record and exchange word against the model | XCH_RESULTS | ties lost by the upper end, cross-chip vetoes and marks as specified, a bad word never used | `make test` (`test-top-xchg-ring`, `test-top-xchg-cases`, `test-top-xchg-large`) |
+| Candidate exchange, both chips of a two-chip ring of small builds and the large build against a neighbour model, every TX frame, level-1 record and exchange word against the model | 0 errors over 600 checked crossings per chip (`test-top-xchg-ring`), 643 and 425 (`test-top-xchg-cases`) and 200 on the large build (`test-top-xchg-large`) | ties lost by the upper end, cross-chip vetoes and marks as specified, a bad word never used | `make test` (`test-top-xchg-ring`, `test-top-xchg-cases`, `test-top-xchg-large`) |
+| `irq` pin against the exchange flags, `XCH_CNT` clears meeting a bad crossing, and the exchange ports around a reset of one chip | `irq` equal to the model in every one of 15,794 cycles per chip of the ring (473 and 426 checked crossings) and 19,900 cycles of the large build (107 crossings), with each end's mask bit set in turn and clear; `XCH_CNT` reads 1, 1 and 0 for a bad crossing counted in the completing, first access and setup cycle of its clear; six accesses in the first cycle after a reset of one chip served with one wait state | as specified | `make test` (`test-top-xchg-flags`, `test-top-xchg-flags-large`) |
+| Counter clears and W1C writes meeting an event, level-1 counters and flags | every refusal, corrected, uncorrectable and parity error placed in the setup, first access and completing cycle of a clear and of a W1C (24 cases and 4 with events in both cycles) gives the count, flag and `irq` of the model, `irq` checked in 4,593 cycles (small) and 4,602 (large) | an event after the setup cycle is never lost | `make test` (`test-top-l1-meet`, `test-top-l1-meet-large`, `test-l1`, `test-regs`) |
+| Link reset in the link cycles after `LNK_CFG.PRBS` is cleared, against resets outside that window | at every offset from 0 to 8 link cycles on a barrel and an endcap link of both builds: `LINK_DOWN` and `irq` set, `START_MISSED` 0, rejoin after 9 to 11 crossings (9 to 10 for a reset with PRBS never set); every other link used in every crossing | as specified | `make test` (`test-top-prbs-reset`, `test-top-prbs-reset-large`) |
 | Cross-chip rules with both words good: every enabled pair of valid candidates has a member vetoed, each chip's veto and mark equal the pairwise rules | proved by k-induction at depth 6 on two exchange units of the small build as a ring | DR-22 | `make formal` (`formal-xchg`) |
 | Readout with `ro_tready` held high | a beat in every cycle in which one was due, record beats held only in copy cycles; 0.875, 0.857 and 0.851 beats per cycle for windows 1, 2 and 3, lowest event 0.463 at window 3 with an L1A in every crossing | one beat per cycle except in copy cycles | `make test` (`test-top-l1-rate`) |
 | Synchronization latency with the pulse taken one edge late (model window 0.30 ns), end-of-frame word written inside the pulse budget after the strobe edge | 2.116 ns, captured at the end of cycle 0, no BCID or CRC error | at most 35 ns, no error | `make test` (`test-top-meta-pulse-path`) |
@@ -198,69 +207,59 @@ figure of release 1.0 say so.
 | Upsets of the pipeline macro model | 219 upsets, 91 read by a later L1A (85 corrected, 6 uncorrectable, each counted once per copy read), the rest never read and never counted; `L1_ECC_CNT` held at 65,535 after 66,587 corrected reads and cleared by a write | as specified | `make test` (`test-top-l1-ecc-upset`, `test-top-l1-ecc-sat`) |
 | PRBS errored-word counts against the words the sender made | equal on every link in PRBS mode while locked (24 of 24 on each small-build link, 12 of 12 large), every unlocked word counted on a lock loss, time base equal to eight words per crossing run, other links used in every crossing with their counts kept | every single line error counted once | `make test` (`test-top-prbs`, `test-top-prbs-large`) |
 | Recalibration of one link in operation | `DONE` at the running `TRIG_AGE` on both builds, and after a one-word PHY move each way `TARGET_OUTSIDE` with the previous `LNK_CFG` restored and the link back in the trigger; no other link missing from the used-link map in any poll, every TX frame and level-1 record against the model | other links undisturbed | `make test` (`test-top-recal`, `test-top-recal-large`, `test-top-recal-down`) |
-| Recalibration of each of the 104 links in turn in operation, large build | all 104 `DONE`, longest run 279 crossings (bound 2,603), no other link missing from the used-link map in any poll, 32,747 crossings and 35,962 TX frames checked, 10,651 events with 19,942 records compared (788 L1As refused while the derandomizer was full) | within the bound, other links undisturbed | `make sweep-cal-large` (`sweep-recal-large`) |
-| Line and branch coverage of `rtl/` | 100% of lines (292 of 292), 100% of branches (478 of 478), seven exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make ci` (coverage step) |
-| Large build, ASAP7 synthesis, tree with the isolation flags (before the exchange) | 858,652 cells, 126,107 um2 (two fakeram7_256x256 and two fakeram7_64x256; release 1.1 752,125 cells, 111,458 um2; release 1.0 720,060 cells, 107,727 um2). The isolation tables and their matching add 14,649 um2 (13.1%), most of it in `smp_overlap` | least area | `make synth` |
-| Large build, worst setup slack before placement, slow corner (fast corner), tree with the isolation flags (before the exchange) | +154 ps (+236 ps), the worst of every group, on the pulse path of the crossing limits (0.30 ns max delay) as in release 1.1; no unconstrained endpoint. The worst slack of `clk_sys` alone and of the link domains was not read on this tree (release 1.1: +717 and +1,376 ps at the slow corner; release 1.0: +690 and +2,070 ps) | no negative slack at 440 and 320 MHz | `make synth` |
-| Small build, ASAP7 synthesis, tree with the isolation flags (before the exchange) | 210,881 cells, 33,406 um2 (one fakeram7_256x256 and one fakeram7_64x256; release 1.1 188,356 cells, 30,270 um2; release 1.0 178,912 cells, 29,071 um2) | least area | `make synth-small` |
-| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 12 of 12 units, seven with the exchange and the others on the tree with the isolation flags or release 1.1, worst WC setup +9 ps (`overlap`), worst hold +5 ps (`xchg`, BC) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
-| Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist of release 1.1 (188,356 cells) over 4,821 cycles after the release of `rst_sys_n` (333 crossings after the first BCR, 624 register reads, 332 TX frames, 13 readout events, all 24 links locked and up) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
+| Recalibration of each of the 104 links in turn in operation, large build | all 104 `DONE`, longest run 279 crossings (bound 2,603), no other link missing from the used-link map in any poll, 32,778 crossings and 35,993 TX frames checked, 10,658 events stored (786 L1As refused while the derandomizer was full) | within the bound, other links undisturbed | `make sweep-cal-large` (`sweep-recal-large`) |
+| Line and branch coverage of `rtl/` | 100% of lines (331 of 331), 100% of branches (532 of 532), seven exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make ci` (coverage step) |
+| Large build, ASAP7 synthesis | 858,818 cells, 126,206 um2 (two fakeram7_256x256 and two fakeram7_64x256; release 1.1 752,125 cells, 111,458 um2). The isolation flags and the exchange add 14,748 um2 (13.2%), most of it in `smp_overlap` | least area | `make synth` |
+| Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps), the worst of every group, on the pulse path of the crossing limits (0.30 ns max delay) as in release 1.1; at the slow corner +482 ps in `clk_sys` (on the exchange input `xl_rx_data` into the cross-chip isolation mark, release 1.1 +717 ps) and +1,360 ps in the link domains; no unconstrained endpoint | no negative slack at 440 and 320 MHz | `make synth` |
+| Small build, ASAP7 synthesis | 216,608 cells, 34,220 um2 (one fakeram7_256x256 and one fakeram7_64x256; release 1.1 188,356 cells, 30,270 um2) | least area | `make synth-small` |
+| Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 12 of 12 units, worst WC setup +9 ps (`overlap`), worst hold +5 ps (`xchg`, BC) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
+| Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (216,608 cells) over 5,117 cycles after the release of `rst_sys_n` (346 crossings after the first BCR, 698 register reads, 345 TX frames, 11 readout events, all 24 links locked, the exchange ports looped from the upper to the lower end with both words used in 174 TX frames) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
-| CI run (`bash .ci/run`) | on clean clones with an empty HOME and an empty compiler cache, on 8 cores shared with layouts and the synthesis of the large build. The tree with the isolation flags passed in 3,163 s: lint, test and elab 1,270 s (74 tests), coverage 100% of lines (307) and branches (490), formal 14 of 14, mutants 54 killed, 8 proved, 2 waived. The tree with the exchange, before its last test and coverage-list changes, ran lint, test and elab in 1,838 s (77 tests, all passed), formal 15 of 15 (`formal-xchg` 428 s) and mutants 61 killed, 8 proved, 2 waived (71 rows), 4,124 s in all, and failed its coverage step on two exclusions whose lines had moved. With the exclusions moved, the coverage report of that run gives 100% of lines (334) and 99.8% of branches (533 of 534, one byte-lane arm of the cross-chip table, which `test-top-xchg-large` now writes) and every required cover point hit. `.ci/run` was not repeated after that change | ten minutes for lint, test and elab, half an hour in all | `make ci` |
+| CI run (`bash .ci/run`) | CI_ROW | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 ## Layout and area per unit
 
-The small build is laid out unit by unit (`make pnr`), because its 210,900
+The small build is laid out unit by unit (`make pnr`), because its 216,600
 cells are far past the 40,000 cells up to which a block is laid out whole.
 Every module that `smp_top` instantiates is laid out alone from
 `syn/unit/config.mk` and `syn/unit/unit.sdc` at the small build's
 parameters: `smp_timing`, `smp_regs`, `smp_link` once as a barrel and once as
 an endcap link (every link of a type is the same netlist), `smp_calib`,
 `smp_xchg`, `smp_cand_dec`, `smp_overlap`, `smp_sort`, `smp_mult`,
-`smp_out_fmt` and `smp_l1` with its two macros. With the isolation tables `smp_overlap` is
-just past 40,000 cells (41,495 in `synth-units-small`, 42,702 after layout).
-It is still laid out whole, because its layout routes and meets timing
-(see the known issues), and no other unit is split further. The reset synchronizer of
-`smp_top` (two registers) and the gates between units are not laid out.
-Paths between units are timed by `make synth` before placement only, and
-after layout by the port budgets in `doc/design.rst`.
+`smp_out_fmt` and `smp_l1` with its two macros. With the isolation tables
+`smp_overlap` is just past 40,000 cells (41,495 in `synth-units-small`,
+42,702 after layout). It is still laid out whole, because its layout routes
+and meets timing (see the known issues), and no other unit is split
+further. The reset synchronizer of `smp_top` (two registers) and the gates
+between units are not laid out. Paths between units are timed by `make
+synth` before placement only, and after layout by the port budgets in
+`doc/design.rst`.
 
-Layout of each unit (`make pnr-<unit>`, slack in ps as worst and total
-negative, after detailed routing with parasitics extracted by OpenRCX, table
-by `scripts/pnr_table.py` as `make pnr` writes it). With the exchange,
-`xchg`, the two link units (the frame check of cycle 0 leaves as a new
-port), `cand_dec`, `regs`, `mult` and `out_fmt` were laid out on this tree.
-The layout of `l1` with the exchange (the exchange-used bits and the
-schedule) did not finish in the time this page had, so its row, with those
-of `overlap` (changed only in a comment) and `sort` (see the known issues),
-are the layouts of the tree with the isolation flags, and `calib` and
-`timing` those of release 1.1. The utilization of `l1` was not read from its
-report. Every unit in the table is routed with no DRC violation and no
-negative slack at either corner.
+Layout of each unit of release 1.2 (`make pnr-<unit>`, slack in ps as worst
+and total negative, after detailed routing with parasitics extracted by
+OpenRCX, table by `scripts/pnr_table.py` as `make pnr` writes it). Every
+unit is routed with no DRC violation and no negative slack at either corner.
 
-The endcap link missed WC setup by 69 ps at the first attempt, on the new
-frame-check port under an 80% budget, because the path is the end of the
-1,772 ps slot limit and the frame check itself takes most of it. With the
-budget at 85% (the exchange unit only gates the signal into a register) it
-meets by 29 ps, as before the exchange, and the exchange unit meets by
-39 ps with the later arrival. The barrel link met the 80% budget at once.
-The sorter layout of the isolation tree ran alone, because its detailed
-routing peaks at 12.1 GB (1 h 24 min with four threads). The overlap
-layout met timing at its second attempt, when the unit constraint file had
-the budgets of the isolation ports.
+The first layout of `l1` (11,534 cells) missed WC setup by 13.2 ps on the
+path from the input `rbus_l1_wr` to the output `rbus_l1_refuse`, for which
+the unit budgets leave 10% of the period (input at 65%, output at 75%). The
+layout of the isolation tree had met it by 48 ps on the same logic. The
+refusal is now decoded from the address and the data alone, because the
+register file takes it only together with its own write strobe, and the
+second layout meets by 104 ps.
 
 | Unit | Cells | Area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
-| sort | 36,435 | 5,263 | 41% | +268 / 0 | +41 / 0 | +341 / 0 | +21 / 0 | 0 | 0 |
+| sort | 36,974 | 5,316 | 41% | +264 / 0 | +43 / 0 | +339 / 0 | +18 / 0 | 0 | 0 |
 | overlap | 42,702 | 5,656 | 41% | +9 / 0 | +48 / 0 | +152 / 0 | +33 / 0 | 0 | 0 |
 | link_endcap | 5,525 | 761 | 52% | +29 / 0 | +33 / 0 | +53 / 0 | +17 / 0 | 0 | 0 |
-| link_barrel | 4,067 | 557 | 52% | +29 / 0 | +36 / 0 | +53 / 0 | +20 / 0 | 0 | 0 |
-| regs | 12,656 | 1,351 | 30% | +57 / 0 | +37 / 0 | +259 / 0 | +10 / 0 | 0 | 0 |
+| link_barrel | 4,067 | 557 | 52% | +29 / 0 | +33 / 0 | +53 / 0 | +19 / 0 | 0 | 0 |
+| regs | 12,765 | 1,362 | 30% | +94 / 0 | +32 / 0 | +262 / 0 | +8 / 0 | 0 | 0 |
 | calib | 5,618 | 583 | 47% | +49 / 0 | +37 / 0 | +132 / 0 | +21 / 0 | 0 | 0 |
-| xchg | 7,299 | 954 | 33% | +39 / 0 | +33 / 0 | +178 / 0 | +5 / 0 | 0 | 0 |
-| l1 | 11,749 | 6,036 | not read | +48 / 0 | +27 / 0 | +116 / 0 | +16 / 0 | 0 | 0 |
+| l1 | 11,522 | 6,012 | 36% | +104 / 0 | +6 / 0 | +272 / 0 | +10 / 0 | 0 | 0 |
 | mult | 3,343 | 395 | 50% | +263 / 0 | +36 / 0 | +339 / 0 | +20 / 0 | 0 | 0 |
 | cand_dec | 4,166 | 513 | 15% | +186 / 0 | +36 / 0 | +310 / 0 | +20 / 0 | 0 | 0 |
+| xchg | 7,299 | 954 | 33% | +39 / 0 | +33 / 0 | +178 / 0 | +5 / 0 | 0 | 0 |
 | out_fmt | 2,507 | 288 | 66% | +761 / 0 | +30 / 0 | +1,249 / 0 | +10 / 0 | 0 | 0 |
 | timing | 736 | 85 | 62% | +21 / 0 | +33 / 0 | +108 / 0 | +21 / 0 | 0 | 0 |
 
@@ -270,58 +269,57 @@ own core and says nothing about the block's area (the cores of `regs` and
 
 Each unit of `smp_top` is synthesized alone at the parameters of a build
 (`syn/unit/config.mk`), and the links are multiplied by their count. The sums
-are larger than the whole-build synthesis (858,652 and 210,881 cells)
+are larger than the whole-build synthesis (858,818 and 216,608 cells)
 because a unit synthesized alone keeps logic that the whole build removes
 across unit boundaries (constant and unused ports). Areas include the macros
-of `l1`. Both tables were measured on this tree, the large one by the unit
-step of `make synth` (`synth-units-large`) and the small one by that of
-`make synth-small` (`synth-units-small`).
+of `l1`. The large table was measured by the unit step of `make synth`
+(`synth-units-large`) and the small one by that of `make synth-small`
+(`synth-units-small`).
 
-The isolation flags grow the large table by 13,518 um2 (11.4%) against
-release 1.1. Of this, 12,961 um2 are `smp_overlap` (11,288 to 24,249 um2),
-which holds the boundary and same-link isolation tables, their matching and
-the registered marks, and 488 um2 are `smp_sort` (17,991 to 18,479 um2),
-whose records carry one more bit through the networks and merges. The
-decoder, the level-1 unit and the output formatter add 66, 12 and 6 um2 for
-the record bit, and the register file shrinks by 15 um2 in a different
-mapping of its read multiplexer. The links are unchanged.
-The small table grows by 3,341 um2 (10.5%) against release 1.1, 2,939 um2
-of it in `smp_overlap` and 301 um2 in `smp_sort`. Its links include the two
-link changes after release 1.1 (42 um2 over the 24 links).
+Against release 1.1 the large table grows by 14,641 um2 (12.3%). Of this,
+12,961 um2 are `smp_overlap` (11,288 to 24,249 um2), which holds the
+boundary and same-link isolation tables, their matching and the registered
+marks, 880 um2 the new exchange unit `smp_xchg`, and 488 um2 `smp_sort`,
+whose records carry one more bit. The links grow by 266 um2 in all with the
+frame check port that the exchange takes (12 um2 more per barrel link, 2 um2
+less per endcap link in this mapping). Every other unit changes by less than
+60 um2.
 
 Large build (`make synth`):
 
 | Unit | Instances | Cells each | Area each (um2) | Cells | Area (um2) | Share of area |
 |---|---|---|---|---|---|---|
-| link_endcap | 72 | 5,342 | 738 | 384,624 | 53,132 | 40.2% |
-| overlap | 1 | 182,190 | 24,249 | 182,190 | 24,249 | 18.4% |
-| sort | 1 | 136,874 | 18,479 | 136,874 | 18,479 | 14.0% |
-| link_barrel | 32 | 3,834 | 528 | 122,688 | 16,910 | 12.8% |
-| l1 | 1 | 13,777 | 10,513 | 13,777 | 10,513 | 8.0% |
-| regs | 1 | 33,711 | 3,840 | 33,711 | 3,840 | 2.9% |
-| cand_dec | 1 | 9,714 | 1,593 | 9,714 | 1,593 | 1.2% |
-| mult | 1 | 13,022 | 1,480 | 13,022 | 1,480 | 1.1% |
+| link_endcap | 72 | 5,338 | 736 | 384,336 | 53,025 | 39.8% |
+| overlap | 1 | 182,190 | 24,249 | 182,190 | 24,249 | 18.2% |
+| sort | 1 | 136,874 | 18,479 | 136,874 | 18,479 | 13.9% |
+| link_barrel | 32 | 3,902 | 540 | 124,864 | 17,273 | 13.0% |
+| l1 | 1 | 13,722 | 10,509 | 13,722 | 10,509 | 7.9% |
+| regs | 1 | 34,522 | 3,899 | 34,522 | 3,899 | 2.9% |
+| cand_dec | 1 | 9,029 | 1,538 | 9,029 | 1,538 | 1.2% |
+| mult | 1 | 12,763 | 1,464 | 12,763 | 1,464 | 1.1% |
 | calib | 1 | 14,447 | 1,462 | 14,447 | 1,462 | 1.1% |
-| out_fmt | 1 | 2,053 | 305 | 2,053 | 305 | 0.2% |
+| xchg | 1 | 6,346 | 880 | 6,346 | 880 | 0.7% |
+| out_fmt | 1 | 2,081 | 307 | 2,081 | 307 | 0.2% |
 | timing | 1 | 1,207 | 173 | 1,207 | 173 | 0.1% |
-| all units | | | | 914,307 | 132,134 | 100% |
+| all units | | | | 922,381 | 133,257 | 100% |
 
 Small build (`make synth-small`):
 
 | Unit | Instances | Cells each | Area each (um2) | Cells | Area (um2) | Share of area |
 |---|---|---|---|---|---|---|
-| link_endcap | 16 | 5,342 | 738 | 85,472 | 11,807 | 33.6% |
-| l1 | 1 | 11,078 | 5,859 | 11,078 | 5,859 | 16.7% |
-| overlap | 1 | 41,495 | 5,533 | 41,495 | 5,533 | 15.7% |
-| sort | 1 | 36,696 | 5,122 | 36,696 | 5,122 | 14.6% |
-| link_barrel | 8 | 3,834 | 528 | 30,672 | 4,227 | 12.0% |
-| regs | 1 | 9,475 | 1,093 | 9,475 | 1,093 | 3.1% |
+| link_endcap | 16 | 5,338 | 736 | 85,408 | 11,783 | 32.5% |
+| l1 | 1 | 10,972 | 5,847 | 10,972 | 5,847 | 16.1% |
+| overlap | 1 | 41,495 | 5,533 | 41,495 | 5,533 | 15.3% |
+| sort | 1 | 37,563 | 5,196 | 37,563 | 5,196 | 14.3% |
+| link_barrel | 8 | 3,902 | 540 | 31,216 | 4,318 | 11.9% |
+| regs | 1 | 9,936 | 1,153 | 9,936 | 1,153 | 3.2% |
+| xchg | 1 | 6,346 | 880 | 6,346 | 880 | 2.4% |
 | calib | 1 | 4,415 | 497 | 4,415 | 497 | 1.4% |
-| mult | 1 | 3,290 | 388 | 3,290 | 388 | 1.1% |
-| cand_dec | 1 | 2,073 | 341 | 2,073 | 341 | 1.0% |
-| out_fmt | 1 | 1,571 | 221 | 1,571 | 221 | 0.6% |
+| mult | 1 | 3,387 | 398 | 3,387 | 398 | 1.1% |
+| cand_dec | 1 | 2,055 | 348 | 2,055 | 348 | 1.0% |
+| out_fmt | 1 | 1,536 | 219 | 1,536 | 219 | 0.6% |
 | timing | 1 | 510 | 70 | 510 | 70 | 0.2% |
-| all units | | | | 226,747 | 35,158 | 100% |
+| all units | | | | 234,839 | 36,243 | 100% |
 
 Proofs (`make formal`):
 
@@ -334,7 +332,7 @@ Proofs (`make formal`):
 | Calibration ends within the bound of the specification | unbounded (k-induction, depth 2), 2 links, `ORBIT_LEN` 16, three settings of retries and observation window |
 | Surviving mutant M023 is equivalent to the design (`formal-link-rx-eqv`) | unbounded eqy proof from reset |
 | Surviving mutant M038 is equivalent to the design (`formal-calib-m038`) | unbounded, k-induction on a miter of both copies with an invariant relating their registers (the eqy proof `make formal-calib-eqv` runs outside CI) |
-| Surviving mutants M042, M056, M057 and M066 are equivalent to the design (`formal-l1-m042`, `formal-calib-m056`, `formal-calib-m057`, `formal-regs-m066`) | unbounded, k-induction on a miter of both copies with an invariant relating their registers |
+| Surviving mutants M056, M057 and M066 are equivalent to the design (`formal-calib-m056`, `formal-calib-m057`, `formal-regs-m066`) | unbounded, k-induction on a miter of both copies with an invariant relating their registers |
 | Surviving mutant M051 is equivalent to the design (`formal-link-rx-m051`) | unbounded eqy proof from reset, both receiver types |
 | Surviving mutant M030 is equivalent to the design (`formal-frame-mon-m030`) | unbounded eqy proof from reset, both monitor types |
 | SEC-DED codec: any single flip of a codeword corrected and flagged, any two flagged uncorrectable with the data as read, the encoder equal to the code of the specification (`formal-secded`) | combinational, every data word and flip position: at 247 data bits (every coded column of both builds) by BDDs in `yosys-abc`, at 11 and 8 data bits by BDDs and by SymbiYosys |
@@ -345,88 +343,77 @@ Proofs (`make formal`):
 mutant listed there runs in every CI run and is reported without failing
 it. None of the lines below is data corruption or a hang.
 
-- CI was not timed on an idle machine with the isolation flags and the
-  exchange. Beside the layouts and the synthesis of the large build it took
-  3,163 s and 4,124 s in all, past the half-hour aim, with 1,270 s and
-  1,838 s for lint, test and elab. The exchange adds a ring testbench of
-  two small builds, three top-level tests and a proof of 428 s, and the
-  buffer proof now runs eight tasks (873 s under that load).
-- CI misses its ten-minute aim for lint, test and elab. On 8 otherwise idle
-  cores, with an empty HOME and an empty compiler cache, the step took 680 s
-  (11 min 20 s) on an earlier tree, before the receiver waited for its lock
-  to drop and before mutant row M059, and 778 s on this tree beside the
-  synthesis of the large build. Lint and elab end after 70 to 100 s beside the test
-  step. The testbenches of the large build (353 s idle, of which 238 s C++
-  compile), the small build and the small build with the synchronizer model
-  (243 s each) are built side by side with the unit testbenches, and the
-  longest runs start only after them: `test-top-meta-sweep` 207 s,
-  `test-top-recal-large` 170 s, `test-top-l1-ecc-inj-large` 158 s and
-  `test-top-cfg-meet-large` 144 s on the idle machine. A second idle run
-  with `TEST_LONGEST` reordered by these run times took 738 s, so the order
-  was kept. The whole run stays inside the half hour (1,553 s idle, 1,701 s
-  beside the synthesis); under the load of the release runs (load average 13
-  to 20) it took 2,381 s, with 1,276 s for the test step.
+- CI misses its ten-minute aim for lint, test and elab. On clean clones
+  with an empty HOME and an empty compiler cache, beside the last layouts
+  and the gate-level runs of this release, the step took 709 s on 03f3f5a
+  (83 tests) and CI3_TEST on 970cd2f. Lint and elab end after 78 to 95 s
+  beside the test step. The testbenches of the large build, the small build,
+  the small build with the synchronizer model and the ring of two small
+  builds are built side by side with the unit testbenches, and the longest
+  runs start only after them: `test-top-meta-sweep` 161 s,
+  `test-top-l1-ecc-inj-large` 128 s, `test-top-recal-large` 121 s and
+  `test-top-cfg-meet-large` 114 s in the run on 03f3f5a. The whole run
+  stays inside the half hour (1,697 s on 03f3f5a, CI3_ALL on 970cd2f). CI was
+  not timed on an idle machine for this release.
 - The worst setup slack of `clk_sys` in the large build before placement
-  fell from +717 ps (release 1.1) to +661 ps at the slow corner, and from
-  +1,265 to +1,253 ps at the fast corner (`make synth`). The worst path ends
-  at `fmn_frame_good` of an endcap link monitor, which the two `rtl/` changes
-  of this tree do not touch, so we take it as a different mapping of the
-  same logic. It was not traced further, and the link units' layouts meet
-  WC setup by 29 ps as in release 1.1.
+  fell from +717 ps (release 1.1) to +482 ps at the slow corner (`make
+  synth`). The worst path starts at the exchange input `xl_rx_data`, whose
+  input delay takes 1.5 periods of the two-period board budget under the
+  multicycle of two, and ends at the cross-chip isolation mark of
+  `smp_xchg`. The worst register-to-register path of `clk_sys` and the
+  per-group figures at the fast corner were not read on this release.
 - The eqy proof of mutant M038 (`make formal-calib-eqv`) is not in CI. Its
   `abc pdr` run ended in 224 to 627 s in eight runs on the same miter and was
   stopped unfinished after 942 s and 1,715 s in two others. CI proves the same
   equivalence with SymbiYosys by k-induction on a miter of both copies
   (`formal-calib-m038`), not with eqy or mcy as the requirements name. The
-  same holds for M042, M056, M057 and M066.
+  same holds for M056, M057 and M066.
 - The flip-flop count of receivers, buffers and monitors is 80,000, exactly at
   the limit, so any further per-link flop must be paid for inside the link
   path.
-- `make pnr`: a sorter layout needs about half the memory of a machine of
-  this kind (12.1 GB peak in detailed routing on this tree, 1 h 24 min in all
-  with four threads; 11.0 GB on release 1.1 with two threads; 11.4 and
-  12.1 GB in earlier layouts, at 40% utilization and a density of 0.55). The
-  overlap layout now peaks higher still (about 14 GB). Run beside other large
-  jobs, a sorter layout can push smaller layouts out of memory, as it did
-  with `l1` and `link_barrel` in a release 1.0 run, and on this tree it was
-  itself stopped for memory beside the overlap layout. On release 1.1 the layouts ran as `make pnr-<unit>`
-  in three queues beside the sorter, with the queued `make pnr` stopped
-  after its first two units, and `scripts/sta.sh` was run by hand on
-  `sort`, `overlap` and `link_endcap`, whose queue had been stopped. The
-  first sorter layout, at 50% and 0.60, was killed for memory and left
-  8,876 violations after the router's first pass.
-- The sorter's layout was not repeated after the exchange moved the small
-  build's slices one cycle later, which changes only the cycle constants of
-  the sorter's schedule (`SLICE_START`). That run (`make pnr-sort`) was
-  killed for memory in detailed routing (12.0 GB peak, 57 min in) while the
-  CI run, the synthesis of the large build and three other layouts ran
-  beside it. The `sort` row of the layout table is the layout before the
-  exchange, on the same RTL apart from those constants.
+- `make pnr`: the sorter and overlap layouts each need about half the
+  memory of a machine of this kind (12.1 GB and about 14 GB peak in
+  detailed routing) and cannot run side by side with the rest of a release
+  run. In the run of this release the first sorter layout and the first
+  overlap layout were each killed for memory in detailed routing beside the
+  other layouts and the syntheses, and were run again with `make
+  pnr-<unit>`, which resumes the flow from its last finished step. `l1` and
+  `regs` finished their detailed routing after their queue had been stopped,
+  and `make pnr-l1` and `make pnr-regs` then ran their remaining steps. The
+  layouts ran in up to three queues of `make pnr-<unit>` rather than one
+  `make pnr`, and `scripts/pnr_table.py` wrote the table from their results.
 - The isolation tables grew `smp_overlap` in the large build's unit
   synthesis from 11,288 to 24,249 um2 (`synth-units-large`), 12,961 um2
   more, about 6,000 table flops and the matching of every boundary and
   link. Storing the tables in a macro, or matching them over several
   cycles, was not tried.
-- `make synth` of the tree with the exchange was stopped in its technology
-  mapping of the large build, which ran for over an hour beside CI and the
-  layouts, so the whole-build area and the timing before placement with the
-  exchange were not measured (its flop count step ran: 80,000). In
-  particular the slot path into the exchange unit's group A register (the
-  frame check of cycle 0, then one gate, under the 1,772 ps slot limit) is
-  timed only by the unit layouts and their budgets, not on the whole build.
-- The layout of `l1` was not repeated to the end with the exchange, whose
-  changes to it are the exchange-used bits of the record and the small
-  build's schedule. Its row is the layout before the exchange.
 - The exchange is tested with both chips of the ring on one clock grid, so
   the skew between two chips' clocks is only stood for by the board delay,
   which takes the whole two-period budget. No tool checks the board budget
   itself. The large build exchanges only with a testbench neighbour model,
   not with a second large chip.
-- The `irq` pin is not checked against the exchange flags at the top level,
-  only `IRQ_STATUS`. `test-top-xchg-cases` leaves a few crossings of each
-  chip unchecked around its own `LNK_CFG` and `TRIG_AGE` writes and while a
-  reset chip aligns again, and does not compare frame ages, because a moved
-  strobe moves the crossing that the model counts ages from.
+- `test-top-xchg-cases` leaves a few crossings of each chip unchecked
+  around its own `LNK_CFG` and `TRIG_AGE` writes and while a reset chip
+  aligns again, and does not compare frame ages, because a moved strobe
+  moves the crossing that the model counts ages from. The `irq` pin is
+  checked in every cycle in `test-top-xchg-flags` and
+  `test-top-xchg-flags-large` only, and no directed case puts a bad
+  crossing in the completing cycle of a W1C of `XL_ERR` or `XU_ERR` (the
+  level-1 flags have that case in `test-top-l1-meet`).
+- The task `sys_reset_release` of the top-level testbench returns one
+  cycle before the first cycle after the release of `rst_sys_n`, so a test
+  that starts an APB access right after it places the setup phase in the
+  last cycle of the reset (two wait states). `test-top-xchg-flags` places
+  six accesses to the exchange registers and tables in the first cycle
+  after the release and checks their single wait state. Whether the other
+  top-level tests that access the block right after a system reset reach
+  that cycle was not checked (`test-regs` covers it at the unit).
+- Mutant rows over the lines changed for the counter clears were drawn one
+  per file (`M074` in `smp_regs`, `M075` in `smp_l1`), because the script
+  takes half of each draw from datapath lines and the changed lines are all
+  control. The `L1_OVF` clear and the `OVERFLOW` set lines of `smp_l1` have
+  no row. Both are checked by `a_ovf_clear` and `a_ovf_sticky_set` of
+  `smp_l1_chk`, `test-l1` and `test-top-l1-meet`.
 - `smp_xchg` has no unit testbench. It is checked by `formal-xchg` and by
   the top-level exchange tests, and its mutant rows are run against the
   proof.
@@ -541,23 +528,22 @@ it. None of the lines below is data corruption or a hang.
   cycles from the derandomizer write to the transfer of the beat, because the
   memory read is not seen at the ports, and they run macro upsets and
   three-flip reads on the small build only.
-- `L1_STICKY.OVERFLOW` loses a refusal that falls in the first access cycle
-  of its W1C write, as in release 1.0, while the three error flags of the
-  same register stay set in both cycles of the write. Both behaviours are
-  specified.
 - `LNK_CFG.PRBS15` reaches the link domain without a synchronizer, as a
   quasi-static value. The word checked in the cycle of a change can see a mix
   of both patterns and is counted as errored or not. `PRBS_LOCK` crosses on
   the synchronizer bit of `RUN`, so the two can show each other's old value
   for a few cycles after a mode change.
-- A link reset clears the receiver's lock flag and its mode register at
-  once. One that comes while the checker is locked, in the few link cycles
-  after `LNK_CFG.PRBS` is cleared, can put a pulse on the `LOCK` input of
-  the status synchronizer, and with `AUTO` set a captured pulse asks for an
-  alignment that misses its start and sets `LINK_DOWN`. This was found by
-  reasoning, and no test reaches it. Every other change of the gated `LOCK`
-  and `RUN` inputs moves one register at a time, which the receiver and
-  buffer checkers assert.
+- A link reset of a locked PRBS checker clears the receiver's lock flag
+  and its mode register at once, so the gate that forms `LOCK` for the
+  status synchronizer can pulse where the two reset arrivals differ. This
+  was found by reasoning. Simulation has no such skew, and
+  `test-top-prbs-reset` and `test-top-prbs-reset-large` show a reset at
+  every link cycle from 0 to 8 after `LNK_CFG.PRBS` is cleared acting as a
+  reset in frame mode (`LINK_DOWN` and `irq` set, `START_MISSED` 0, rejoin
+  after 9 to 11 crossings against 9 to 10 outside the window). The
+  specification states the outcome of a captured pulse (one alignment
+  pulse that misses, `START_MISSED` until the next pulse). A register
+  behind the gate would cost 104 flip-flops over the limit.
 - A pulse request still pending when PRBS mode ends misses its start and the
   link gets `LINK_DOWN`. A link whose clock stops in PRBS mode adds nothing to
   its count, which only `SNAP_PEND` shows. `LINK_CFG.LOCK_LOSS` is shared by
@@ -584,9 +570,16 @@ it. None of the lines below is data corruption or a hang.
   `START`, not at take-up, and leaves its outcome open where a write of the
   link's `LNK_CFG` or of `TRIG_AGE` falls inside the run. The DR-14 cases run
   at one link phase per case and build.
-- `make gls` is not in CI (21 minutes with `-j3` once the netlist exists,
-  beside other runs, and a changed RTL file first reruns the synthesis of
-  the small build).
+- `make gls` is not in CI (the netlist check alone took 42 minutes in
+  Icarus beside the layouts of this release, and a changed RTL file first
+  reruns the synthesis of the small build).
+- In the reset check of `make gls` 8 of the 24 links are up and admitted at
+  the end, against all 24 in release 1.1. The testbench takes `TRIG_AGE`
+  from the latched BCID of link 0 and every `BCID_OFS` from the link's own
+  latch, so a link whose frame age differs from that of link 0 is correctly
+  left out, and the check requires only one admitted link. Which change
+  since release 1.1 moved the ages of those links (the small build's slot
+  read to cycle 5 is the likely one) was not traced.
 - The gate-level runs use the synthesis netlist with zero delay, before
   placement, clock tree, reset buffering and hold repair, and without SDF.
   The layout netlist of `make pnr` is not simulated. `gls-top` starts from
