@@ -170,9 +170,12 @@ the released `rtl/smp_l1.v`. The refusal is used by the register file only
 together with its own write strobe, so the ports of the block do not see
 the change. Apart from it, the commits after 505092f change tests, models,
 documents, one comment of `rtl/smp_l1.v` and the minor release number in
-`sw/smp_regs.h`, and nothing else under `rtl/` or `syn/`. `gls-x-rtl` and
-`bash .ci/run` ran again on 970cd2f. The synthesis, `gls-x-netlist`,
-`gls-top` and the sweeps were not repeated on it. The layouts ran as `make
+`sw/smp_regs.h`, and nothing else under `rtl/` or `syn/`. `gls-x-rtl` ran
+again on 970cd2f, with the same figures. `bash .ci/run` ran on 6755492,
+which after 970cd2f changes only documents and the unit test of `l1`, whose
+check of the refusal now judges write cycles only. The commit of the tag
+changes this page only. The synthesis, `gls-x-netlist`, `gls-top` and the
+sweeps were not repeated on the new refusal output. The layouts ran as `make
 pnr-<unit>` in up to three queues instead of one `make pnr`, because the
 sorter and overlap layouts cannot run side by side in the memory of this
 machine (see the known issues), and the table below was written by
@@ -215,7 +218,7 @@ were not run for this release.
 | Layout of the small build, every unit routed with no DRC violation and no negative slack at WC and BC | 12 of 12 units, worst WC setup +9 ps (`overlap`), worst hold +5 ps (`xchg`, BC) | every unit | `make pnr-<unit>` (the units of `make pnr`) |
 | Control outputs after both resets from an unknown state, small build, Icarus | no unknown sample on the RTL and on the synthesized netlist (216,608 cells) over 5,117 cycles after the release of `rst_sys_n` (346 crossings after the first BCR, 698 register reads, 345 TX frames, 11 readout events, all 24 links locked, the exchange ports looped from the upper to the lower end with both words used in 174 TX frames) | every control output known from the first cycle after `rst_sys_n` | `make gls` (`gls-x-rtl`, `gls-x-netlist`) |
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
-| CI run (`bash .ci/run`) | CI_ROW | ten minutes for lint, test and elab, half an hour in all | `make ci` |
+| CI run (`bash .ci/run`) | passed on a clean clone of 6755492 with an empty HOME and an empty compiler cache, beside the end of the release runs, in 1,533 s: lint, test and elab 637 s (83 tests), coverage 100% of lines (331) and branches (532) with every required cover point hit, formal 14 of 14, mutants 63 killed, 7 proved, 2 waived (72 rows). An earlier run on 03f3f5a passed in 1,697 s | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
 ## Layout and area per unit
 
@@ -346,14 +349,14 @@ it. None of the lines below is data corruption or a hang.
 - CI misses its ten-minute aim for lint, test and elab. On clean clones
   with an empty HOME and an empty compiler cache, beside the last layouts
   and the gate-level runs of this release, the step took 709 s on 03f3f5a
-  (83 tests) and CI3_TEST on 970cd2f. Lint and elab end after 78 to 95 s
+  and 637 s on 6755492 (83 tests). Lint and elab end after 55 to 95 s
   beside the test step. The testbenches of the large build, the small build,
   the small build with the synchronizer model and the ring of two small
   builds are built side by side with the unit testbenches, and the longest
   runs start only after them: `test-top-meta-sweep` 161 s,
   `test-top-l1-ecc-inj-large` 128 s, `test-top-recal-large` 121 s and
   `test-top-cfg-meet-large` 114 s in the run on 03f3f5a. The whole run
-  stays inside the half hour (1,697 s on 03f3f5a, CI3_ALL on 970cd2f). CI was
+  stays inside the half hour (1,697 s on 03f3f5a, 1,533 s on 6755492). CI was
   not timed on an idle machine for this release.
 - The worst setup slack of `clk_sys` in the large build before placement
   fell from +717 ps (release 1.1) to +482 ps at the slow corner (`make
