@@ -1371,16 +1371,147 @@ its exchange-used bit is 0 and nothing is counted.
 edges of the first crossing after the first BCR. The inputs are ignored
 while ``rst_sys_n`` is asserted and in the first crossing after its release.
 
+Rate counters
+-------------
+
+The rate counters count what the trigger path used, over intervals of whole
+orbits, for online monitoring. Each counter has 32 bits and saturates at
+``2^32 - 1``. The block has ``NCNT = 2 * NL + 51`` counters (259 in the large
+build, 99 in the small one). Software reads a snapshot of one interval while
+the next interval is counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Counter
+     - Added in each crossing of the interval
+   * - ``l``
+     - ``USED[l]``
+     - the used candidates of link ``l`` (valid and not vetoed, the
+       candidates that enter the selection)
+   * - ``NL + l``
+     - ``REMOVED[l]``
+     - the candidates of link ``l`` that are valid and vetoed by the overlap
+       removal or by a neighbouring chip
+   * - ``2 NL + k - 1``
+     - ``MULT1[k]``, ``k = 1..15``
+     - 1 when the multiplicity at threshold ``k`` is at least 1
+   * - ``2 NL + 14 + k``
+     - ``MULT2[k]``
+     - 1 when the multiplicity at threshold ``k`` is at least 2
+   * - ``2 NL + 29 + p``
+     - ``PT[p]``, ``p = 1..15``
+     - the used candidates with ``pt == p`` of the link chosen by
+       ``RATE_CFG.LINK`` for the interval
+   * - ``2 NL + 45``
+     - ``XINGS``
+     - 1
+   * - ``2 NL + 46``
+     - ``REMOVED_ONE``
+     - 1 when the crossing has exactly one removed candidate
+   * - ``2 NL + 47``
+     - ``REMOVED_MANY``
+     - 1 when it has two or more
+   * - ``2 NL + 48``
+     - ``NOT_ISO``
+     - the used candidates with ``NOT_ISO`` set
+   * - ``2 NL + 49``
+     - ``XL_USED``
+     - 1 when the exchange word of the lower end was used (TX1 word 0 bit 45)
+   * - ``2 NL + 50``
+     - ``XU_USED``
+     - 1 when the exchange word of the upper end was used (bit 46)
+
+A veto matches on the RoI alone and can hit an empty slot or a link that is
+not used. Such a veto removes nothing and is not counted. The multiplicity is
+the saturated count that TX1 sends. The counts of a crossing are those of
+the frames read at its strobe, which are the contents of its TX0 and TX1
+frames.
+
+Crossings and boundaries
+   A crossing is counted in cycles 0 to 10 after its strobe, and its bunch
+   counter ``bc`` is the one of those cycles (the frame BCID plus
+   ``TRIG_AGE``, modulo ``ORBIT_LEN``). An *orbit boundary* is a crossing
+   whose ``bc`` equals the ``BC_LOAD`` held in its cycle 0. A BCR loads
+   ``BC_LOAD``, and the bunch counter also reaches it once per orbit without
+   one. Every decision about a crossing is taken in its cycle 0, with the
+   ``RATE_CFG`` fields and the pending ``SNAP`` held in that cycle. A write is
+   applied at the edge that ends its first access cycle, so a write whose
+   completing cycle is cycle 0 of a crossing or earlier is seen by that
+   crossing, and one that completes in cycle 1 or later by the next one.
+
+Intervals
+   With ``RATE_CFG.EN`` clear nothing is counted. The first interval starts
+   at the first orbit boundary whose cycle 0 sees ``EN`` set. An interval
+   contains the crossings from the boundary that starts it up to the
+   crossing before the boundary that ends it, and that boundary starts the
+   next interval, so every crossing of a running interval is counted exactly
+   once, in exactly one interval. An interval uses the ``ORBITS`` and
+   ``LINK`` held in cycle 0 of the boundary that starts it for its whole
+   length, so a write of either while an interval runs is used from the next
+   interval on.
+
+   With ``ORBITS = N`` (1 to 65535) an interval ends at the ``N``-th boundary
+   after its start. ``RATE_CMD.SNAP`` ends the interval at the next boundary
+   whatever ``ORBITS`` is, and with ``ORBITS = 0`` only ``SNAP`` ends an
+   interval. A ``SNAP`` is pending from its write until a boundary ends an
+   interval, and a second ``SNAP`` while one is pending is merged with it. A
+   ``SNAP`` written while ``EN`` is clear is ignored. With ``RATE_CFG.HOLD``
+   set in cycle 0 of a boundary that would end the interval, the interval goes
+   on, and it ends at the first boundary whose cycle 0 sees ``HOLD`` clear.
+   Nothing is lost, and ``XINGS`` shows the length.
+
+   When a crossing's cycle 0 sees ``EN`` clear, the running interval is
+   dropped and never published. A drain in progress (see below) still
+   completes. Enabling again waits for the next boundary.
+
+Drain and skipped boundaries
+   The counts of an interval are gathered in the block and added into a
+   memory bank in passes. When a boundary ends an interval, the last counts
+   of that interval are added in one more pass, the *drain*, which takes up
+   to 12 crossings in the large build and 5 in the small one
+   (``RATE_STATUS.DRAIN`` is set meanwhile). A boundary whose cycle 0 comes
+   during a drain is *skipped*. It neither ends nor starts an interval and
+   does not count as an orbit, the running interval goes on and its
+   crossings are counted, and ``RATE_STICKY.SKIPPED`` is set. This happens
+   when a BCR out of phase or one crossing late or early puts two boundaries
+   a crossing apart, or when a ``SNAP`` follows a boundary at once.
+
+BCR and reset
+   The counters follow the bunch counter. A BCR out of phase or out of orbit
+   moves the boundaries only where it moves the bunch counter, and may
+   therefore give two boundaries a crossing apart or, for a while, none. A
+   missing BCR changes nothing, because the bunch counter reaches
+   ``BC_LOAD`` every orbit by itself. A system reset clears ``RATE_CFG``, the
+   pending ``SNAP``, ``RATE_STATUS``, ``RATE_XINGS`` and the flags, drops the
+   running interval and the published snapshot, and counter reads return 0
+   until the next publish.
+
+Snapshot
+   At the end of the drain the interval's counts become the snapshot in one
+   cycle. ``RATE_STATUS.SEQ`` increments, ``RATE_XINGS`` takes the number of
+   crossings of the interval (the same value as ``XINGS``) and
+   ``RATE_STICKY.READY`` is set. Until then the previous snapshot stays
+   readable, whole. A counter read returns the snapshot published before its
+   first access cycle. Software reads ``RATE_STATUS``, the counters and
+   ``RATE_STATUS`` again. If ``SEQ`` is the same both times, every counter
+   read came from that snapshot. A held interval publishes nothing until it
+   ends.
+
 Register file
 -------------
 
 APB4 slave on ``clk_sys`` with 32-bit registers at byte addresses;
 ``PADDR[1:0]`` is ignored.
 
-- Every transfer has exactly one wait state. ``PREADY`` is low in the first
-  access cycle and high in the second, which completes the transfer. A write
-  is applied, and read data is sampled, at the clock edge that ends the first
-  access cycle, so the completing cycle already sees the written value. An
+- Every transfer has exactly one wait state, except a read of the rate
+  counter window (``0x6400`` to ``0x6FFF``), which has two. ``PREADY`` is
+  low in the first access cycle and high in the second, which completes the
+  transfer. A write is applied, and read data is sampled, at the clock edge
+  that ends the first access cycle, so the completing cycle already sees the
+  written value. A counter read is sampled at the edge that ends its second
+  access cycle and completes in the third. An
   accepted ``LNK_CFG`` write reaches the link configuration one cycle later,
   at the edge that ends the completing cycle.
 - ``PRDATA``, ``PREADY`` and ``PSLVERR`` are driven straight from registers.
@@ -1476,7 +1607,7 @@ Global registers
      - ``IRQ_MASK``
      - RW
      - 0
-     - 12:0, as ``IRQ_STATUS``
+     - 14:0, as ``IRQ_STATUS``
    * - ``0x0038``
      - ``IRQ_STATUS``
      - RO
@@ -1485,7 +1616,8 @@ Global registers
        ``CRC_ERR`` 2, ``BCID_ERR`` 3, ``RX_ERR`` 4, ``LINK_DOWN`` 5,
        ``CAL_STICKY`` not zero 6, ``L1_STICKY.OVERFLOW`` 7,
        ``L1_STICKY.CORRECTED`` 8, ``L1_STICKY.UNCORRECTABLE`` 9,
-       ``L1_STICKY.PARITY`` 10, ``STICKY.XL_ERR`` 11, ``STICKY.XU_ERR`` 12
+       ``L1_STICKY.PARITY`` 10, ``STICKY.XL_ERR`` 11, ``STICKY.XU_ERR`` 12,
+       ``RATE_STICKY.READY`` 13, ``RATE_STICKY.SKIPPED`` 14
    * - ``0x0040`` to ``0x004C``
      - ``LINK_UP[0..3]``
      - RO
@@ -1758,6 +1890,52 @@ Level-1 registers
      - 0
      - ``INJ`` 0 (arm a flip of a pipeline read), ``PAR`` 1 (arm a flip of a
        derandomizer parity bit), reads zero
+
+Rate counter registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x6000``
+     - ``RATE_CFG``
+     - RW
+     - ``0x00010000``
+     - ``EN`` 0, ``HOLD`` 1, ``LINK`` 14:8, ``ORBITS`` 31:16. Refused when
+       ``LINK`` is ``NL`` or above.
+   * - ``0x6004``
+     - ``RATE_CMD``
+     - WO
+     - 0
+     - ``SNAP`` 0 (end the interval at the next boundary), reads zero
+   * - ``0x6008``
+     - ``RATE_STATUS``
+     - RO
+     - 0
+     - ``SEQ`` 15:0 (snapshots published since reset, wrapping), ``ACTIVE``
+       16 (an interval runs), ``DRAIN`` 17, ``SNAP_PEND`` 18
+   * - ``0x600C``
+     - ``RATE_XINGS``
+     - RO
+     - 0
+     - crossings of the published snapshot
+   * - ``0x6010``
+     - ``RATE_STICKY``
+     - W1C
+     - 0
+     - ``READY`` 0 (a snapshot was published), ``SKIPPED`` 1 (a boundary was
+       skipped)
+   * - ``0x6400 + 4i``
+     - ``RATE_CNT[i]``
+     - RO
+     - 0
+     - counter ``i`` of the snapshot for ``i < NCNT``, zero above. Reads
+       have two wait states.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

@@ -17,6 +17,7 @@ module smp_cand_dec #(
     xch_not_iso,
     dec_admit_q,
     dec_slice_rec_q,
+    dec_slice_rem_q,
     dec_used_q
 );
 
@@ -42,6 +43,7 @@ module smp_cand_dec #(
   input [SMP_XCH_NCAND-1:0] xch_not_iso;
   output reg [SMP_NL-1:0] dec_admit_q;
   output [KPS*REC_W-1:0] dec_slice_rec_q;
+  output [KPS-1:0] dec_slice_rem_q;  // valid candidate vetoed, beside its record
   output reg [SMP_NL-1:0] dec_used_q;
 
   `include "smp_slice_map.vh"
@@ -84,7 +86,9 @@ module smp_cand_dec #(
   generate
     for (pos = 0; pos < KPS; pos = pos + 1) begin : g_pos
       wire [4*REC_W-1:0] rec;
+      wire [        3:0] removed;
       reg  [  REC_W-1:0] rec_q;
+      reg                removed_q;
 
       for (slice = 0; slice < SMP_NUM_SLICES; slice = slice + 1) begin : g_slice
         localparam integer LINK = (pos < BARREL_KEYS) ? slice_link(
@@ -111,7 +115,10 @@ module smp_cand_dec #(
           assign not_iso = ovl_not_iso[INDEX];
         end
 
-        wire valid = (|pt) & dec_link_used[LINK] & ~veto;
+        wire present = (|pt) & dec_link_used[LINK];
+        wire valid = present & ~veto;
+
+        assign removed[slice] = present & veto;
 
         assign rec[REC_W*slice+:REC_W] = valid ? {
           pt,
@@ -122,9 +129,13 @@ module smp_cand_dec #(
         } : {REC_W{1'b0}};
       end
 
-      always @(posedge clk_sys) rec_q <= rec[REC_W*dec_slice_q+:REC_W];
+      always @(posedge clk_sys) begin
+        rec_q <= rec[REC_W*dec_slice_q+:REC_W];
+        removed_q <= removed[dec_slice_q];
+      end
 
       assign dec_slice_rec_q[REC_W*pos+:REC_W] = rec_q;
+      assign dec_slice_rem_q[pos] = removed_q;
     end
   endgenerate
 

@@ -87,6 +87,15 @@ module smp_regs #(
     input rbus_l1_refuse,
     input [3:0] l1_irq,  // L1_STICKY bits 3:0
 
+    // Units that may hold a transfer: the request stays high until the unit
+    // acknowledges it, and the transfer acts in the acknowledging cycle
+    output rbus_write,
+    output rbus_rate_req,
+    input rate_ack,
+    input [31:0] rbus_rate_rdata,
+    input rbus_rate_refuse,
+    input [1:0] rate_irq,  // RATE_STICKY bits 1:0
+
     // Calibration results into the per-link configuration
     input cal_cfg_wr,
     input [6:0] cal_cfg_link,
@@ -142,6 +151,7 @@ module smp_regs #(
   localparam [3:0] REGION_ISO = SMP_ISO_BASE[15:12];
   localparam [3:0] REGION_CAL = SMP_CAL_BASE[15:12];
   localparam [3:0] REGION_L1 = SMP_L1_BASE[15:12];
+  localparam [3:0] REGION_RATE = SMP_RATE_BASE[15:12];
 
   // Fields of a calibration result write
   localparam integer CAL_EN_MASK = 0;
@@ -183,7 +193,8 @@ module smp_regs #(
   // acts in its first access cycle and completes in the second, so PREADY,
   // PSLVERR and PRDATA all leave from registers. A transfer whose setup phase
   // fell into reset is taken in its first access cycle after the release and
-  // completes two cycles later.
+  // completes two cycles later. A transfer to the rate unit acts in the
+  // access cycle in which the unit acknowledges it.
   reg apb_taken_r;  // setup of the current transfer registered
   reg apb_ready_r;  // acted in the last cycle, completes in this one
   reg apb_slverr_r;
@@ -198,6 +209,7 @@ module smp_regs #(
   reg sel_xch_r;
   reg sel_cal_r;
   reg sel_l1_r;
+  reg sel_rate_r;
   reg [31:0] apb_prdata_r;
 
   wire addr_glb = apb_paddr[15:7] == 9'd0;
@@ -210,11 +222,13 @@ module smp_regs #(
       ({1'b0, apb_paddr[11:2]} >= XCH_ISO_FIRST && {1'b0, apb_paddr[11:2]} < XCH_ISO_LIMIT));
   wire addr_cal = apb_paddr[15:12] == REGION_CAL;
   wire addr_l1 = apb_paddr[15:12] == REGION_L1;
+  wire addr_rate = apb_paddr[15:12] == REGION_RATE;
 
   wire apb_access = apb_psel & apb_penable & apb_taken_r;
-  wire apb_first = apb_access & ~apb_ready_r;
-  wire apb_wr = apb_first & apb_write_r;
-  wire apb_rd_first = apb_first & ~apb_write_r;
+  wire apb_wait = apb_access & ~apb_ready_r;  // not yet acted
+  wire apb_act = apb_wait & (~sel_rate_r | rate_ack);  // acts in this cycle
+  wire apb_wr = apb_act & apb_write_r;
+  wire apb_rd_act = apb_act & ~apb_write_r;
   wire apb_done = apb_access & apb_ready_r;
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
@@ -232,9 +246,10 @@ module smp_regs #(
       sel_xch_r <= 1'b0;
       sel_cal_r <= 1'b0;
       sel_l1_r <= 1'b0;
+      sel_rate_r <= 1'b0;
     end else begin
       apb_taken_r <= apb_psel & ~apb_done;
-      apb_ready_r <= apb_first;
+      apb_ready_r <= apb_act;
       if (!apb_taken_r) begin
         apb_write_r <= apb_pwrite;
         apb_wdata_r <= apb_pwdata;
@@ -247,6 +262,7 @@ module smp_regs #(
         sel_xch_r   <= addr_xch;
         sel_cal_r   <= addr_cal;
         sel_l1_r    <= addr_l1;
+        sel_rate_r  <= addr_rate;
       end
     end
   end
@@ -341,6 +357,7 @@ module smp_regs #(
   end
 
   wire [SMP_IRQ_W-1:0] irq_status = {
+    rate_irq,
     sticky_r[SMP_STICKY_XU_ERR],
     sticky_r[SMP_STICKY_XL_ERR],
     l1_irq,
@@ -455,13 +472,14 @@ module smp_regs #(
       sel_ovl_r, sel_iso_r, sel_xch_r: rdata = table_word;
       sel_cal_r: rdata = rbus_cal_rdata;
       sel_l1_r: rdata = rbus_l1_rdata;
+      sel_rate_r: rdata = rbus_rate_rdata;
       default: rdata = 32'd0;
     endcase
   end
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) apb_prdata_r <= 32'd0;
-    else if (apb_rd_first) apb_prdata_r <= rdata;
+    else if (apb_rd_act) apb_prdata_r <= rdata;
   end
 
   // WRITE DECODE
@@ -516,7 +534,7 @@ module smp_regs #(
   wire refuse = (wr_tim_cfg && refuse_tim_cfg) || (wr_orbit_len && refuse_orbit_len) ||
       ((wr_bc_load || wr_trig_age) && refuse_below_orbit) || (wr_link_cfg && refuse_link_cfg) ||
       (wr_lnk_cfg && refuse_lnk_cfg) || (sel_cal_r && rbus_cal_refuse) ||
-      (sel_l1_r && rbus_l1_refuse);
+      (sel_l1_r && rbus_l1_refuse) || (sel_rate_r && rbus_rate_refuse);
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) apb_slverr_r <= 1'b0;
@@ -722,6 +740,8 @@ module smp_regs #(
   assign rbus_wmask = strb_mask;
   assign rbus_cal_wr = apb_wr & sel_cal_r;
   assign rbus_l1_wr = apb_wr & sel_l1_r;
+  assign rbus_write = apb_write_r;
+  assign rbus_rate_req = apb_wait & sel_rate_r;
 
   // OUTPUTS
   assign apb_prdata = apb_prdata_r;

@@ -105,6 +105,12 @@ module smp_top #(
   wire                             rbus_l1_wr;
   wire [                     31:0] rbus_l1_rdata;
   wire                             rbus_l1_refuse;
+  wire                             rbus_write;
+  wire                             rbus_rate_req;
+  wire                             rate_ack;
+  wire [                     31:0] rbus_rate_rdata;
+  wire                             rbus_rate_refuse;
+  wire [                      1:0] rate_irq;
 
   // CALIBRATION
   wire                             cal_irq;
@@ -161,6 +167,7 @@ module smp_top #(
   wire [         SMP_XCH_ENDS-1:0] xch_used;
   wire [         SMP_XCH_ENDS-1:0] xch_bad;
   wire [    SMP_KPS*SMP_REC_W-1:0] dec_slice_rec_q;
+  wire [              SMP_KPS-1:0] dec_slice_rem_q;
   wire [               SMP_NL-1:0] dec_used_q;
   wire [SMP_NUM_OUT*SMP_REC_W-1:0] srt_top_rec_q;
   wire [       SMP_MULT_VEC_W-1:0] mlt_count_q;
@@ -241,6 +248,12 @@ module smp_top #(
       .rbus_l1_rdata     (rbus_l1_rdata),
       .rbus_l1_refuse    (rbus_l1_refuse),
       .l1_irq            (l1_irq),
+      .rbus_write        (rbus_write),
+      .rbus_rate_req     (rbus_rate_req),
+      .rate_ack          (rate_ack),
+      .rbus_rate_rdata   (rbus_rate_rdata),
+      .rbus_rate_refuse  (rbus_rate_refuse),
+      .rate_irq          (rate_irq),
       .cal_cfg_wr        (cal_cfg_wr),
       .cal_cfg_link      (cal_cfg_link),
       .cal_cfg_en        (cal_cfg_en),
@@ -476,6 +489,7 @@ module smp_top #(
       .xch_not_iso    (xch_not_iso),
       .dec_admit_q    (dec_admit_q),
       .dec_slice_rec_q(dec_slice_rec_q),
+      .dec_slice_rem_q(dec_slice_rem_q),
       .dec_used_q     (dec_used_q)
   );
 
@@ -528,6 +542,32 @@ module smp_top #(
       .tx0_sof      (tx0_sof),
       .tx1_data     (tx1_data),
       .tx1_sof      (tx1_sof)
+  );
+
+  // RATE COUNTERS
+  smp_rate #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP)
+  ) u_rate (
+      .clk_sys         (clk_sys),
+      .rst_sys_n       (sys_rst_n),
+      .tim_run         (tim_run),
+      .tim_phase       (tim_phase),
+      .tim_bc          (tim_bc),
+      .cfg_bc_load     (cfg_bc_load),
+      .dec_slice_rec_q (dec_slice_rec_q),
+      .dec_slice_rem_q (dec_slice_rem_q),
+      .mlt_count_q     (mlt_count_q),
+      .xch_used        (xch_used),
+      .rbus_addr       (rbus_addr),
+      .rbus_wdata      (rbus_wdata),
+      .rbus_wmask      (rbus_wmask),
+      .rbus_write      (rbus_write),
+      .rbus_rate_req   (rbus_rate_req),
+      .rate_ack        (rate_ack),
+      .rbus_rate_rdata (rbus_rate_rdata),
+      .rbus_rate_refuse(rbus_rate_refuse),
+      .rate_irq        (rate_irq)
   );
 
   // LEVEL-1 PIPELINE AND READOUT

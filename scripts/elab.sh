@@ -7,6 +7,12 @@ mkdir -p "$out"
 passed=0
 failed=0
 
+# Macro models, for their ports only
+blackboxes=""
+for model in dv/models/fake*.v; do
+  blackboxes="$blackboxes --blackboxed-module $(basename "$model" .v) $model"
+done
+
 for arg in "$@"; do
   build=${arg%%:*}
   filelist=${FILELIST_DIR:-rtl}/smp_$build.f
@@ -23,7 +29,7 @@ for arg in "$@"; do
   # The macro model only supplies the ports of the blackbox.
   log=$out/$build.log
   yosys -l "$log" -q -p "
-    read_slang -f $filelist --top $top $params --blackboxed-module fakeram7_256x256 --blackboxed-module fakeram7_64x256 dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v
+    read_slang -f $filelist --top $top $params $blackboxes
     hierarchy -check -top $top
     proc
     flatten

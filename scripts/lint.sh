@@ -17,6 +17,12 @@ report() {
   fi
 }
 
+# Macro models, for their ports only
+model_args=()
+for model in dv/models/fake*.v; do
+  model_args+=(-v "$model")
+done
+
 for arg in "$@"; do
   build=${arg%%:*}
   filelist=${FILELIST_DIR:-rtl}/smp_$build.f
@@ -45,7 +51,7 @@ for arg in "$@"; do
   log=$out/verilator-$build.log
   verilator --lint-only -Wall --top-module "$top" "${vlt_params[@]}" \
     rtl/lint/verilator.vlt -f "$filelist" \
-    -v dv/models/fakeram7_256x256.v -v dv/models/fakeram7_64x256.v > "$log" 2>&1
+    "${model_args[@]}" > "$log" 2>&1
   status=$?
   report "verilator $build" $status "($(grep -c '^%' "$log") messages, see $log)"
   [ $status -eq 0 ] || grep '^%' "$log" | head -20
@@ -53,7 +59,7 @@ for arg in "$@"; do
   # SLANG
   log=$out/slang-$build.log
   slang -f rtl/lint/slang.f -f "$filelist" --top "$top" "${slang_params[@]}" \
-    -v dv/models/fakeram7_256x256.v -v dv/models/fakeram7_64x256.v > "$log" 2>&1
+    "${model_args[@]}" > "$log" 2>&1
   status=$?
   report "slang $build" $status "($(grep -cE ': (error|warning):' "$log") messages, see $log)"
   [ $status -eq 0 ] || grep -E ': (error|warning):' "$log" | head -20

@@ -93,17 +93,24 @@ module smp_apb_chk #(
     end
   end
 
+  // A read of the rate counter window has one wait state more than any
+  // other transfer, because the counter is read from a memory first.
+  wire long_read = !apb_pwrite && apb_paddr >= ADDR_W'(16'h6400) && apb_paddr < ADDR_W'(16'h7000);
+  int extra_wait;
+
+  assign extra_wait = long_read ? 1 : 0;
+
   a_one_wait :
   assert property (@(posedge clk_sys) disable iff (!slave_rst_n)
-    apb_psel && apb_penable && setup_seen |-> apb_pready == (waits == 1));
+    apb_psel && apb_penable && setup_seen |-> apb_pready == (waits == 1 + extra_wait));
 
   a_two_waits_after_reset :
   assert property (@(posedge clk_sys) disable iff (!slave_rst_n)
-    apb_psel && apb_penable && !setup_seen |-> apb_pready == (waits == 2));
+    apb_psel && apb_penable && !setup_seen |-> apb_pready == (waits == 2 + extra_wait));
 
   a_no_hang :
   assert property (@(posedge clk_sys) disable iff (!slave_rst_n)
-    apb_psel && apb_penable |-> waits <= 2);
+    apb_psel && apb_penable |-> waits <= 3);
 
   a_ready_one_cycle :
   assert property (@(posedge clk_sys) disable iff (!slave_rst_n) apb_pready |=> !apb_pready);

@@ -81,6 +81,15 @@ localparam [15:0] SMP_ISO_SELF_BASE = 16'h5800;
 localparam [15:0] SMP_XCH_OVL_BASE = 16'h5C00;
 localparam [15:0] SMP_XCH_ISO_BASE = 16'h5C80;
 
+// RATE COUNTERS, counter i of the snapshot at SMP_RATE_CNT + 4 * i
+localparam [15:0] SMP_RATE_BASE = 16'h6000;
+localparam [15:0] SMP_RATE_CFG = 16'h6000;
+localparam [15:0] SMP_RATE_CMD = 16'h6004;
+localparam [15:0] SMP_RATE_STATUS = 16'h6008;
+localparam [15:0] SMP_RATE_XINGS = 16'h600C;
+localparam [15:0] SMP_RATE_STICKY = 16'h6010;
+localparam [15:0] SMP_RATE_CNT = 16'h6400;
+
 // TIM_CFG
 localparam integer SMP_TIM_CFG_PHASE_LSB = 0;
 // LINK_CFG
@@ -108,7 +117,9 @@ localparam integer SMP_IRQ_L1_UNCORRECTABLE = 9;
 localparam integer SMP_IRQ_L1_PARITY = 10;
 localparam integer SMP_IRQ_XL_ERR = 11;
 localparam integer SMP_IRQ_XU_ERR = 12;
-localparam integer SMP_IRQ_W = 13;
+localparam integer SMP_IRQ_RATE_READY = 13;
+localparam integer SMP_IRQ_RATE_SKIPPED = 14;
+localparam integer SMP_IRQ_W = 15;
 // STICKY bits of the exchange
 localparam integer SMP_STICKY_XL_ERR = 2;
 localparam integer SMP_STICKY_XU_ERR = 3;
@@ -230,3 +241,31 @@ localparam integer SMP_L1_INJ_DOUBLE = 18;
 // L1_CMD
 localparam integer SMP_L1_CMD_INJ = 0;
 localparam integer SMP_L1_CMD_PAR = 1;
+// RATE_CFG
+localparam integer SMP_RATE_CFG_EN = 0;
+localparam integer SMP_RATE_CFG_HOLD = 1;
+localparam integer SMP_RATE_CFG_LINK_LSB = 8;
+localparam integer SMP_RATE_CFG_ORBITS_LSB = 16;
+localparam [31:0] SMP_RATE_CFG_RESET = 32'h0001_0000;
+// RATE_CMD
+localparam integer SMP_RATE_CMD_SNAP = 0;
+// RATE_STATUS
+localparam integer SMP_RATE_STATUS_SEQ_LSB = 0;
+localparam integer SMP_RATE_STATUS_ACTIVE = 16;
+localparam integer SMP_RATE_STATUS_DRAIN = 17;
+localparam integer SMP_RATE_STATUS_SNAP_PEND = 18;
+// RATE_STICKY
+localparam integer SMP_RATE_STICKY_READY = 0;
+localparam integer SMP_RATE_STICKY_SKIPPED = 1;
+// RATE_CNT index, with NL links: USED l, REMOVED NL + l, then the global
+// counters from SMP_RATE_IDX_MULT1 up, each offset by 2 * NL
+localparam integer SMP_RATE_IDX_MULT1 = 0;  // threshold k at k - 1
+localparam integer SMP_RATE_IDX_MULT2 = 15;
+localparam integer SMP_RATE_IDX_PT = 30;  // pT code p at 30 + p - 1
+localparam integer SMP_RATE_IDX_XINGS = 45;
+localparam integer SMP_RATE_IDX_REMOVED_ONE = 46;
+localparam integer SMP_RATE_IDX_REMOVED_MANY = 47;
+localparam integer SMP_RATE_IDX_NOT_ISO = 48;
+localparam integer SMP_RATE_IDX_XL_USED = 49;
+localparam integer SMP_RATE_IDX_XU_USED = 50;
+localparam integer SMP_RATE_GLOBALS = 51;

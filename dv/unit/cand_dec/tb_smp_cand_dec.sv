@@ -31,6 +31,7 @@ module tb_smp_cand_dec #(
   logic [23:0] xch_not_iso = '0;
   wire [NL-1:0] dec_admit_q;
   wire [KPS*REC_W-1:0] dec_slice_rec_q;
+  wire [KPS-1:0] dec_slice_rem_q;
   wire [NL-1:0] dec_used_q;
 
   initial begin
@@ -56,6 +57,7 @@ module tb_smp_cand_dec #(
       .xch_not_iso    (xch_not_iso),
       .dec_admit_q    (dec_admit_q),
       .dec_slice_rec_q(dec_slice_rec_q),
+      .dec_slice_rem_q(dec_slice_rem_q),
       .dec_used_q     (dec_used_q)
   );
 
@@ -75,6 +77,7 @@ module tb_smp_cand_dec #(
   int not_iso_seen = 0;
   int xch_vetoed_seen = 0;  // edge candidates dropped by the exchange alone
   int xch_marked_seen = 0;  // and marked by it alone
+  int removed_seen = 0;
   string step_name = "reset";
 
   task automatic fail(input string reason);
@@ -216,6 +219,14 @@ module tb_smp_cand_dec #(
     if (word[11:8] == 0 || !xing_ok[link] || !xing_good[link] || veto) return '0;
     return {word[11:8], ~index[IDX_W-1:0], not_iso, word[15:12], word[7:0]};
   endfunction
+
+  // A removal is a candidate that would be valid and is vetoed.
+  function automatic logic removed(int cand);
+    int link = link_of(cand);
+    int j = edge_of(cand);
+    logic veto = xing_veto[cand] || (j >= 0 && xing_xch_veto[j]);
+    return cand_word[cand][11:8] != 0 && xing_ok[link] && xing_good[link] && veto;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [NCAND-1:0] random_cands();
@@ -260,6 +271,11 @@ module tb_smp_cand_dec #(
       if (dec_slice_rec_q[REC_W*p+:REC_W] !== want) begin
         fail($sformatf("slice %0d position %0d (candidate %0d): record %h, expected %h", k, p,
                        cands[p], dec_slice_rec_q[REC_W*p+:REC_W], want));
+      end
+      if (removed(cands[p])) removed_seen++;
+      if (dec_slice_rem_q[p] !== removed(cands[p])) begin
+        fail($sformatf("slice %0d position %0d (candidate %0d): removed %b, expected %b", k, p,
+                       cands[p], dec_slice_rem_q[p], removed(cands[p])));
       end
     end
   endtask
@@ -437,8 +453,9 @@ module tb_smp_cand_dec #(
     if (xch_vetoed_seen < 24 || xch_marked_seen < 24)
       fail($sformatf("only %0d cross-chip vetoes and %0d marks seen", xch_vetoed_seen,
                      xch_marked_seen));
-    $display("%s: %0d records checked, %0d valid, %0d not isolated", NAME, records_checked,
-             valid_seen, not_iso_seen);
+    if (removed_seen < valid_seen / 8) fail($sformatf("only %0d records removed", removed_seen));
+    $display("%s: %0d records checked, %0d valid, %0d not isolated, %0d removed", NAME,
+             records_checked, valid_seen, not_iso_seen, removed_seen);
     $display("%s: %0d edge candidates vetoed and %0d marked by the exchange alone", NAME,
              xch_vetoed_seen, xch_marked_seen);
     $display("PASS: %s", NAME);
