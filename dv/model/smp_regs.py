@@ -19,7 +19,7 @@ REG_IRQ_MASK = 0x0034
 REG_IRQ_STATUS = 0x0038
 REG_LINK_UP = 0x0040
 REG_LINK_FLAGGED = 0x0050
-IRQ_MASK_BITS = 0x1FFF  # bits 8 to 10 are the level-1 error flags, 11 and 12 the exchange
+IRQ_MASK_BITS = 0x7FFF  # bits 8 to 10 are the level-1 error flags, 11 and 12 the exchange, 13 and 14 the rate counters
 
 # LEVEL-1 ERROR PROTECTION
 REG_L1_ECC_CNT = 0x3014
