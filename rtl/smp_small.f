@@ -14,7 +14,10 @@ rtl/smp_mult.v
 rtl/smp_out_fmt.v
 rtl/smp_overlap.v
 rtl/smp_ram_2c.v
+rtl/smp_ram_2p.v
 rtl/smp_ram_sp.v
+rtl/smp_rate.v
+rtl/smp_rate_acc.v
 rtl/smp_regs.v
 rtl/smp_rst_sync.v
 rtl/smp_secded_dec.v

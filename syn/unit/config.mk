@@ -8,7 +8,7 @@ include $(SMP_ROOT)/syn/common.mk
 # UNITS
 # Every unit of smp_top at the parameters of the build. Links of one type are
 # the same netlist, so one barrel and one endcap link stand for all of them.
-SMP_UNITS := timing regs link_barrel link_endcap calib cand_dec overlap xchg sort mult out_fmt l1
+SMP_UNITS := timing regs link_barrel link_endcap calib cand_dec overlap xchg sort mult out_fmt l1 rate
 
 module_timing := smp_timing
 module_regs := smp_regs
@@ -22,6 +22,7 @@ module_sort := smp_sort
 module_mult := smp_mult
 module_out_fmt := smp_out_fmt
 module_l1 := smp_l1
+module_rate := smp_rate
 
 # The parameters smp_top passes at each build (rtl/include/smp_build.vh).
 links_small := NUM_BARREL 8 NUM_ENDCAP 16
@@ -44,6 +45,7 @@ params_sort := $(sort_$(SMP_UNIT_BUILD))
 params_mult := $(LINK_PARAMS)
 params_out_fmt := $(LINK_PARAMS)
 params_l1 := $(LINK_PARAMS)
+params_rate := $(LINK_PARAMS) CNT_W 32
 
 ifeq ($(filter $(SMP_UNIT),$(SMP_UNITS)),)
 $(error SMP_UNIT must be one of: $(SMP_UNITS))
@@ -57,6 +59,12 @@ export DESIGN_NICKNAME = smp_$(SMP_UNIT)
 export VERILOG_TOP_PARAMS = $(params_$(SMP_UNIT))
 export SDC_FILE = $(SMP_ROOT)/syn/unit/unit.sdc
 
+# The rate counter banks are register file macros, which have no GDS either.
+ifeq ($(SMP_UNIT),rate)
+export ADDITIONAL_LEFS += $(foreach m,128x64 64x64 32x46,$(PLATFORM_DIR)/lef/fakeregfile_$(m).lef)
+export ADDITIONAL_LIBS += $(foreach m,128x64 64x64 32x46,$(PLATFORM_DIR)/lib/NLDM/fakeregfile_$(m).lib)
+endif
+
 # FLOORPLAN
 # Units of registers and short paths place at 50% and a density of 0.60. The
 # calibration engine, the overlap removal and the sorter are wide multiplexers
@@ -65,7 +73,7 @@ export SDC_FILE = $(SMP_ROOT)/syn/unit/unit.sdc
 # their pins (2,316, 2,071 and 1,878 at the small build's parameters) rather
 # than their cells, and their die must be large enough to place every pin two
 # tracks apart on its edge. The level-1 unit leaves room for its two macros
-# and their halos.
+# and their halos, and so does the rate unit for its two counter banks.
 utilization_default := 50
 density_default := 0.60
 utilization_calib := 40
@@ -82,6 +90,8 @@ utilization_xchg := 30
 density_xchg := 0.55
 utilization_l1 := 35
 density_l1 := 0.55
+utilization_rate := 35
+density_rate := 0.55
 
 export CORE_UTILIZATION = $(or $(utilization_$(SMP_UNIT)),$(utilization_default))
 export PLACE_DENSITY = $(or $(density_$(SMP_UNIT)),$(density_default))
