@@ -41,11 +41,14 @@ package `SMP_TB_ENV_PKG;
       return int'(rng_state % longint'(range));
     endfunction
 
-    // APB4 MASTER, one transfer at a time, setup phase in the cycle that starts at the next edge
+    // APB4 MASTER, one transfer at a time. The setup phase is the cycle that starts at the next
+    // edge, or at the current one when called on an edge, and the log names that edge.
     task apb_xfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                   input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
       int waited;
+      longint setup;
       if (now_fs() != sys_edge_fs(sys_edge)) @(posedge vif.clk_sys);
+      setup = sys_edge;
       vif.apb_psel <= 1'b1;
       vif.apb_penable <= 1'b0;
       vif.apb_pwrite <= write;
@@ -71,8 +74,8 @@ package `SMP_TB_ENV_PKG;
       @(posedge vif.clk_sys);
       vif.apb_psel <= 1'b0;
       vif.apb_penable <= 1'b0;
-      log_line($sformatf("apb %0d %0d %s %04h %08h %1h %0d", now_fs(), sys_edge, write ? "w" : "r",
-                         addr, rdata, write ? strb : 4'h0, slverr));
+      log_line($sformatf("apb %0d %0d %s %04h %08h %1h %0d %0d", now_fs(), sys_edge, write ? "w" : "r",
+                         addr, rdata, write ? strb : 4'h0, slverr, setup));
     endtask
 
     // Register words are read whole and only some of their fields are used.

@@ -533,8 +533,8 @@ task test_l1_reset();
   sys_reset_assert();
   wait_xings(5);
   ready_hold_low = 1'b0;
-  l1_force_edge = sys_edge + 2;
   sys_reset_release();
+  l1_force_edge = sys_edge;
 
   // an L1A and a write in the first cycle after the release: the write is served, the
   // L1A is ignored because the timing unit waits for a BCR

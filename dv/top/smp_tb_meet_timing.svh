@@ -488,7 +488,7 @@ task test_meet_release();
   sys_reset_assert();
   while (sys_edge < bcr * CYC + 7) @(posedge vif.clk_sys);
   sys_reset_release();
-  if (sys_edge != bcr * CYC + 8) tb_error($sformatf("rst_sys_n released after edge %0d", sys_edge));
+  if (sys_edge != bcr * CYC + 10) tb_error($sformatf("first cycle after the release starts at edge %0d", sys_edge));
 
   // frames of the first crossings, no link used and BCID counting from BC_LOAD 0
   while (sys_edge < (bcr + 1) * CYC + 3) @(posedge vif.clk_sys);

@@ -252,10 +252,14 @@ task sys_reset_assert();
   end
 endtask
 
-// Releases between two rising edges, so the next edge starts the first cycle after release.
+// Raises rst_sys_n a third of a period after edge E and returns at edge E + 2, the second edge
+// that samples it high. That edge starts the first cycle after the release, so a transfer
+// started on return has its setup phase in that cycle and an L1A forced at sys_edge is sampled
+// in it.
 task sys_reset_release();
   @(posedge vif.clk_sys);
   wait_until_fs(now_fs() + T_SYS_FS / 3);
   vif.rst_sys_n = 1'b1;
   log_line($sformatf("rsys %0d 1 %0d", now_fs(), sys_edge));
+  repeat (2) @(posedge vif.clk_sys);
 endtask

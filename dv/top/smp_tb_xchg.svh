@@ -181,8 +181,7 @@ task xch_clear_in_turn();
 endtask
 
 // ACCESS IN THE FIRST CYCLE AFTER THE RELEASE
-// sys_reset_release raises rst_sys_n a third of a period after an edge, and the second edge
-// after that starts the first cycle after the release.
+// sys_reset_release returns at the edge that starts the first cycle after the release.
 localparam int FIRST_NONE = -1;
 localparam int FIRST_CFG_WRITE = 0;
 localparam int FIRST_CFG_READ = 1;
@@ -224,7 +223,6 @@ task xch_first_cycle(input int access);
     end
   endcase
 
-  repeat (2) @(posedge vif.clk_sys);
   setup = sys_edge;
   if (write) reg_write_status(addr, 32'(value), 4'hF, slverr);
   else apb_xfer(1'b0, addr, 32'h0, 4'h0, data, slverr);
