@@ -184,6 +184,12 @@ and checks that the TX outputs, ``irq`` and ``PREADY`` are low in reset, that no
 frame starts before the first BCR and that both ``sof`` agree. The watchdog ends a run that passes its cycle
 limit with a failure.
 
+A test releases ``rst_sys_n`` a third of a period after a rising edge ``E``.
+The release task returns at edge ``E + 2``, the second edge that samples
+``rst_sys_n`` high, which starts the first cycle after the release. A transfer
+started on return therefore has its setup phase in that cycle and completes
+with one wait state, and an L1A forced for that cycle is sampled in it.
+
 The APB checker (``dv/checkers/smp_apb_chk.sv``) is bound to the ports of
 the top. It checks exactly one wait state per transfer, two for a transfer
 whose setup phase fell into the reset, ``PREADY`` never high in two cycles
@@ -286,8 +292,9 @@ numbers from time 0, and numbers are decimal unless marked hex.
      - Fields
    * - ``cfg 0 <key> <value>``
      - ``num_barrel``, ``num_endcap``, ``seed``, ``test``
-   * - ``apb <fs> <edge> w|r <addr> <data> <strb> <slverr>``
-     - completed transfer, hex address, data and strobes
+   * - ``apb <fs> <edge> w|r <addr> <data> <strb> <slverr> <setup edge>``
+     - completed transfer, hex address, data and strobes, and the edge that
+       started its setup phase
    * - ``bcr <fs> <edge>``
      - ``ttc_bcr`` high in the cycle that starts at ``edge``
    * - ``rsys <fs> 0|1 <edge>``
@@ -339,7 +346,7 @@ The tests ``test-top-e2e-large``, ``test-top-l1-large``,
 ``test-top-cal-corner-large``, ``test-top-cal-admit-large``,
 ``test-top-cal-wait-large``, ``test-top-cfg-meet-large``,
 ``test-top-meet-link-large``, ``test-top-prbs-large``,
-``test-top-recal-large``, ``test-top-l1-ecc-inj-large``, ``test-top-l1-meet-large``, ``test-top-prbs-reset-large``, ``test-top-xchg-flags-large``, ``test-top-iso-large``, ``sweep-cal-large``,
+``test-top-recal-large``, ``test-top-l1-ecc-inj-large``, ``test-top-l1-meet-large``, ``test-top-prbs-reset-large``, ``test-top-xchg-flags-large``, ``test-top-iso-large``, ``test-top-first-access-large``, ``sweep-cal-large``,
 ``sweep-cal-large-phyreset`` and ``sweep-recal-large`` use the large build,
 and all others the small
 build.
@@ -412,6 +419,15 @@ bound checkers of ``dv/checkers``, and a cycle watchdog.
        waiting through it and a BCR inside it, ``rst_sys_n`` followed by a write
        in the first cycle after release, same output cycle after realignment
      - DR-05
+   * - ``test-top-first-access``, ``test-top-first-access-large``
+     - 8 checked crossings, then 16 system resets. After each release one
+       register is written or read in the first cycle after it, a write in
+       one and a read in the next: ``ISO_PT_MIN``, ``LNK_CFG`` of the last
+       link, ``CAL_SEL`` word 0, ``L1_CFG``, an overlap entry, an entry of
+       each isolation table and a cross-chip entry. Each transfer must have
+       one wait state and no ``PSLVERR``, a write must read back as written
+       and a read must give the reset value
+     - R-35
    * - ``test-top-stopclk``
      - ``ORBIT_LEN`` 16, four link clocks stopped in turn for 48 crossings at
        different points of the alive tick; no stale frame may be used, ``ALIVE``
@@ -592,6 +608,14 @@ one it requires stays at zero.
    * - ``transition_crossing``
      - a crossing in which a link joins or leaves, checked exactly
      - reported only
+   * - ``first_access_after_reset_<region>``
+     - a transfer whose logged setup edge is the second edge after a
+       ``rsys 1`` record, completed with one wait state (more or fewer is a
+       mismatch), to a register of ``global`` (below ``0x1000``), ``link``,
+       ``calib``, ``l1``, ``overlap``, ``isolation`` or ``cross_chip``
+       (``0x5C00`` up)
+     - ``test-top-first-access``, ``test-top-first-access-large`` (every
+       region)
 
 The testbench adds its own: every arm window position 0 to 7 for both link types
 and at least one calibration across the BCID wrap (``test-top-corner``), and at

@@ -28,6 +28,17 @@ MAX_REPORTED = 20
 # the first in which a TTC pulse is sampled. The testbench releases the reset between two edges
 # and logs the edge before.
 RESET_FIRST_CYCLE_EDGES = 2
+# Regions of the register map for the cover points of an access in the first cycle after a
+# release. A unit with a region of its own adds it here.
+FIRST_ACCESS_REGIONS = (
+    (0x0000, 0x1000, "global"),
+    (0x1000, 0x2000, "link"),
+    (0x2000, 0x3000, "calib"),
+    (0x3000, 0x4000, "l1"),
+    (0x4000, 0x5000, "overlap"),
+    (0x5000, 0x5C00, "isolation"),
+    (0x5C00, 0x6000, "cross_chip"),
+)
 # A CAL_STATUS read samples the register at the edge before its log edge. Neither the lag of that
 # register behind the engine nor that of the admission sample behind it is specified, so a read
 # bounds the moment a link is taken up or left only to within one crossing either way.
@@ -974,6 +985,27 @@ class Checker:
         self.isolation_cover(strobe, bcid, used, frames, exp0, exchange)
         exchange_cover(self, strobe, bcid, used, frames, exchange, info, (exp0, exp1))
 
+    def first_access_cover(self):
+        """Transfers whose setup phase is the first cycle after a release of rst_sys_n, which the
+        specification serves with one wait state. The log names the edge that starts the setup
+        phase."""
+        first_cycle = None
+        for _, _, kind, fields in self.events:
+            if kind == "rsys":
+                first_cycle = int(fields[3]) + RESET_FIRST_CYCLE_EDGES if fields[2] == "1" else None
+                continue
+            if kind != "apb" or first_cycle is None or len(fields) < 9 or int(fields[8]) != first_cycle:
+                continue
+            addr = int(fields[4], 16) & 0xFFFC
+            waits = int(fields[2]) - first_cycle - 2
+            if waits != 1:
+                self.error("first_access", f"transfer to {addr:04x} with its setup phase at edge {first_cycle}, "
+                                           f"the first cycle after the release, took {waits} wait states")
+                continue
+            for low, high, region in FIRST_ACCESS_REGIONS:
+                if low <= addr < high:
+                    self.cover[f"first_access_after_reset_{region}"] += 1
+
     def isolation_cover(self, strobe, bcid, used, frames, exp0, exchange):
         """Crossings whose frames tell a write in traffic used one crossing early or late from one used
         on time, and partners that only a dropped link would give."""
@@ -1119,6 +1151,7 @@ class Checker:
         self.check_tx()
         check_ports(self)
         check_registers(self)
+        self.first_access_cover()
         if self.readout:
             check_readout(self)
         if max_latency_ns is not None and self.latency:

@@ -385,6 +385,25 @@ def test_bcr_after_release():
                f"BCR {offset} edges after the release: first strobe {got}, expected {first}")
 
 
+def test_first_access():
+    """A transfer counts for its region only with its setup phase at the second edge after the
+    release edge, and must then take one wait state."""
+    release = 50
+    first = release + 2
+    for setup, waits, counted, error in ((first, 1, 1, False), (first, 2, 0, True), (first - 1, 2, 0, False),
+                                         (first + 1, 1, 0, False)):
+        done = setup + 2 + waits
+        stim = ["rsys 100 0 0", f"rsys {sys_edge_fs(release) + 700_000} 1 {release}",
+                f"apb {sys_edge_fs(done)} {done} w 5c1c 00010033 f 0 {setup}",
+                f"end {sys_edge_fs(done + 40)} {done + 40}"]
+        checker = timeline_of(stim)
+        checker.first_access_cover()
+        got = checker.cover["first_access_after_reset_cross_chip"]
+        expect(got == counted and bool(checker.error_count.get("first_access")) == error,
+               f"setup at edge {setup} with {waits} wait states: counted {got}, "
+               f"errors {dict(checker.error_count)}")
+
+
 def test_bc_load_write():
     """A BC_LOAD write applied after a later BCR's cycle and before the loading edge is loaded."""
     orbit = 16
@@ -636,7 +655,8 @@ def test_engine_run():
 def main():
     for test in (test_crc, test_boundaries, test_select, test_overlap, test_isolation, test_tx_frames,
                  test_link_frame,
-                 test_regs, test_iso_write_timing, test_bcr_timeline, test_bcr_after_release, test_bc_load_write, test_checker,
+                 test_regs, test_iso_write_timing, test_bcr_timeline, test_bcr_after_release, test_first_access, test_bc_load_write,
+                 test_checker,
                  test_engine_run):
         test()
     test_l1_model(expect)

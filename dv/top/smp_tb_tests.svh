@@ -1547,6 +1547,60 @@ endtask
 
 `include "smp_tb_l1.svh"
 
+// ACCESS IN THE FIRST CYCLE AFTER A SYSTEM RESET
+// A register is written in the first cycle after one release and read in the first cycle after
+// the next, where it must read its reset value again.
+task first_access(input string region, input logic [15:0] addr, input logic [31:0] value,
+                  input logic [31:0] reset_value);
+  logic [31:0] data;
+  logic [31:0] expected;
+  longint setup;
+  bit slverr;
+  bit write;
+  for (int round = 0; round < 2; round++) begin
+    write = round == 0;
+    log_point($sformatf("system reset, %s %s %04h in the first cycle after the release", region,
+                        write ? "write" : "read", addr));
+    sys_reset_assert();
+    wait_xings(2);
+    sys_reset_release();
+    setup = sys_edge;
+    if (write) reg_write_status(addr, value, 4'hF, slverr);
+    else apb_xfer(1'b0, addr, 32'h0, 4'h0, data, slverr);
+    if (sys_edge - setup != 3)
+      tb_error($sformatf("%s %04h in the first cycle after the release took %0d wait states", region, addr,
+                         sys_edge - setup - 2));
+    if (slverr) tb_error($sformatf("%s write %04h = %08h in the first cycle after the release refused", region,
+                                   addr, value));
+    if (write) reg_read(addr, data);
+    expected = write ? value : reset_value;
+    if (data != expected)
+      tb_error($sformatf("%s %04h reads %08h after a %s in the first cycle after the release, expected %08h",
+                         region, addr, data, write ? "write" : "read", expected));
+  end
+endtask
+
+// One register of each region of the map. WR_DELAY keeps its reset value 4, because a change
+// is refused while the auto-realign request of a locked link waits for the first BCR.
+task test_first_access();
+  int age;
+  random_phases(1'b0);
+  bring_up(16, 0, 0, 0, 1'b1);
+  align_min_latency(age);
+  log_check(1'b1);
+  wait_xings(8);
+  log_check(1'b0);
+
+  first_access("global", REG_ISO_PT_MIN, 32'h0000_0009, 32'h0);
+  first_access("link", lnk_addr(nl - 1, LNK_CFG), 32'h0003_0543, 32'h0000_0542);
+  first_access("calibration", REG_CAL_SEL, 32'h0000_0005, 32'h0);
+  first_access("level-1", REG_L1_CFG, 32'h0000_237F, L1_CFG_RESET);
+  first_access("overlap", OVL_BASE + 16'd4, 32'h0001_2112, 32'h0);
+  first_access("isolation", ISO_BASE + 16'd4, 32'h0001_0A0B, 32'h0);
+  first_access("isolation", ISO_SELF_BASE + 16'd4, 32'h0001_0C0D, 32'h0);
+  first_access("cross-chip", xch_addr(1'b1, 1, 3, 1), 32'(xch_entry('h33, 1'b1)), 32'h0);
+endtask
+
 // DISPATCH
 task run_test(input string name);
   case (name)
@@ -1602,6 +1656,7 @@ task run_test(input string name);
     "recal": test_recal();
     "recal_down": test_recal_down();
     "recal_sweep": test_recal_sweep();
+    "first_access": test_first_access();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

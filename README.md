@@ -403,14 +403,11 @@ it. None of the lines below is data corruption or a hang.
   `test-top-xchg-flags-large` only, and no directed case puts a bad
   crossing in the completing cycle of a W1C of `XL_ERR` or `XU_ERR` (the
   level-1 flags have that case in `test-top-l1-meet`).
-- The task `sys_reset_release` of the top-level testbench returns one
-  cycle before the first cycle after the release of `rst_sys_n`, so a test
-  that starts an APB access right after it places the setup phase in the
-  last cycle of the reset (two wait states). `test-top-xchg-flags` places
-  six accesses to the exchange registers and tables in the first cycle
-  after the release and checks their single wait state. Whether the other
-  top-level tests that access the block right after a system reset reach
-  that cycle was not checked (`test-regs` covers it at the unit).
+- An access in the first cycle after a release of `rst_sys_n` is tested at
+  the top level on one register of each region of the map (global, per-link,
+  calibration, level-1, overlap, isolation and cross-chip tables, in
+  `test-top-first-access` and `test-top-first-access-large`), not on every
+  register. `test-regs` covers the register file alone in that cycle.
 - Mutant rows over the lines changed for the counter clears were drawn one
   per file (`M074` in `smp_regs`, `M075` in `smp_l1`), because the script
   takes half of each draw from datapath lines and the changed lines are all
