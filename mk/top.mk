@@ -82,6 +82,7 @@ test-top-model-build:
 test-top-model:
 	@$(TOP_PYTHON) dv/model/test_smp_model.py
 	@$(TOP_PYTHON) dv/model/test_smp_xchg_model.py
+	@$(TOP_PYTHON) dv/model/test_smp_rate_model.py
 
 TEST_TARGETS += test-top-model test-top-e2e test-top-e2e-large test-top-sweep test-top-phyreset \
                 test-top-corner test-top-errors test-top-resets test-top-stopclk test-top-admit \

@@ -12,6 +12,8 @@ from smp_model import (Build, T_SYS_FS, TX_START_LIMIT, TX_WORDS, XING_FS, CYC_P
 from smp_regs import (LNK_CFG, LNK_CFG_MASK, LNK_CMD, LNK_STATUS, REG_CAL_AGES, REG_CAL_CMD, REG_CAL_SEL,
                       REG_CAL_STATUS, REG_CMD, REG_LINK_UP, REG_TRIG_AGE, RegModel)
 from smp_l1_model import check_readout, l1_register
+from smp_rate_check import check_rate
+from smp_rate_model import Layout as RateLayout, counts_from_trigger
 from smp_xchg_check import (PORT_KINDS, XCH_REGISTERS, check_ports, check_registers, exchange_cover,
                             exchange_of, parse_port_line, place_exchange)
 
@@ -72,7 +74,7 @@ class Frame:
 
 class Strobe:
     __slots__ = ("edge", "bc", "snap", "check", "dontcare", "label", "phases", "cut", "busy", "transition",
-                 "refill", "iso", "xch", "first", "captures", "states", "faults", "sent")
+                 "refill", "iso", "xch", "first", "captures", "states", "faults", "sent", "rate")
 
     def __init__(self, edge, bc, snap, check, dontcare, label, phases, busy):
         self.edge = edge
@@ -93,6 +95,7 @@ class Strobe:
         self.states = None  # per end, disabled, first, good or bad
         self.faults = None  # per end, what makes the word bad
         self.sent = None  # per end, the word the model sends, once the frames used are known
+        self.rate = None  # rate-counter increments, once the frames are checked
 
 
 class Snapshot:
@@ -260,6 +263,7 @@ class Checker:
         self.cover = defaultdict(int)
         self.notes = []
         self.readout = False
+        self.rate = None
 
     # REPORTING
     def error(self, kind, text):
@@ -323,6 +327,7 @@ class Checker:
                 else:
                     raise ValueError(f"unparsed line in tx.log: {line.strip()}")
         self.build = Build(int(self.cfg["num_barrel"]), int(self.cfg["num_endcap"]))
+        self.rate_layout = RateLayout(self.build.nl)
         if self.build.tx_start is None:
             raise ValueError("build has no TX_START in the specification table")
         if self.end_edge is None:
@@ -963,6 +968,8 @@ class Checker:
         exchange = exchange_of(self, strobe, frames)
         strobe.sent = exchange.sent
         exp0, exp1 = tx_frames(build, bcid, used, frames, snap.table, info, strobe.iso, exchange)
+        strobe.rate = counts_from_trigger(self.rate_layout, info, exp1[0])
+        self.idle_cover(used, frames, snap.table)
         for name, exp, got in (("TX0", exp0, tx0), ("TX1", exp1, tx1)):
             for word, (e, g) in enumerate(zip(exp, got)):
                 if e != g:
@@ -1005,6 +1012,20 @@ class Checker:
         alone = isolation_marks_by_index(build, strobe.iso, frames)
         if any(both[index] and not alone[index] for index in alone):
             self.cover["iso_partner_dropped"] += 1
+
+    def idle_cover(self, used, frames, table):
+        """An enabled overlap entry whose RoI on one side matches the empty slots of an idle link that
+        is used (every candidate word zero)."""
+        idle = {link for link in used if not any(frames[link])}
+        if not idle:
+            return
+        for b, (link_a, link_b) in enumerate(self.build.boundaries):
+            for roi_a, roi_b, enable in table[b]:
+                if enable and ((link_a in idle and roi_a == 0) or (link_b in idle and roi_b == 0)):
+                    partner = link_b if link_a in idle and roi_a == 0 else link_a
+                    self.cover["rate_idle_entry_matched"] += 1
+                    if partner in used and partner not in idle:
+                        self.cover["rate_idle_entry_beside_traffic"] += 1
 
     def record_use(self, strobe, link, used, link_bcid):
         """The level-1 record of a crossing holds what its TX frames hold. Where a calibration run
@@ -1119,6 +1140,7 @@ class Checker:
         self.check_tx()
         check_ports(self)
         check_registers(self)
+        check_rate(self)
         if self.readout:
             check_readout(self)
         if max_latency_ns is not None and self.latency:

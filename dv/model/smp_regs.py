@@ -1,6 +1,8 @@
 """Register map of Sailor-MTP as the reference model sees it (doc/interface.rst, Register file)."""
 
 from smp_model import ID_VALUE, ISO_PAIRS, ISO_SELF, ORBIT_DEFAULT, ORBIT_MIN, OVL_PAIRS
+from smp_rate_model import (RATE_BASE, RATE_CFG_RESET, RATE_CNT_BASE, RATE_END, REG_RATE_CFG, REG_RATE_STATUS,
+                            REG_RATE_STICKY, REG_RATE_XINGS, cfg_write, num_counters)
 from smp_xchg_model import XCH_CFG_MASK, XCH_ENTRIES, XCH_ENTRY_MASK, XCH_ISO_ENTRIES, XchSettings
 
 # GLOBAL
@@ -19,7 +21,7 @@ REG_IRQ_MASK = 0x0034
 REG_IRQ_STATUS = 0x0038
 REG_LINK_UP = 0x0040
 REG_LINK_FLAGGED = 0x0050
-IRQ_MASK_BITS = 0x1FFF  # bits 8 to 10 are the level-1 error flags, 11 and 12 the exchange
+IRQ_MASK_BITS = 0x7FFF  # bits 8 to 10 are the level-1 error flags, 11 and 12 the exchange, 13 and 14 the rate unit
 
 # LEVEL-1 ERROR PROTECTION
 REG_L1_ECC_CNT = 0x3014
@@ -59,6 +61,8 @@ ISO_END = 0x6000
 XCH_OVL_BASE = 0x5C00
 XCH_ISO_BASE = 0x5C80
 XCH_TABLE_END = 0x5D00
+
+# RATE COUNTERS: RATE_CFG here, the status, flags and counters in smp_rate_check.py
 
 # CALIBRATION ENGINE, whose state the model does not hold
 CAL_BASE = 0x2000
@@ -120,6 +124,7 @@ class RegModel:
         self.xch_cfg = 0
         self.xch_ovl = [0] * XCH_ENTRIES
         self.xch_iso = [0] * XCH_ISO_ENTRIES
+        self.rate_cfg = RATE_CFG_RESET
 
     # FIELDS
     def mask(self, link):
@@ -171,6 +176,8 @@ class RegModel:
             slot = (addr - OVL_BASE) // 4
             bound, entry = divmod(slot, OVL_PAIRS)
             return ("ovl", bound, entry)
+        if RATE_BASE <= addr < RATE_END:
+            return ("rate", addr, 0)
         if addr >= ISO_END:
             return ("none", addr, 0)
         return ("global", addr, 0)
@@ -182,6 +189,11 @@ class RegModel:
         if kind == "cal":
             return None
         if kind == "none":
+            return 0
+        if kind == "rate":
+            if a == REG_RATE_CFG:
+                self.rate_cfg, refused = cfg_write(self.build.nl, self.rate_cfg, data, strb)
+                return int(refused)
             return 0
         if kind == "iso":
             if a < self.build.nbound:
@@ -268,6 +280,14 @@ class RegModel:
         if kind == "cal":
             return None
         if kind == "none":
+            return 0
+        if kind == "rate":
+            if a == REG_RATE_CFG:
+                return self.rate_cfg
+            if a in (REG_RATE_STATUS, REG_RATE_XINGS, REG_RATE_STICKY):
+                return None
+            if RATE_CNT_BASE <= a < RATE_CNT_BASE + 4 * num_counters(build.nl):
+                return None
             return 0
         if kind == "iso":
             return self.iso[a][b] if a < build.nbound else 0
