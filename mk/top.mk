@@ -113,8 +113,6 @@ TEST_TARGETS += test-top-meet-link test-top-meet-link-cal test-top-meet-link-lar
 # The large testbench takes the longest to build.
 TEST_FIRST += test-top-e2e-large test-top-cfg-meet-large
 
-# Fragments read before this one queue their TOP_TEST calls in TOP_LATE_RULES.
-$(foreach rules,$(TOP_LATE_RULES),$(eval $(value $(rules))))
 
 # CANDIDATE EXCHANGE
 # Two small-build chips whose exchange ports are joined through a board model. A run writes the
@@ -186,3 +184,6 @@ TOP_COVER_XCH_FLAGS_LARGE := $(call TOP_XCH_LIST,$(call TOP_XCH_ENDS,$(call TOP_
 $(eval $(call TOP_RING_TEST,test-top-xchg-flags,84,xchg_cases,80000,--require $(TOP_COVER_XCH_FLAGS),+xchg_flags))
 $(eval $(call TOP_TEST,test-top-xchg-flags-large,large,85,xchg_large,80000,--require $(TOP_COVER_XCH_FLAGS_LARGE),+xchg_flags))
 TEST_TARGETS += test-top-xchg-flags test-top-xchg-flags-large
+
+# Fragments read before this one queue their TOP_TEST and TOP_RING_TEST calls in TOP_LATE_RULES.
+$(foreach rules,$(TOP_LATE_RULES),$(eval $(value $(rules))))

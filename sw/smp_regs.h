@@ -127,8 +127,12 @@
 #define SMP_IRQ_XL_ERR_MASK 0x00000800u
 #define SMP_IRQ_XU_ERR_SHIFT 12 /* STICKY.XU_ERR */
 #define SMP_IRQ_XU_ERR_MASK 0x00001000u
-#define SMP_IRQ_W 13
-#define SMP_IRQ_ALL_MASK 0x00001FFFu
+#define SMP_IRQ_RATE_READY_SHIFT 13 /* RATE_STICKY.READY */
+#define SMP_IRQ_RATE_READY_MASK 0x00002000u
+#define SMP_IRQ_RATE_SKIPPED_SHIFT 14 /* RATE_STICKY.SKIPPED */
+#define SMP_IRQ_RATE_SKIPPED_MASK 0x00004000u
+#define SMP_IRQ_W 15
+#define SMP_IRQ_ALL_MASK 0x00007FFFu
 #define SMP_IRQ_MASK_RESET 0x00000000u
 
 /* STICKY bits of the exchange (W1C), a bad exchange word at the lower and the upper end */
@@ -439,5 +443,59 @@
 #define SMP_XCH_EN_SHIFT 16
 #define SMP_XCH_EN_MASK 0x00010000u
 #define SMP_XCH_RESET 0x00000000u
+
+/* RATE COUNTERS */
+#define SMP_REG_RATE_CFG 0x6000u
+#define SMP_REG_RATE_CMD 0x6004u
+#define SMP_REG_RATE_STATUS 0x6008u
+#define SMP_REG_RATE_XINGS 0x600Cu  /* crossings of the published snapshot */
+#define SMP_REG_RATE_STICKY 0x6010u /* W1C */
+#define SMP_RATE_CNT_BASE 0x6400u   /* counter i of the snapshot at SMP_RATE_CNT_BASE + 4 * i */
+#define SMP_RATE_CNT(i) (SMP_RATE_CNT_BASE + 4u * (unsigned)(i))
+
+/* RATE_CFG, a LINK at or above NL is refused */
+#define SMP_RATE_CFG_EN_SHIFT 0
+#define SMP_RATE_CFG_EN_MASK 0x00000001u
+#define SMP_RATE_CFG_HOLD_SHIFT 1
+#define SMP_RATE_CFG_HOLD_MASK 0x00000002u
+#define SMP_RATE_CFG_LINK_SHIFT 8
+#define SMP_RATE_CFG_LINK_MASK 0x00007F00u
+#define SMP_RATE_CFG_ORBITS_SHIFT 16 /* 0: intervals end at a SNAP only */
+#define SMP_RATE_CFG_ORBITS_MASK 0xFFFF0000u
+#define SMP_RATE_CFG_RESET 0x00010000u
+
+/* RATE_CMD, ignored while RATE_CFG.EN is clear */
+#define SMP_RATE_CMD_SNAP_SHIFT 0
+#define SMP_RATE_CMD_SNAP_MASK 0x00000001u
+
+/* RATE_STATUS */
+#define SMP_RATE_STATUS_SEQ_SHIFT 0 /* snapshots published since reset, wraps */
+#define SMP_RATE_STATUS_SEQ_MASK 0x0000FFFFu
+#define SMP_RATE_STATUS_ACTIVE_SHIFT 16
+#define SMP_RATE_STATUS_ACTIVE_MASK 0x00010000u
+#define SMP_RATE_STATUS_DRAIN_SHIFT 17
+#define SMP_RATE_STATUS_DRAIN_MASK 0x00020000u
+#define SMP_RATE_STATUS_SNAP_PEND_SHIFT 18
+#define SMP_RATE_STATUS_SNAP_PEND_MASK 0x00040000u
+
+/* RATE_STICKY */
+#define SMP_RATE_STICKY_READY_SHIFT 0
+#define SMP_RATE_STICKY_READY_MASK 0x00000001u
+#define SMP_RATE_STICKY_SKIPPED_SHIFT 1
+#define SMP_RATE_STICKY_SKIPPED_MASK 0x00000002u
+
+/* Counter indices for a build of nl links */
+#define SMP_RATE_NCNT(nl) (2u * (unsigned)(nl) + 51u)
+#define SMP_RATE_IDX_USED(nl, l) (0u * (unsigned)(nl) + (unsigned)(l))
+#define SMP_RATE_IDX_REMOVED(nl, l) ((unsigned)(nl) + (unsigned)(l))
+#define SMP_RATE_IDX_MULT1(nl, k) (2u * (unsigned)(nl) + (unsigned)(k) - 1u)  /* k = 1..15 */
+#define SMP_RATE_IDX_MULT2(nl, k) (2u * (unsigned)(nl) + 14u + (unsigned)(k)) /* k = 1..15 */
+#define SMP_RATE_IDX_PT(nl, p) (2u * (unsigned)(nl) + 29u + (unsigned)(p))    /* p = 1..15, link LINK */
+#define SMP_RATE_IDX_XINGS(nl) (2u * (unsigned)(nl) + 45u)
+#define SMP_RATE_IDX_REMOVED_ONE(nl) (2u * (unsigned)(nl) + 46u)
+#define SMP_RATE_IDX_REMOVED_MANY(nl) (2u * (unsigned)(nl) + 47u)
+#define SMP_RATE_IDX_NOT_ISO(nl) (2u * (unsigned)(nl) + 48u)
+#define SMP_RATE_IDX_XL_USED(nl) (2u * (unsigned)(nl) + 49u)
+#define SMP_RATE_IDX_XU_USED(nl) (2u * (unsigned)(nl) + 50u)
 
 #endif

@@ -91,6 +91,7 @@ package `SMP_TB_ENV_PKG;
     `include "smp_tb_iso.svh"
     `include "smp_tb_xchg.svh"
     `include "smp_tb_tests.svh"
+    `include "smp_tb_rate.svh"
     /* verilator lint_on UNUSEDSIGNAL */
   endclass
 

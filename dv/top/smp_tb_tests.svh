@@ -1602,6 +1602,14 @@ task run_test(input string name);
     "recal": test_recal();
     "recal_down": test_recal_down();
     "recal_sweep": test_recal_sweep();
+    "rate": test_rate();
+    "rate_ring": test_rate_ring();
+    "rate_meet": test_rate_meet();
+    "rate_snap": test_rate_snap();
+    "rate_bcr": test_rate_bcr();
+    "rate_idle": test_rate_idle();
+    "rate_reset": test_rate_reset();
+    "rate_full": test_rate_full();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
