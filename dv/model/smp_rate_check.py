@@ -234,7 +234,8 @@ class RateCheck:
                 checker.error("rate-reg", f"{register} read at edge {edge}: {name} {got}, expected "
                               f"{' or '.join(str(w) for w in sorted(want))}")
             elif want == {1}:
-                checker.cover[f"rate_{register.lower()}_{name.lower()}_read_set"] += 1
+                short = "sticky" if register == "RATE_STICKY" else "irq_status"
+                checker.cover[f"rate_{short}_{name.lower()}_read_set"] += 1
 
     # IRQ PIN
     def check_irq(self):
@@ -319,6 +320,23 @@ class RateCheck:
         checker.notes.append(f"rate: {len(result.snapshots)} snapshots published, {unknown} with unchecked crossings, "
                              f"{len(result.skipped)} boundaries skipped, {len(result.dropped)} intervals dropped")
 
+    def reset_cover(self):
+        """The first access after each release of rst_sys_n, by register, with the edges from the
+        edge before the release to its log edge."""
+        checker = self.checker
+        waiting = None
+        for _, _, kind, fields in checker.events:
+            if kind == "rsys":
+                waiting = int(fields[3]) if fields[2] == "1" else None
+            elif kind == "apb" and waiting is not None:
+                addr = int(fields[4], 16) & 0xFFFC
+                if REG_RATE_CFG <= addr < RATE_END:
+                    name = "cnt" if addr >= RATE_CNT_BASE else f"{addr:04x}"
+                    checker.cover[f"rate_reset_access_{fields[3]}_{name}"] += 1
+                    checker.notes.append(f"rate: first access after the release at edge {waiting}: {fields[3]} "
+                                         f"{addr:04x}, log edge {int(fields[2]) - waiting} edges later")
+                waiting = None
+
     def meet_cover(self, name, held, boundaries):
         pos = bisect.bisect_left(boundaries, held)
         if pos < len(boundaries) and boundaries[pos] - held <= CYC_PER_XING - 1:
@@ -336,4 +354,5 @@ def check_rate(checker):
     check.check_reads()
     check.check_irq()
     check.cover()
+    check.reset_cover()
     checker.rate = check
