@@ -82,6 +82,7 @@ test-top-model-build:
 test-top-model:
 	@$(TOP_PYTHON) dv/model/test_smp_model.py
 	@$(TOP_PYTHON) dv/model/test_smp_xchg_model.py
+	@$(TOP_PYTHON) dv/model/test_smp_rate_model.py
 
 TEST_TARGETS += test-top-model test-top-e2e test-top-e2e-large test-top-sweep test-top-phyreset \
                 test-top-corner test-top-errors test-top-resets test-top-stopclk test-top-admit \
@@ -120,8 +121,6 @@ TEST_TARGETS += test-top-first-access test-top-first-access-large
 # The large testbench takes the longest to build.
 TEST_FIRST += test-top-e2e-large test-top-cfg-meet-large
 
-# Fragments read before this one queue their TOP_TEST calls in TOP_LATE_RULES.
-$(foreach rules,$(TOP_LATE_RULES),$(eval $(value $(rules))))
 
 # CANDIDATE EXCHANGE
 # Two small-build chips whose exchange ports are joined through a board model. A run writes the
@@ -193,3 +192,6 @@ TOP_COVER_XCH_FLAGS_LARGE := $(call TOP_XCH_LIST,$(call TOP_XCH_ENDS,$(call TOP_
 $(eval $(call TOP_RING_TEST,test-top-xchg-flags,84,xchg_cases,80000,--require $(TOP_COVER_XCH_FLAGS),+xchg_flags))
 $(eval $(call TOP_TEST,test-top-xchg-flags-large,large,85,xchg_large,80000,--require $(TOP_COVER_XCH_FLAGS_LARGE),+xchg_flags))
 TEST_TARGETS += test-top-xchg-flags test-top-xchg-flags-large
+
+# Fragments read before this one queue their TOP_TEST and TOP_RING_TEST calls in TOP_LATE_RULES.
+$(foreach rules,$(TOP_LATE_RULES),$(eval $(value $(rules))))
