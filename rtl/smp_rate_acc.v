@@ -342,19 +342,24 @@ module smp_rate_acc #(
   endgenerate
 
   // TAKE
+  // The set is chosen per counter with a constant part-select on each side,
+  // because an index computed from rate_take_set becomes a shifter across
+  // every accumulator in synthesis.
   reg [LANE_W-1:0] acc_take;
+  reg [ACC_MAX_W-1:0] acc_pick_value;
   integer c;
 
   always @(*) begin
     acc_take = {LANE_W{1'b0}};
     for (c = 0; c < NCNT; c = c + 1) begin
+      acc_pick_value = rate_take_set ? acc_value[ACC_MAX_W*(2*c+1)+:ACC_MAX_W] :
+          acc_value[ACC_MAX_W*(2*c)+:ACC_MAX_W];
       if (c < SMP_RATE_MAIN_CNT) begin
         acc_take[ACC_MAX_W*(c%2)+:ACC_MAX_W] = acc_take[ACC_MAX_W*(c%2)+:ACC_MAX_W] |
-            ({ACC_MAX_W{acc_take_hit[c/2]}} & acc_value[ACC_MAX_W*(2*c+rate_take_set)+:ACC_MAX_W]);
+            ({ACC_MAX_W{acc_take_hit[c/2]}} & acc_pick_value);
       end else begin
         acc_take[ACC_MAX_W*2+:ACC_MAX_W] = acc_take[ACC_MAX_W*2+:ACC_MAX_W] |
-            ({ACC_MAX_W{acc_take_hit[c-SMP_RATE_MAIN_CNT]}} &
-             acc_value[ACC_MAX_W*(2*c+rate_take_set)+:ACC_MAX_W]);
+            ({ACC_MAX_W{acc_take_hit[c-SMP_RATE_MAIN_CNT]}} & acc_pick_value);
       end
     end
   end
