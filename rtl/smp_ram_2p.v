@@ -14,12 +14,16 @@ module smp_ram_2p #(
     input [WIDTH-1:0] wmask
 );
 
-  // MACRO CHOICE, the smallest shape that holds DEPTH x WIDTH
-  localparam MACRO_32X46 = (DEPTH <= 32) && (WIDTH <= 46);
+  // SHAPE
+  // Up to four words take less area in flops than the smallest macro, which
+  // is 82 um2 before its halo. Otherwise the smallest macro that holds
+  // DEPTH x WIDTH is taken.
+  localparam FLOPS = DEPTH <= 4;
+  localparam MACRO_32X46 = !FLOPS && (DEPTH <= 32) && (WIDTH <= 46);
   localparam MACRO_64X64 = !MACRO_32X46 && (DEPTH <= 64) && (WIDTH <= 64);
   localparam MACRO_128X64 = !MACRO_32X46 && !MACRO_64X64 && (DEPTH <= 128) && (WIDTH <= 64);
-  localparam integer MACRO_AW = MACRO_32X46 ? 5 : MACRO_64X64 ? 6 : 7;
-  localparam integer MACRO_W = MACRO_32X46 ? 46 : 64;
+  localparam integer MACRO_AW = FLOPS ? AW : MACRO_32X46 ? 5 : MACRO_64X64 ? 6 : 7;
+  localparam integer MACRO_W = FLOPS ? WIDTH : MACRO_32X46 ? 46 : 64;
   localparam integer PAD_W = MACRO_W - WIDTH;
 
   wire [MACRO_AW-1:0] macro_raddr;
@@ -29,7 +33,7 @@ module smp_ram_2p #(
   wire [ MACRO_W-1:0] macro_rdata;
 
   generate
-    if (!MACRO_32X46 && !MACRO_64X64 && !MACRO_128X64) begin : g_shape_error
+    if (!FLOPS && !MACRO_32X46 && !MACRO_64X64 && !MACRO_128X64) begin : g_shape_error
       $error("smp_ram_2p: no fakeregfile macro holds this DEPTH and WIDTH");
     end
 
@@ -50,9 +54,32 @@ module smp_ram_2p #(
       assign macro_wmask = wmask;
     end
 
+    // FLOP ARRAY
+    // Same timing as a macro. A read outside DEPTH returns zero.
+    if (FLOPS) begin : g_flops
+      reg [MACRO_W-1:0] ram_word_q[0:DEPTH-1];
+      reg [MACRO_W-1:0] ram_rdata_q;
+      integer word;
+
+      always @(posedge clk) begin
+        for (word = 0; word < DEPTH; word = word + 1) begin
+          if (wen && (macro_waddr == word[MACRO_AW-1:0]))
+            ram_word_q[word] <= (ram_word_q[word] & ~macro_wmask) | (macro_wdata & macro_wmask);
+        end
+
+        if (ren) begin
+          ram_rdata_q <= {MACRO_W{1'b0}};
+          for (word = 0; word < DEPTH; word = word + 1) begin
+            if (macro_raddr == word[MACRO_AW-1:0]) ram_rdata_q <= ram_word_q[word];
+          end
+        end
+      end
+
+      assign macro_rdata = ram_rdata_q;
+
     // MACRO
     // Both clocks of the macro take the one clock.
-    if (MACRO_32X46) begin : g_32x46
+    end else if (MACRO_32X46) begin : g_32x46
       fakeregfile_32x46 u_macro (
           .rclk     (clk),
           .ren_in   (ren),

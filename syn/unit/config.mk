@@ -61,8 +61,8 @@ export SDC_FILE = $(SMP_ROOT)/syn/unit/unit.sdc
 
 # The rate counter banks are register file macros, which have no GDS either.
 ifeq ($(SMP_UNIT),rate)
-export ADDITIONAL_LEFS += $(foreach m,128x64 64x64 32x46,$(PLATFORM_DIR)/lef/fakeregfile_$(m).lef)
-export ADDITIONAL_LIBS += $(foreach m,128x64 64x64 32x46,$(PLATFORM_DIR)/lib/NLDM/fakeregfile_$(m).lib)
+export ADDITIONAL_LEFS += $(foreach m,128x64 64x64,$(PLATFORM_DIR)/lef/fakeregfile_$(m).lef)
+export ADDITIONAL_LIBS += $(foreach m,128x64 64x64,$(PLATFORM_DIR)/lib/NLDM/fakeregfile_$(m).lib)
 endif
 
 # FLOORPLAN
