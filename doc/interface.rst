@@ -1463,18 +1463,26 @@ Intervals
    Nothing is lost, and ``XINGS`` shows the length.
 
    When a crossing's cycle 0 sees ``EN`` clear, the running interval is
-   dropped and never published. A drain in progress (see below) still
-   completes. Enabling again waits for the next boundary.
+   dropped and never published, and a pending ``SNAP`` is cleared. A drain in
+   progress (see below) still completes. Enabling again waits for the next
+   boundary. ``RATE_STATUS.ACTIVE`` and ``SNAP_PEND`` change at the edge that
+   ends cycle 0 of the crossing that starts, ends or drops an interval.
 
 Drain and skipped boundaries
    The counts of an interval are gathered in the block and added into a
    memory bank in passes. When a boundary ends an interval, the last counts
-   of that interval are added in one more pass, the *drain*, which takes up
-   to 12 crossings in the large build and 5 in the small one
-   (``RATE_STATUS.DRAIN`` is set meanwhile). A boundary whose cycle 0 comes
-   during a drain is *skipped*. It neither ends nor starts an interval and
-   does not count as an orbit, the running interval goes on and its
-   crossings are counted, and ``RATE_STICKY.SKIPPED`` is set. This happens
+   of that interval are added in one more pass, the *drain*.
+   ``RATE_STATUS.DRAIN`` is set at the edge that ends cycle 0 of the ending
+   boundary and clears at the *publish edge*, the edge that ends cycle 8 of
+   the 11th crossing after it in the large build and cycle 7 of the 4th
+   crossing after it in the small one. A boundary in the next 11 crossings
+   (large) or 4 crossings (small) after the ending boundary therefore comes
+   during the drain, and one 12 (large) or 5 (small) crossings after it
+   does not. A boundary whose cycle 0 comes during a drain, with ``EN`` set,
+   is *skipped*. It neither ends nor starts an interval and does not count
+   as an orbit, the running interval goes on and its crossings are counted,
+   and ``RATE_STICKY.SKIPPED`` is set at the edge that ends its cycle 0. With
+   ``EN`` clear a boundary is neither taken nor skipped. This happens
    when a BCR out of phase or one crossing late or early puts two boundaries
    a crossing apart, or when a ``SNAP`` follows a boundary at once.
 
@@ -1489,7 +1497,7 @@ BCR and reset
    until the next publish.
 
 Snapshot
-   At the end of the drain the interval's counts become the snapshot in one
+   At the publish edge the interval's counts become the snapshot in one
    cycle. ``RATE_STATUS.SEQ`` increments, ``RATE_XINGS`` takes the number of
    crossings of the interval (the same value as ``XINGS``) and
    ``RATE_STICKY.READY`` is set. Until then the previous snapshot stays

@@ -59,12 +59,6 @@ export DESIGN_NICKNAME = smp_$(SMP_UNIT)
 export VERILOG_TOP_PARAMS = $(params_$(SMP_UNIT))
 export SDC_FILE = $(SMP_ROOT)/syn/unit/unit.sdc
 
-# The rate counter banks are register file macros, which have no GDS either.
-ifeq ($(SMP_UNIT),rate)
-export ADDITIONAL_LEFS += $(foreach m,128x64 64x64,$(PLATFORM_DIR)/lef/fakeregfile_$(m).lef)
-export ADDITIONAL_LIBS += $(foreach m,128x64 64x64,$(PLATFORM_DIR)/lib/NLDM/fakeregfile_$(m).lib)
-endif
-
 # FLOORPLAN
 # Units of registers and short paths place at 50% and a density of 0.60. The
 # calibration engine, the overlap removal and the sorter are wide multiplexers
