@@ -75,15 +75,21 @@ Units
      - ``smp_regs``
      - sys
      - APB4 slave, configuration, status, interrupt, and the internal
-       register bus to the overlap table, the calibration engine and the
-       level-1 unit, which keep their own registers and write the registered
-       data into them under the byte strobes (the overlap table has an
-       enable per byte of each entry)
+       register bus to the overlap table, the calibration engine, the
+       level-1 unit and the rate counters, which keep their own registers
+       and write the registered data into them under the byte strobes (the
+       overlap table has an enable per byte of each entry). The rate
+       counters can hold a transfer until they acknowledge it
    * - Calibration engine
      - ``smp_calib``
      - sys
      - write-side delay sweep, read-side offset scan and result of one link
        at a time, over the links selected in ``CAL_SEL``
+   * - Rate counters
+     - ``smp_rate``, ``smp_rate_acc``
+     - sys
+     - increments of each crossing, two accumulator sets, flush sequencer,
+       two counter banks, intervals, snapshot and registers
    * - Level-1 pipeline
      - ``smp_l1``, ``smp_l1_rec``, ``smp_l1_copy``, ``smp_l1_ro``,
        ``smp_secded_enc``, ``smp_secded_dec``
@@ -92,9 +98,11 @@ Units
        copy per L1A with decode and flip injection, derandomizer macro with
        parity, descriptors, busy, AXI4-Stream readout
    * - Wrappers
-     - ``smp_sync``, ``smp_rst_sync``, ``smp_ram_2c``, ``smp_ram_sp``
+     - ``smp_sync``, ``smp_rst_sync``, ``smp_ram_2c``, ``smp_ram_sp``,
+       ``smp_ram_2p``
      - any
-     - synchronizers, reset synchronizers, slot array, single-port RAM
+     - synchronizers, reset synchronizers, slot array, single-port RAM,
+       two-port register file
 
 Every system-domain unit follows ``tim_phase``, which counts the 11 cycles of a
 crossing. Registers that must change at the strobe edge are loaded in cycle 10
@@ -854,6 +862,326 @@ The harness leaves out:
 
 L1A and ECR are free in every cycle, more often than the TTC allows.
 
+Rate counters
+-------------
+
+``smp_rate`` keeps the ``2 * NL + 51`` counters of the specification (259 in
+the large build, 99 in the small one) in register-file macros, and counts
+into them through small accumulators in flops. ``smp_rate_acc`` forms the
+increments of each crossing and holds the accumulators. The sizes and the
+counter index are localparams in ``rtl/include/smp_rate.vh``.
+
+Counter banks
+~~~~~~~~~~~~~
+
+A bank holds one value of every counter, two counters to a 64-bit word.
+Counter ``i`` below 256 sits in word ``i / 2``, the even one in the low half.
+In the large build the three counters from 256 up (``NOT_ISO``, ``XL_USED``
+and ``XU_USED``) sit one to a word in words 0 to 2 of a second macro, which
+the flush reads and writes together with the main word of the same address.
+A flush pass is therefore 128 words long in the large build and 50 in the
+small one, where the upper half of word 49 is unused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Counters
+     - Pass
+     - Macros of one bank
+     - Area of one bank
+   * - large
+     - 259 (8,288 bits)
+     - 128 words
+     - ``fakeregfile_128x64`` (counters 0 to 255) and ``fakeregfile_32x46``
+       (counters 256 to 258)
+     - 383.0 um2
+   * - small
+     - 99 (3,168 bits)
+     - 50 words
+     - ``fakeregfile_64x64``
+     - 234.1 um2
+
+These are the smallest sets of platform macros that hold a bank. In the large
+build 8,288 bits do not fit one ``fakeregfile_128x64`` (8,192 bits), which
+takes 256 counters. The smallest shape for the other three words is the
+``fakeregfile_32x46`` at 102.1 um2, against 234.1 um2 for a
+``fakeregfile_64x64`` and 280.9 um2 for a second ``fakeregfile_128x64``. In
+the small build 50 words of 64 bits fit one ``fakeregfile_64x64``, while one
+counter to a word would need 99 words, a ``fakeregfile_128x64`` or four
+``fakeregfile_32x46``. Two counters to a word also halve the pass, and with
+it the time an accumulator must hold its counts.
+
+There are two banks. The running bank takes the flushes of the running
+interval, and the snapshot bank holds the last published snapshot. They swap
+roles at each publish. Accumulator set ``s`` always flushes into bank ``s``.
+
+``smp_ram_2p`` picks the smallest of the three ``fakeregfile`` shapes that
+holds its depth and width and ties both macro clocks to ``clk_sys``. Unused
+bits of the macro word are never written or read (the second macro uses 32
+of its 46 bits, and three of its 32 words). The read is registered in the macro, so data comes one
+cycle after the read enable. Every write is a whole word. The models in
+``dv/models`` return unknown data after a cycle without a read and for a read
+of the address written at the same edge, because neither the LEF nor
+the Liberty file says what the macro returns then.
+
+Sources
+~~~~~~~
+
+Every increment is taken from a register that already holds its final value
+(a slice record of the decoder, the multiplicities, the exchange-used bits),
+so counting adds no stage to the trigger path and moves none of its
+timing. Slice ``k`` of the decoder
+holds its records in cycle ``SLICE_START + 1 + k``, which is 2 to 5 in the
+large build and 3 to 6 in the small one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Source
+     - Cycle, large
+     - Cycle, small
+   * - ``USED[l]``, ``REMOVED[l]``
+     - records of link ``l`` with a non-zero ``pt`` (``dec_slice_rec_q``)
+       and the removed bits beside them (``dec_slice_rem_q``), in the slice
+       that holds the link
+     - 2 to 5
+     - 3 to 6
+   * - ``PT[p]``
+     - ``pt`` of the slots of the link chosen by ``LINK``, gathered in its
+       slice and registered
+     - 3 to 6
+     - 4 to 7
+   * - ``NOT_ISO``
+     - ``NOT_ISO`` bits of the records of each slice, summed by an adder
+       tree and registered
+     - 3 to 6
+     - 4 to 7
+   * - ``MULT1[k]``, ``MULT2[k]``
+     - ``mlt_count_q``
+     - 6
+     - 7
+   * - ``XINGS``, ``REMOVED_ONE``, ``REMOVED_MANY``
+     - one per crossing, and the removed bits of the four slices collected
+       as "any" and "two or more"
+     - 6
+     - 7
+   * - ``XL_USED``, ``XU_USED``
+     - ``xch_used``
+     - 6
+     - 7
+
+The decoder registers one removed bit per key position, set for a valid
+candidate that a local or cross-chip veto removes, so a veto that matches an
+empty slot by its RoI never reaches a counter. No increment falls in cycle 0
+or 1. The clear at the start of an interval, made in cycle 0, relies on it.
+
+Accumulators and flush
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every counter has two accumulators, one per set, each only as wide as its
+own worst case (see the widths below). Only the set of the running interval
+takes increments. The accumulator that the flush takes in a cycle restarts
+from the increment of that cycle, so a flush loses nothing. Starting an
+interval after ``EN`` clears both sets in cycle 0. No other clear is needed,
+because a drained accumulator is left at zero and its set takes no increment
+until a boundary hands it the next interval.
+
+The flush sequencer takes one word per cycle, round robin, so in a running
+interval each accumulator is flushed once a pass (every 128 or 50 cycles).
+The read-modify-write has three stages:
+
+- the first issues the bank read and registers the accumulators of the word,
+- the second adds the macro output, saturating at ``CNT_W``,
+- the third writes the sum.
+
+The read of word ``p + 2`` and the write of word ``p`` fall in one cycle, so
+a bank never reads the address it writes. After a bank becomes the running
+bank, its first 128 or 50 flushes write the accumulator without reading the
+bank, so no bank is ever cleared. The count of these flushes restarts at the
+start of an interval and at each publish and runs on through a drain. An
+interval that ends before the first pass into its bank is over therefore
+still writes every word once before it adds.
+
+Intervals and boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every decision is taken in cycle 0, where a crossing is a boundary when
+``tim_bc`` equals ``BC_LOAD``. With ``EN`` set, a boundary is taken when no
+drain runs, and otherwise it is skipped and sets ``SKIPPED``. A taken
+boundary starts an interval when none runs. It ends the running one when a
+``SNAP`` is pending or the count of taken boundaries reaches ``ORBITS``,
+unless ``HOLD`` is set. A held boundary still counts as an orbit, and the
+count saturates at 65,535, so a held interval ends at the first taken
+boundary that sees ``HOLD`` clear. At the end the running set changes, so
+the boundary crossing is counted in the new interval, and ``ORBITS`` and
+``LINK`` are latched for it.
+
+The drain is the flush of cycle 0 of the ending boundary and of the next
+``WORDS - 1`` cycles, all on the old set into the old running bank. The new
+set is not flushed meanwhile, because its bank is still the snapshot bank.
+The last write is made in the second cycle after the last read, and the
+snapshot is published at the edge that ends that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Drain
+     - Large
+     - Small
+   * - Cycles from the start of cycle 0 of the ending boundary to the
+       publish edge (``WORDS + 2``)
+     - 130
+     - 52
+   * - Cycle that the publish edge ends
+     - cycle 8 of the 11th crossing after the boundary
+     - cycle 7 of the 4th
+   * - Crossings after the ending boundary whose boundary is skipped
+     - 1 to 11
+     - 1 to 4
+
+At the publish edge ``SEQ`` increments, ``READY`` is set and the banks swap
+roles. ``RATE_XINGS`` takes the sum of ``XINGS``, which a hold register
+copies from the add stage as that word passes in the drain. The drained
+bank becomes the snapshot bank, and the new set starts its first pass into
+its own bank in the next cycle.
+
+A cycle 0 with ``EN`` clear drops the running interval. Its accumulators
+keep their contents until the next start clears them, and a drain in
+progress still completes and publishes.
+
+Accumulator widths
+~~~~~~~~~~~~~~~~~~
+
+An accumulator holds the most when its set starts an interval at an ending
+boundary. It is not flushed during the drain of the other set (``WORDS``
+cycles from cycle 0) or the two cycles after it, and the first pass into its
+bank then takes another ``WORDS`` cycles. The word taken last in that pass is
+taken in cycle ``2 * WORDS + 1`` after cycle 0, and holds the increments of
+cycles 1 to ``2 * WORDS``. At any other time a word is taken at most
+``WORDS`` cycles after the last time, because the pointer only stops in the
+two cycles after a drain.
+
+A crossing adds to a counter in cycle ``SLICE_START + 1`` or later, once per
+crossing (``NOT_ISO`` once per slice). At most
+``(2 * WORDS - SLICE_START - 1) / 11 + 1`` crossings, rounded down, reach one
+accumulator between two flushes:
+
+- large build: ``(256 - 2) / 11 + 1 = 24`` crossings,
+- small build: ``(100 - 3) / 11 + 1 = 9`` crossings.
+
+``SMP_RATE_HOLD_XINGS`` is ``(2 * WORDS + 10) / 11 + 1``, 25 in the large
+build and 11 in the small one. That is one crossing of margin in the large
+build and two in the small one, and neither margin widens an accumulator.
+The width of each counter is the number of bits that holds its largest
+increment per crossing times ``SMP_RATE_HOLD_XINGS`` (``acc_width`` in
+``smp_rate_acc``). The worst per-link case is four candidates of an endcap
+link in every crossing. ``NOT_ISO`` can add every candidate of the build and
+sets the width of the flush lanes (``SMP_RATE_ACC_MAX_W``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Largest increment
+     - Large, 25 crossings
+     - Small, 11 crossings
+   * - ``USED`` and ``REMOVED`` of a barrel link
+     - 2
+     - 50, 6 bits (64 counters)
+     - 22, 5 bits (16 counters)
+   * - ``USED`` and ``REMOVED`` of an endcap link, ``PT[p]``
+     - 4
+     - 100, 7 bits (159 counters)
+     - 44, 6 bits (47 counters)
+   * - ``MULT1``, ``MULT2``, ``XINGS``, ``REMOVED_ONE``, ``REMOVED_MANY``,
+       ``XL_USED``, ``XU_USED``
+     - 1
+     - 25, 5 bits (35 counters)
+     - 11, 4 bits (35 counters)
+   * - ``NOT_ISO``
+     - 352 (large), 80 (small)
+     - 8,800, 14 bits
+     - 880, 10 bits
+   * - Flops of one set
+     -
+     - 1,686
+     - 512
+   * - Flops of both sets
+     -
+     - 3,372
+     - 1,024
+
+Register bus
+~~~~~~~~~~~~
+
+The register file keeps ``rbus_rate_req`` high in the access cycles of a
+transfer to region ``0x6000`` until ``rate_ack``, and the transfer acts in the
+cycle that acknowledges it. Register accesses and every write are
+acknowledged in the first access cycle, so they have the one wait state of
+every other register. A counter read issues its read on the snapshot bank of
+its first access cycle and is acknowledged in the second, when the macro
+output is there, which gives it two wait states. Software reads use the read
+port of the snapshot bank and the flush that of the other bank, so the two
+never compete for a port. A counter index at or above ``NCNT``, or any counter
+before the first publish, reads zero. A ``RATE_CFG`` write is refused
+(``rbus_rate_refuse``) when its ``LINK`` field, after the byte strobes, is
+``NL`` or above.
+
+Reset
+~~~~~
+
+``rst_sys_n`` clears the configuration to its reset value (``ORBITS`` 1,
+``EN`` clear), the interval and drain state, ``SEQ``, ``RATE_XINGS``, the
+flags, the valid bits of the flush pipeline and the bit that marks a
+published snapshot. The accumulators, the data registers of the flush and the
+macros are not reset. Nothing depends on their contents after power-up:
+
+- the accumulators are cleared when the first interval starts, before any
+  of them is flushed,
+- a bank is written by its first pass before a flush reads it,
+- counter reads return zero until the first publish.
+
+Area estimate
+~~~~~~~~~~~~~
+
+The figures below are estimates of the storage alone, computed from the
+``SIZE`` lines of the platform LEF files and 0.29 um2 per DFFHQNx1. They
+leave out the adders, the multiplexers, the flush control and the placement
+halo around each macro, and no make target measured them. The synthesized
+area of the unit comes from ``make synth`` and ``make synth-small``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Large (um2)
+     - Small (um2)
+   * - Two banks of macros as above (766.1 and 468.2) and two accumulator
+       sets (3,372 and 1,024 flops)
+     - 1,744
+     - 765
+   * - One ``fakeregfile_128x64`` per bank, counters 256 to 258 of both banks
+       in 192 flops, each with an AO22x1 (0.13 um2) to hold it, and the same
+       accumulators
+     - 1,621
+     - same as above
+   * - Every counter in flops, a running and a snapshot copy of 32 bits
+       (16,576 and 6,336 flops), without accumulators
+     - 4,807
+     - 1,837
+
+With every counter in flops the storage is 2.8 times that of the macros and
+accumulators in the large build and 2.4 times in the small one, before the
+32-bit incrementer of each running counter. The three counters past 256 of
+both banks come out about 123 um2 smaller in flops than in the two
+``fakeregfile_32x46``, before the read multiplexer of their three words, and
+flops would also save the halo of that macro. The RTL builds the macro, which
+keeps each bank the smallest set of macros that holds it (the fix of DR-29).
+Synthesis of the unit measures the structure that is built, not this
+alternative.
+
 Synthesis and layout
 --------------------
 
@@ -909,14 +1237,16 @@ below). The times follow the logic the block has on each path.
      - the receiver only selects or compares them
    * - 65%
      - ``reg_align_req``, ``reg_snap_req``, ``reg_cnt_clr``,
-       ``reg_sticky_clr``, ``rbus_*_wr``
+       ``reg_sticky_clr``, ``rbus_*_wr``, ``rbus_rate_req``
      - decoded from the APB access phase, whose inputs arrive at 30%
    * - 70%
-     - ``rbus_cal_rdata``, ``rbus_l1_rdata``, ``tim_align_req``
+     - ``rbus_cal_rdata``, ``rbus_l1_rdata``, ``rbus_rate_rdata``,
+       ``tim_align_req``
      - read-back and the alignment request that collects the register
        requests
    * - 80%
-     - ``lnk_err_evt``, ``rbus_cal_refuse``, ``rbus_l1_refuse``
+     - ``lnk_err_evt``, ``rbus_cal_refuse``, ``rbus_l1_refuse``,
+       ``rbus_rate_refuse``, ``rate_ack``
      - the receiver only selects and registers them
    * - 85%
      - ``lnk_frame_pass``
@@ -970,8 +1300,8 @@ start at 40% and 0.55, and the exchange unit at 30% and 0.55. The register
 file (2,316 ports at the small build's parameters) and the candidate decoder
 (2,071 ports) are bound by their pins,
 not their cells. Their cores are sized at 25% and 10% so that the die edge
-holds every pin two tracks apart. The level-1 unit starts at 35% to leave room
-for its two macros and their halos.
+holds every pin two tracks apart. The level-1 unit and the rate unit start at
+35% to leave room for their macros and halos.
 
 Because the units are laid out alone, these utilizations say nothing about
 the area of the block. The area that counts is the cell area of synthesis,

@@ -822,3 +822,76 @@ findings below are in the checks and in one rule of the register file.
      - ``test-top-prbs-reset``, ``test-top-prbs-reset-large`` (a reset at
        every link cycle from 0 to 8 after the clear, both link types, against
        resets outside the window)
+
+Later work, third round
+-----------------------
+
+A reviewer who saw only the requirements and the plan, with the released RTL
+for facts, worked cases through the plan of the rate counters and of the
+snapshot and playback memory. Every finding changed the plan before design
+work on it started. The rows below are those of the rate counters. DR-25
+and DR-28 concern the snapshot memory alone, which is not built yet, and
+the part of DR-29 on its macros has no run until it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-26
+     - An enabled overlap entry pairs RoI 17 on link 40 with RoI 0 on link
+       41, and link 41 is admitted and idle (words ``0x0000``). Matching on
+       the RoI alone vetoes all four empty slots of link 41 in every
+       crossing, so link 41 counts four removals a crossing and
+       ``REMOVED_MANY`` counts every crossing.
+     - high
+     - A removal is a valid candidate that a veto removes. The decoder
+       registers one removed bit per key position beside the slice record,
+       and the counters take it.
+     - ``test-top-rate-idle`` (admitted idle links on one or both sides of
+       enabled entries, RoI 0 on the idle side, every counter against the
+       model), ``test-top-rate``, ``test-top-rate-large``,
+       ``test-top-rate-ring`` (cross-chip removals)
+   * - DR-27
+     - With ``ORBITS`` 1 and a BCR one crossing late, the bunch counter
+       equals ``BC_LOAD`` in two consecutive crossings, so two boundaries come 11
+       cycles apart while the first accumulator set still drains (130
+       cycles, nearly 12 crossings, in the large build). The third interval
+       has no free set, and the second set would drain into the published
+       snapshot. Two ``SNAP`` writes in consecutive crossings with
+       ``ORBITS`` 0 fail the same way.
+     - high
+     - A boundary is taken only when the previous drain has ended. A
+       boundary in the 11 crossings (large build) or 4 crossings (small
+       build) after the one that ended an interval is skipped. It neither
+       ends nor starts an interval and sets ``RATE_STICKY.SKIPPED``.
+     - ``test-top-rate-bcr`` (a BCR one crossing late and one out of
+       phase), ``test-top-rate-snap`` (two ``SNAP`` writes in consecutive
+       crossings with ``ORBITS`` 0), ``test-rate`` and ``test-rate-large``
+       (boundaries and ``SNAP`` writes in consecutive crossings at the unit).
+       The proof that no increment is lost or counted twice across
+       boundaries in consecutive crossings (``formal-rate``) is not yet in
+       the project.
+   * - DR-29
+     - The planned memories do not fit or are not the smallest. 259
+       counters of 32 bits need 8,288 bits, more than one
+       ``fakeregfile_128x64``. ``smp_ram_2c`` is a flop array, and
+       ``smp_ram_sp`` would map a 256x128 memory onto ``fakeram7_256x256``
+       (2,752 um2), where ``fakeram_256x64`` with ``fakeram7_64x28`` holds
+       32 crossings in 763 um2 against 1,376.
+     - medium
+     - A counter bank is the smallest set of register-file macros that holds
+       it, behind the new two-port wrapper ``smp_ram_2p``. That is a
+       ``fakeregfile_128x64`` and a ``fakeregfile_32x46`` in the large build
+       and a ``fakeregfile_64x64`` in the small one. The snapshot memory takes
+       ``fakeram_256x64`` for the candidate words and ``fakeram7_64x28`` for
+       the flags and the bunch counter, and ``smp_ram_sp`` gains these
+       shapes.
+     - ``synth-unit-large-rate`` and ``synth-unit-small-rate`` (cells and
+       area of ``smp_rate``, in the unit tables of ``make synth`` and ``make
+       synth-small``), with the estimate of the alternatives in
+       ``doc/design.rst``. The snapshot memory has no run yet.

@@ -23,6 +23,7 @@ pipeline that is read out over AXI4-Stream.
                                               |                                                             v
                                               |                         l1 (pipeline SRAM, derandomizer) --> AXI4-Stream, busy
                                               |   regs (APB4) --> irq
+                                              |   cand_dec, mult, xchg --> rate (accumulators, two counter banks) <--> regs
                                               |   xchg <--> xl_*, xu_* (neighbour chips), edge vetoes and marks --> cand_dec
 ```
 
@@ -97,9 +98,21 @@ pipeline that is read out over AXI4-Stream.
   running trigger age. A link that was up and admitted when the engine took
   it up gets its previous settings back, with one more pulse, when its
   recalibration fails, and `CAL_LAST.RESTORED` shows it.
-- APB4 register file with one wait state per transfer, an `ID` register
-  with the release number (release 1.2 reads `0x534D0102`), and a C header
-  (`sw/smp_regs.h`). Trigger age, orbit length and link offsets can be
+- Rate counters for online monitoring, 32 bits each and saturating, over
+  intervals of whole orbits: per link the used and the removed candidates,
+  per threshold the crossings with a multiplicity of at least one and of at
+  least two, the pT codes of one chosen link, and the crossings, removals,
+  candidates not isolated and exchange words used of the whole block (259
+  counters in the large build, 99 in the small). Software reads the
+  snapshot of the last interval, published whole, while the next one is
+  counted. The counts are collected in small accumulators in flops and added
+  into two banks of register-file macros, and every input is a register of
+  the trigger path, which does not change (registers `RATE_CFG`, `RATE_CMD`,
+  `RATE_STATUS`, `RATE_XINGS`, `RATE_STICKY`, the counters from `0x6400`,
+  `IRQ_STATUS` bits 13 and 14).
+- APB4 register file with one wait state per transfer (two for a read of a
+  rate counter), an `ID` register with the release number (release 1.2
+  reads `0x534D0102`), and a C header (`sw/smp_regs.h`). Trigger age, orbit length and link offsets can be
   written in traffic without a crossing being labelled with another
   crossing's BCID. A counter cleared by a write keeps every event from the
   write's first access cycle on. Every output of the block leaves from a
@@ -140,7 +153,7 @@ BCR in the same cycle and have the same `PHASE_ADJ`, `TRIG_AGE`, `ORBIT_LEN`,
 | `make synth-small` | synthesis of the small build for its cell count, and cells and area of every unit at the small build's parameters (not in CI) |
 | `make gls` | gate-level checks of the synthesized small build: every control output known after reset from unknown state, with the exchange ports looped from the upper to the lower end, in Icarus on the RTL (`gls-x-rtl`) and on the netlist (`gls-x-netlist`), and `test-top-l1` on the netlist in Verilator (`gls-top`) (not in CI) |
 | `make pnr` | layout of the small build unit by unit, each unit routed and timed at both corners, and a table of the results (not in CI) |
-| `make pnr-<unit>` | layout of one unit of the small build (`sort`, `overlap`, `link_endcap`, `link_barrel`, `regs`, `calib`, `xchg`, `l1`, `mult`, `cand_dec`, `out_fmt`, `timing`) |
+| `make pnr-<unit>` | layout of one unit of the small build (`sort`, `overlap`, `link_endcap`, `link_barrel`, `regs`, `calib`, `xchg`, `l1`, `rate`, `mult`, `cand_dec`, `out_fmt`, `timing`) |
 | `make sweep` | the full phase sweep with the software alignment procedure (not in CI) |
 | `make sweep-cal` | the full phase sweep with the calibration engine (not in CI) |
 | `make sweep-cal-large` | one batch of the phase sweep with the calibration engine on all 104 links of the large build, 20 PHY resets per link after engine calibration in both modes, and the recalibration of each of the 104 links in turn in operation (`sweep-recal-large`) (not in CI) |
