@@ -877,8 +877,9 @@ Counter banks
 A bank holds one value of every counter, two counters to a 64-bit word.
 Counter ``i`` below 256 sits in word ``i / 2``, the even one in the low half.
 In the large build the three counters from 256 up (``NOT_ISO``, ``XL_USED``
-and ``XU_USED``) sit one to a word in words 0 to 2 of a second macro, which
-the flush reads and writes together with the main word of the same address.
+and ``XU_USED``) sit one to a word in words 0 to 2 of a flop array of three
+words, which the flush reads and writes together with the main word of the
+same address.
 A flush pass is therefore 128 words long in the large build and 50 in the
 small one, where the upper half of word 49 is unused.
 
@@ -893,20 +894,21 @@ small one, where the upper half of word 49 is unused.
    * - large
      - 259 (8,288 bits)
      - 128 words
-     - ``fakeregfile_128x64`` (counters 0 to 255) and ``fakeregfile_32x46``
-       (counters 256 to 258)
-     - 383.0 um2
+     - ``fakeregfile_128x64`` (counters 0 to 255) and three 32-bit words
+       in flops with a 32-bit read register (counters 256 to 258)
+     - 318.0 um2
    * - small
      - 99 (3,168 bits)
      - 50 words
      - ``fakeregfile_64x64``
      - 234.1 um2
 
-These are the smallest sets of platform macros that hold a bank. In the large
-build 8,288 bits do not fit one ``fakeregfile_128x64`` (8,192 bits), which
-takes 256 counters. The smallest shape for the other three words is the
-``fakeregfile_32x46`` at 102.1 um2, against 234.1 um2 for a
-``fakeregfile_64x64`` and 280.9 um2 for a second ``fakeregfile_128x64``. In
+In the large build 8,288 bits do not fit one ``fakeregfile_128x64`` (8,192
+bits), which takes 256 counters. The smallest macro for the other three
+words is the ``fakeregfile_32x46`` at 102.1 um2, against 234.1 um2 for a
+``fakeregfile_64x64`` and 280.9 um2 for a second ``fakeregfile_128x64``.
+The 128 flops of three words and their read register take about 37 um2,
+so these words are held in flops (see the area estimate below). In
 the small build 50 words of 64 bits fit one ``fakeregfile_64x64``, while one
 counter to a word would need 99 words, a ``fakeregfile_128x64`` or four
 ``fakeregfile_32x46``. Two counters to a word also halve the pass, and with
@@ -916,11 +918,12 @@ There are two banks. The running bank takes the flushes of the running
 interval, and the snapshot bank holds the last published snapshot. They swap
 roles at each publish. Accumulator set ``s`` always flushes into bank ``s``.
 
-``smp_ram_2p`` picks the smallest of the three ``fakeregfile`` shapes that
-holds its depth and width and ties both macro clocks to ``clk_sys``. Unused
-bits of the macro word are never written or read (the second macro uses 32
-of its 46 bits, and three of its 32 words). The read is registered in the macro, so data comes one
-cycle after the read enable. Every write is a whole word. The models in
+``smp_ram_2p`` builds a flop array for up to four words and otherwise
+picks the smallest of the three ``fakeregfile`` shapes that holds its depth
+and width, with both macro clocks tied to ``clk_sys``. Unused bits of the
+macro word are never written or read. The read is registered in the macro
+and in the flop array alike, so data comes one cycle after the read enable,
+and a read of the flop array outside its depth returns zero. Every write is a whole word. The models in
 ``dv/models`` return unknown data after a cycle without a read and for a read
 of the address written at the same edge, because neither the LEF nor
 the Liberty file says what the macro returns then.
@@ -1158,14 +1161,14 @@ area of the unit comes from ``make synth`` and ``make synth-small``.
    * - Structure
      - Large (um2)
      - Small (um2)
-   * - Two banks of macros as above (766.1 and 468.2) and two accumulator
-       sets (3,372 and 1,024 flops)
-     - 1,744
+   * - Two banks as built, a ``fakeregfile_128x64`` and 128 flops each in
+       the large build and a ``fakeregfile_64x64`` each in the small one,
+       and two accumulator sets (3,372 and 1,024 flops)
+     - 1,614
      - 765
-   * - One ``fakeregfile_128x64`` per bank, counters 256 to 258 of both banks
-       in 192 flops, each with an AO22x1 (0.13 um2) to hold it, and the same
-       accumulators
-     - 1,621
+   * - Counters 256 to 258 in a ``fakeregfile_32x46`` per bank instead of
+       flops, and the same accumulators
+     - 1,744
      - same as above
    * - Every counter in flops, a running and a snapshot copy of 32 bits
        (16,576 and 6,336 flops), without accumulators
@@ -1175,12 +1178,10 @@ area of the unit comes from ``make synth`` and ``make synth-small``.
 With every counter in flops the storage is 2.8 times that of the macros and
 accumulators in the large build and 2.4 times in the small one, before the
 32-bit incrementer of each running counter. The three counters past 256 of
-both banks come out about 123 um2 smaller in flops than in the two
-``fakeregfile_32x46``, before the read multiplexer of their three words, and
-flops would also save the halo of that macro. The RTL builds the macro, which
-keeps each bank the smallest set of macros that holds it (the fix of DR-29).
-Synthesis of the unit measures the structure that is built, not this
-alternative.
+both banks come out about 130 um2 smaller in flops than in two
+``fakeregfile_32x46``, before the read multiplexer of their three words and
+without the halo of the macro, so they are built in flops. Synthesis of the
+unit measures the structure that is built, not the alternatives.
 
 Synthesis and layout
 --------------------

@@ -886,8 +886,9 @@ the part of DR-29 on its macros has no run until it is.
      - medium
      - A counter bank is the smallest set of register-file macros that holds
        it, behind the new two-port wrapper ``smp_ram_2p``. That is a
-       ``fakeregfile_128x64`` and a ``fakeregfile_32x46`` in the large build
-       and a ``fakeregfile_64x64`` in the small one. The snapshot memory takes
+       ``fakeregfile_128x64`` in the large build, with the three counters
+       past 256 in flops, which are smaller than a ``fakeregfile_32x46``, and
+       a ``fakeregfile_64x64`` in the small one. The snapshot memory takes
        ``fakeram_256x64`` for the candidate words and ``fakeram7_64x28`` for
        the flags and the bunch counter, and ``smp_ram_sp`` gains these
        shapes.
