@@ -70,7 +70,7 @@ def main():
     params = " ".join("-G " + p for p in args.param)
     blackboxes = "".join(" --blackboxed-module " + m
                          for m in unrelated_modules(args.filelist, args.top, args.modules))
-    models = sorted(glob.glob("dv/models/fakeram7_*.v"))
+    models = sorted(glob.glob("dv/models/fake*.v"))
     macros = "".join(" --blackboxed-module " + os.path.basename(m)[:-2] for m in models)
     script = (
         f"read_slang -f {args.filelist} --top {args.top} {params} --keep-hierarchy "
