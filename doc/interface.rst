@@ -269,8 +269,10 @@ The release is counted from the port. The second ``clk_sys`` edge that
 samples ``rst_sys_n`` high releases the system domain, and the cycle that this
 edge starts is the first cycle after the release. A ``ttc_*`` pulse is sampled
 from that cycle on (an L1A before crossing 0 is still ignored), and one in an
-earlier cycle is ignored. An APB setup phase in that cycle has one wait state,
-and one in an earlier cycle has two (see Register file). ``ro_tvalid`` is low
+earlier cycle is ignored. An APB setup phase in that cycle is served as in
+normal operation, with one wait state (two for a read of the rate counter
+window), and one in an earlier cycle has one wait state more (see Register
+file). ``ro_tvalid`` is low
 until an event is stored after the release, so ``ro_tready`` has no effect
 before then. In the same way, the third ``lnk_clk[l]`` edge that samples
 ``lnk_rst_n[l]`` high is the first to take a word from ``lnk_data``. A port
@@ -1484,7 +1486,10 @@ Drain and skipped boundaries
    and ``RATE_STICKY.SKIPPED`` is set at the edge that ends its cycle 0. With
    ``EN`` clear a boundary is neither taken nor skipped. This happens
    when a BCR out of phase or one crossing late or early puts two boundaries
-   a crossing apart, or when a ``SNAP`` follows a boundary at once.
+   a crossing apart. A ``SNAP`` moves no boundary. A ``SNAP`` written just
+   after the boundary that ended an interval ends the next one at the
+   following boundary, at least 16 crossings later (the smallest
+   ``ORBIT_LEN``), where no drain runs any more.
 
 BCR and reset
    The counters follow the bunch counter. A BCR out of phase or out of orbit
@@ -1533,9 +1538,10 @@ APB4 slave on ``clk_sys`` with 32-bit registers at byte addresses;
   ignored.
 - ``PPROT`` is ignored. ``PRDATA`` keeps the last read value between reads.
 - A transfer whose setup phase fell into reset takes its address in its
-  first access cycle after the release and then has two wait states. It is
-  applied or sampled at the end of its second access cycle after the release
-  and completes in its third.
+  first access cycle after the release and then has two wait states, or
+  three for a read of the rate counter window. It is applied or sampled at
+  the end of its second access cycle after the release (its third for a
+  counter read) and completes in the next cycle.
 - ``irq`` is the registered OR of ``IRQ_STATUS & IRQ_MASK``.
 
 Global registers
@@ -2098,7 +2104,8 @@ Requests that meet
        cycle of the write.
    * - APB setup phase or ``ttc_*`` pulse in the first cycle after the
        release of ``rst_sys_n``
-     - The setup phase is served with one wait state, and the pulse is
+     - The setup phase is served as in normal operation (one wait state,
+       two for a read of the rate counter window), and the pulse is
        sampled. The release is the second ``clk_sys`` edge that samples
        ``rst_sys_n`` high (see Clocks and resets).
    * - ``rst_sys_n`` and ``lnk_rst_n[l]`` asserted or released together or in
