@@ -95,6 +95,12 @@ module smp_regs #(
     input [31:0] rbus_rate_rdata,
     input rbus_rate_refuse,
     input [1:0] rate_irq,  // RATE_STICKY bits 1:0
+    output rbus_spy_req,
+    output rbus_spy_win,  // the transfer is to the memory window
+    input spy_ack,
+    input [31:0] rbus_spy_rdata,
+    input rbus_spy_refuse,
+    input spy_irq,  // SPY_STICKY.DONE
 
     // Calibration results into the per-link configuration
     input cal_cfg_wr,
@@ -152,6 +158,8 @@ module smp_regs #(
   localparam [3:0] REGION_CAL = SMP_CAL_BASE[15:12];
   localparam [3:0] REGION_L1 = SMP_L1_BASE[15:12];
   localparam [3:0] REGION_RATE = SMP_RATE_BASE[15:12];
+  localparam [3:0] REGION_SPY = SMP_SPY_BASE[15:12];
+  localparam [3:0] REGION_SPY_MEM = SMP_SPY_MEM[15:12];
 
   // Fields of a calibration result write
   localparam integer CAL_EN_MASK = 0;
@@ -193,8 +201,8 @@ module smp_regs #(
   // acts in its first access cycle and completes in the second, so PREADY,
   // PSLVERR and PRDATA all leave from registers. A transfer whose setup phase
   // fell into reset is taken in its first access cycle after the release and
-  // completes two cycles later. A transfer to the rate unit acts in the
-  // access cycle in which the unit acknowledges it.
+  // completes two cycles later. A transfer to the rate or the spy unit acts
+  // in the access cycle in which the unit acknowledges it.
   reg apb_taken_r;  // setup of the current transfer registered
   reg apb_ready_r;  // acted in the last cycle, completes in this one
   reg apb_slverr_r;
@@ -210,6 +218,8 @@ module smp_regs #(
   reg sel_cal_r;
   reg sel_l1_r;
   reg sel_rate_r;
+  reg sel_spy_r;
+  reg sel_spy_win_r;
   reg [31:0] apb_prdata_r;
 
   wire addr_glb = apb_paddr[15:7] == 9'd0;
@@ -223,10 +233,12 @@ module smp_regs #(
   wire addr_cal = apb_paddr[15:12] == REGION_CAL;
   wire addr_l1 = apb_paddr[15:12] == REGION_L1;
   wire addr_rate = apb_paddr[15:12] == REGION_RATE;
+  wire addr_spy_win = apb_paddr[15:12] == REGION_SPY_MEM;
+  wire addr_spy = apb_paddr[15:12] == REGION_SPY || addr_spy_win;
 
   wire apb_access = apb_psel & apb_penable & apb_taken_r;
   wire apb_wait = apb_access & ~apb_ready_r;  // not yet acted
-  wire apb_act = apb_wait & (~sel_rate_r | rate_ack);  // acts in this cycle
+  wire apb_act = apb_wait & (~sel_rate_r | rate_ack) & (~sel_spy_r | spy_ack);  // acts in this cycle
   wire apb_wr = apb_act & apb_write_r;
   wire apb_rd_act = apb_act & ~apb_write_r;
   wire apb_done = apb_access & apb_ready_r;
@@ -247,6 +259,8 @@ module smp_regs #(
       sel_cal_r <= 1'b0;
       sel_l1_r <= 1'b0;
       sel_rate_r <= 1'b0;
+      sel_spy_r <= 1'b0;
+      sel_spy_win_r <= 1'b0;
     end else begin
       apb_taken_r <= apb_psel & ~apb_done;
       apb_ready_r <= apb_act;
@@ -263,6 +277,8 @@ module smp_regs #(
         sel_cal_r   <= addr_cal;
         sel_l1_r    <= addr_l1;
         sel_rate_r  <= addr_rate;
+        sel_spy_r   <= addr_spy;
+        sel_spy_win_r <= addr_spy_win;
       end
     end
   end
@@ -357,6 +373,7 @@ module smp_regs #(
   end
 
   wire [SMP_IRQ_W-1:0] irq_status = {
+    spy_irq,
     rate_irq,
     sticky_r[SMP_STICKY_XU_ERR],
     sticky_r[SMP_STICKY_XL_ERR],
@@ -473,6 +490,7 @@ module smp_regs #(
       sel_cal_r: rdata = rbus_cal_rdata;
       sel_l1_r: rdata = rbus_l1_rdata;
       sel_rate_r: rdata = rbus_rate_rdata;
+      sel_spy_r: rdata = rbus_spy_rdata;
       default: rdata = 32'd0;
     endcase
   end
@@ -534,11 +552,12 @@ module smp_regs #(
   wire refuse = (wr_tim_cfg && refuse_tim_cfg) || (wr_orbit_len && refuse_orbit_len) ||
       ((wr_bc_load || wr_trig_age) && refuse_below_orbit) || (wr_link_cfg && refuse_link_cfg) ||
       (wr_lnk_cfg && refuse_lnk_cfg) || (sel_cal_r && rbus_cal_refuse) ||
-      (sel_l1_r && rbus_l1_refuse) || (sel_rate_r && rbus_rate_refuse);
+      (sel_l1_r && rbus_l1_refuse) || (sel_rate_r && rbus_rate_refuse) ||
+      (sel_spy_r && rbus_spy_refuse);
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) apb_slverr_r <= 1'b0;
-    else apb_slverr_r <= apb_wr & refuse;
+    else apb_slverr_r <= (apb_wr & refuse) | (apb_rd_act & sel_spy_r & rbus_spy_refuse);
   end
 
   // GLOBAL REGISTER UPDATE
@@ -742,6 +761,8 @@ module smp_regs #(
   assign rbus_l1_wr = apb_wr & sel_l1_r;
   assign rbus_write = apb_write_r;
   assign rbus_rate_req = apb_wait & sel_rate_r;
+  assign rbus_spy_req = apb_wait & sel_spy_r;
+  assign rbus_spy_win = sel_spy_win_r;
 
   // OUTPUTS
   assign apb_prdata = apb_prdata_r;

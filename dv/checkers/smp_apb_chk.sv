@@ -59,6 +59,16 @@ module smp_apb_chk #(
     end
   end
 
+  // A read of the rate counter window or of the spy memory window has one
+  // wait state more than any other transfer, because it is read from a
+  // memory first.
+  wire spy_window = apb_paddr >= ADDR_W'(16'h8000) && apb_paddr < ADDR_W'(16'h9000);
+  wire long_read = !apb_pwrite && (apb_paddr >= ADDR_W'(16'h6400) && apb_paddr < ADDR_W'(16'h7000) ||
+      spy_window);
+  int extra_wait;
+
+  assign extra_wait = long_read ? 1 : 0;
+
   // SLAVE OUTPUTS
   a_ready_in_access :
   assert property (@(posedge clk_sys) disable iff (!slave_rst_n)
@@ -69,7 +79,8 @@ module smp_apb_chk #(
     apb_pslverr |-> apb_pready && apb_psel && apb_penable);
 
   a_error_on_write :
-  assert property (@(posedge clk_sys) disable iff (!slave_rst_n) apb_pslverr |-> apb_pwrite);
+  assert property (@(posedge clk_sys) disable iff (!slave_rst_n)
+    apb_pslverr |-> apb_pwrite || spy_window);
 
   // A register behind a reset synchronizer whose output starts low sees no
   // reset edge at power-up, so in simulation it keeps its random start value
@@ -93,12 +104,6 @@ module smp_apb_chk #(
     end
   end
 
-  // A read of the rate counter window has one wait state more than any
-  // other transfer, because the counter is read from a memory first.
-  wire long_read = !apb_pwrite && apb_paddr >= ADDR_W'(16'h6400) && apb_paddr < ADDR_W'(16'h7000);
-  int extra_wait;
-
-  assign extra_wait = long_read ? 1 : 0;
 
   a_one_wait :
   assert property (@(posedge clk_sys) disable iff (!slave_rst_n)

@@ -90,6 +90,19 @@ localparam [15:0] SMP_RATE_XINGS = 16'h600C;
 localparam [15:0] SMP_RATE_STICKY = 16'h6010;
 localparam [15:0] SMP_RATE_CNT = 16'h6400;
 
+// SNAPSHOT AND PLAYBACK MEMORY, word w of entry e of the memory window at
+// SMP_SPY_MEM + SMP_SPY_ENTRY_STRIDE * e + 4 * w
+localparam [15:0] SMP_SPY_BASE = 16'h7000;
+localparam [15:0] SMP_SPY_CFG = 16'h7000;
+localparam [15:0] SMP_SPY_BCID = 16'h7004;
+localparam [15:0] SMP_SPY_LEN = 16'h7008;
+localparam [15:0] SMP_SPY_CMD = 16'h700C;
+localparam [15:0] SMP_SPY_STATUS = 16'h7010;
+localparam [15:0] SMP_SPY_STICKY = 16'h7014;
+localparam [15:0] SMP_SPY_MEM = 16'h8000;
+localparam [15:0] SMP_SPY_ENTRY_STRIDE = 16'h0080;
+localparam [15:0] SMP_SPY_MEM_FLAGS = 16'h0040;  // flags word inside an entry
+
 // TIM_CFG
 localparam integer SMP_TIM_CFG_PHASE_LSB = 0;
 // LINK_CFG
@@ -119,7 +132,8 @@ localparam integer SMP_IRQ_XL_ERR = 11;
 localparam integer SMP_IRQ_XU_ERR = 12;
 localparam integer SMP_IRQ_RATE_READY = 13;
 localparam integer SMP_IRQ_RATE_SKIPPED = 14;
-localparam integer SMP_IRQ_W = 15;
+localparam integer SMP_IRQ_SPY_DONE = 15;
+localparam integer SMP_IRQ_W = 16;
 // STICKY bits of the exchange
 localparam integer SMP_STICKY_XL_ERR = 2;
 localparam integer SMP_STICKY_XU_ERR = 3;
@@ -269,3 +283,33 @@ localparam integer SMP_RATE_IDX_NOT_ISO = 48;
 localparam integer SMP_RATE_IDX_XL_USED = 49;
 localparam integer SMP_RATE_IDX_XU_USED = 50;
 localparam integer SMP_RATE_GLOBALS = 51;
+// SPY_CFG
+localparam integer SMP_SPY_CFG_GROUP_LSB = 0;
+localparam integer SMP_SPY_CFG_TRIG_BCID = 8;
+localparam integer SMP_SPY_CFG_TRIG_ERR = 9;
+localparam integer SMP_SPY_CFG_START = 12;  // 0 orbit boundary, 1 SPY_BCID
+localparam integer SMP_SPY_CFG_LOOP = 13;
+localparam integer SMP_SPY_CFG_POST_LSB = 16;
+// SPY_LEN
+localparam [31:0] SMP_SPY_LEN_RESET = 32'h0000_0020;
+// SPY_CMD
+localparam integer SMP_SPY_CMD_ARM = 0;
+localparam integer SMP_SPY_CMD_TRIG = 1;
+localparam integer SMP_SPY_CMD_PLAY = 2;
+localparam integer SMP_SPY_CMD_STOP = 3;
+// SPY_STATUS
+localparam integer SMP_SPY_STATUS_STATE_LSB = 0;
+localparam integer SMP_SPY_STATUS_TRIGGERED = 2;
+localparam integer SMP_SPY_STATUS_WRAPPED = 3;
+localparam integer SMP_SPY_STATUS_TRIG_ENTRY_LSB = 8;
+localparam integer SMP_SPY_STATUS_LAST_ENTRY_LSB = 16;
+localparam integer SMP_SPY_STATUS_TRIG_SRC_LSB = 24;
+localparam [1:0] SMP_SPY_IDLE = 2'd0;
+localparam [1:0] SMP_SPY_RECORDING = 2'd1;
+localparam [1:0] SMP_SPY_WAITING = 2'd2;
+localparam [1:0] SMP_SPY_PLAYING = 2'd3;
+localparam [1:0] SMP_SPY_SRC_CMD = 2'd1;
+localparam [1:0] SMP_SPY_SRC_BCID = 2'd2;
+localparam [1:0] SMP_SPY_SRC_ERR = 2'd3;
+// SPY_STICKY
+localparam integer SMP_SPY_STICKY_DONE = 0;

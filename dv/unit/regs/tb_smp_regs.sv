@@ -159,6 +159,10 @@ module tb_smp_regs #(
   logic rbus_rate_req;
   logic rate_ack;
   logic rate_read_issued_q;
+  logic rbus_spy_req;
+  logic rbus_spy_win;
+  logic spy_ack;
+  logic spy_read_issued_q;
   wire unused_rbus = ^{rbus_addr, rbus_wdata, rbus_wmask, rbus_cal_wr, rbus_l1_wr};
 
   // RATE UNIT STAND-IN
@@ -170,6 +174,16 @@ module tb_smp_regs #(
   end
 
   assign rate_ack = rbus_rate_req & (rbus_write | rbus_addr[9:8] == 2'd0 | rate_read_issued_q);
+
+  // SPY UNIT STAND-IN
+  // Acknowledges registers and writes at once and window reads one cycle
+  // later, as the spy unit does with no mode running, and reads zero.
+  always_ff @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) spy_read_issued_q <= 1'b0;
+    else spy_read_issued_q <= rbus_spy_req & ~spy_ack;
+  end
+
+  assign spy_ack = rbus_spy_req & (rbus_write | ~rbus_spy_win | spy_read_issued_q);
 
   initial begin
     clk_sys = 1'b0;
@@ -257,6 +271,12 @@ module tb_smp_regs #(
       .rbus_rate_rdata  (32'd0),
       .rbus_rate_refuse (1'b0),
       .rate_irq         (2'd0),
+      .rbus_spy_req     (rbus_spy_req),
+      .rbus_spy_win     (rbus_spy_win),
+      .spy_ack          (spy_ack),
+      .rbus_spy_rdata   (32'd0),
+      .rbus_spy_refuse  (1'b0),
+      .spy_irq          (1'b0),
       .cal_cfg_wr       (1'b0),
       .cal_cfg_link     (7'd0),
       .cal_cfg_en       (4'd0),
@@ -370,6 +390,10 @@ module tb_smp_regs #(
     end
   end
 
+  function automatic bit long_read(bit write, logic [15:0] addr);
+    return !write && (addr >= 16'h6400 && addr < 16'h7000 || addr >= 16'h8000 && addr < 16'h9000);
+  endfunction
+
   // FAILURE AND WATCHDOG
   longint cyc = 0;
   int errors = 0;
@@ -396,7 +420,7 @@ module tb_smp_regs #(
   logic [11:0] m_trig_age;
   logic [3:0] m_lock_loss;
   logic [3:0] m_iso_pt_min;
-  logic [14:0] m_irq_mask;  // IRQ_MASK is SMP_IRQ_W wide
+  logic [15:0] m_irq_mask;  // IRQ_MASK is SMP_IRQ_W wide
   logic [3:0] m_sticky;  // BCR_PHASE, BCR_ORBIT, XL_ERR, XU_ERR
   logic [1:0] m_xch_en;
   logic [15:0] m_xch_cnt[2];  // lower end, upper end
@@ -438,7 +462,7 @@ module tb_smp_regs #(
     m_trig_age = 12'd0;
     m_lock_loss = 4'd4;
     m_iso_pt_min = 4'd0;
-    m_irq_mask = 15'd0;
+    m_irq_mask = 16'd0;
     m_sticky = 4'd0;
     m_xch_en = 2'd0;
     m_xch_cnt = '{16'd0, 16'd0};
@@ -478,13 +502,13 @@ module tb_smp_regs #(
     return status;
   endfunction
 
-  // the rate bits 14:13 (tied low here), XU_ERR 12, XL_ERR 11, the level-1
+  // the spy and rate bits 15:13 (tied low here), XU_ERR 12, XL_ERR 11, the level-1
   // and calibration bits 10:6 (tied low here), the OR of the link flags 5:2,
   // BCR_ORBIT 1 and BCR_PHASE 0
-  function automatic logic [14:0] irq_status();
+  function automatic logic [15:0] irq_status();
     logic [3:0] any = '0;
     for (int l = 0; l < NL; l++) any |= lnk_sticky[4*l+:4];
-    return {2'b00, m_sticky[3:2], 5'b00000, any, m_sticky[1:0]};
+    return {3'b000, m_sticky[3:2], 5'b00000, any, m_sticky[1:0]};
   endfunction
 
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
@@ -509,8 +533,8 @@ module tb_smp_regs #(
         R_LINK_CFG: return {28'd0, m_lock_loss};
         R_TIM_STATUS: return {4'd0, tim_bc, 15'd0, tim_run};
         R_STICKY: return {28'd0, m_sticky};
-        R_IRQ_MASK: return {17'd0, m_irq_mask};
-        R_IRQ_STATUS: return {17'd0, irq_status()};
+        R_IRQ_MASK: return {16'd0, m_irq_mask};
+        R_IRQ_STATUS: return {16'd0, irq_status()};
         R_PRBS_TIME_LO: return m_prbs_snap[31:0];
         R_PRBS_TIME_HI: return {16'd0, m_prbs_snap[47:32]};
         R_ISO_PT_MIN: return {28'd0, m_iso_pt_min};
@@ -625,7 +649,7 @@ module tb_smp_regs #(
           x_prbs_snap  = data[3];
         end
         R_STICKY: if (strb[0]) x_sticky_clear = data[3:0];
-        R_IRQ_MASK: m_irq_mask = merged[14:0];
+        R_IRQ_MASK: m_irq_mask = merged[15:0];
         R_XCH_CFG: m_xch_en = merged[1:0];
         R_XCH_CNT: x_xch_cnt_clear = strb != 4'd0;
         R_ISO_PT_MIN: begin
@@ -835,9 +859,9 @@ module tb_smp_regs #(
           xch_bad != 2'd0)
         n_xch_setup_meets++;
     end else if (apb_psel && apb_penable) begin
-      // A read of the rate counter window acts one access cycle later.
-      act = m_access == (m_setup_seen ? 0 : 1) +
-          ((!apb_pwrite && apb_paddr >= 16'h6400 && apb_paddr < 16'h7000) ? 1 : 0);
+      // A read of the rate counter or spy memory window acts one access
+      // cycle later.
+      act = m_access == (m_setup_seen ? 0 : 1) + (long_read(apb_pwrite, apb_paddr) ? 1 : 0);
       m_access++;
     end
     m_complete = act;
@@ -996,8 +1020,9 @@ module tb_smp_regs #(
     end
     rdata = apb_prdata;
     err   = apb_pslverr;
-    // A read of the rate counter window waits for the rate unit's memory read.
-    if (waits != ((!write && addr >= 16'h6400 && addr < 16'h7000) ? 2 : 1))
+    // A read of the rate counter or spy memory window waits for the unit's
+    // memory read.
+    if (waits != (long_read(write, addr) ? 2 : 1))
       fail($sformatf("transfer to 0x%04h took %0d wait states", addr, waits));
     next_cycle();
     apb_psel = 1'b0;
@@ -1476,10 +1501,10 @@ module tb_smp_regs #(
       rd_expect(R_STICKY, {28'd0, first | done, 2'b00});
     end
 
-    // IRQ_STATUS bits 11 and 12 and their mask bits, of the 15 mask bits
+    // IRQ_STATUS bits 11 and 12 and their mask bits, of the 16 mask bits
     wr(R_STICKY, 32'hF);
     wr(R_IRQ_MASK, 32'hFFFF_FFFF);
-    rd_expect(R_IRQ_MASK, 32'h0000_7FFF);
+    rd_expect(R_IRQ_MASK, 32'h0000_FFFF);
     wr(R_IRQ_MASK, 32'h0000_0800);
     rd_expect(R_IRQ_STATUS, 32'h0);
     xch_crossings(0, 1);
