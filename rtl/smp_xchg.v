@@ -16,6 +16,7 @@ module smp_xchg #(
     lnk_frame_pass,
     cfg_iso_pt_min,
     cfg_xch_en,
+    spy_play_edge,
     apb_paddr,
     rbus_xch_wr,
     rbus_ovl_addr,
@@ -29,6 +30,7 @@ module smp_xchg #(
     xch_veto,
     xch_not_iso,
     xch_used,
+    xch_played,
     xch_bad
 );
 
@@ -77,6 +79,7 @@ module smp_xchg #(
   /* verilator lint_on UNUSEDSIGNAL */
   input [PT_W-1:0] cfg_iso_pt_min;
   input [ENDS-1:0] cfg_xch_en;
+  input [ENDS-1:0] spy_play_edge;  // an edge link of the end is played, cycles 0 to 10
   input [SMP_RBUS_AW+1:2] apb_paddr;  // word address bits of the APB address
   input rbus_xch_wr;
   input [SMP_RBUS_AW-1:0] rbus_ovl_addr;
@@ -92,6 +95,7 @@ module smp_xchg #(
   output [SMP_XCH_NCAND-1:0] xch_veto;
   output [SMP_XCH_NCAND-1:0] xch_not_iso;
   output [ENDS-1:0] xch_used;
+  output [ENDS-1:0] xch_played;  // the used word was played, cycles 4 to 14
   output [ENDS-1:0] xch_bad;
 
   // EDGE LINKS
@@ -259,6 +263,7 @@ module smp_xchg #(
       assign send_a[SMP_XCH_BCID_LSB+:SMP_BCID_W] = xch_bcid;
       assign send_a[SMP_XCH_MARK] = 1'b1;
       assign send_a[SMP_XCH_END] = UPPER;
+      assign send_a[SMP_XCH_PLAYED] = spy_play_edge[x];
 
       // Group A leaves at edge 1 and group B, its CRC, at edge 2. Both are
       // held for the whole crossing, so the neighbour can take them two
@@ -303,6 +308,7 @@ module smp_xchg #(
       reg [NCAND-1:0] veto_q;
       reg [NCAND-1:0] not_iso_q;
       reg used_q;
+      reg played_q;
       reg bad_q;
 
       always @(posedge clk_sys or negedge rst_sys_n) begin
@@ -310,12 +316,14 @@ module smp_xchg #(
           veto_q <= {NCAND{1'b0}};
           not_iso_q <= {NCAND{1'b0}};
           used_q <= 1'b0;
+          played_q <= 1'b0;
           bad_q <= 1'b0;
         end else begin
           if (xch_check) begin
             veto_q <= good ? lose : {NCAND{1'b0}};
             not_iso_q <= good ? mark : {NCAND{1'b0}};
             used_q <= good;
+            played_q <= good && cap_a_q[SMP_XCH_PLAYED];
           end
           bad_q <= xch_check && xch_en_q[x] && !xch_first_q && !good;
         end
@@ -324,6 +332,7 @@ module smp_xchg #(
       assign xch_veto[NCAND*x+:NCAND] = veto_q;
       assign xch_not_iso[NCAND*x+:NCAND] = not_iso_q;
       assign xch_used[x] = used_q;
+      assign xch_played[x] = played_q;
       assign xch_bad[x] = bad_q;
 
       // EDGE BOUNDARIES

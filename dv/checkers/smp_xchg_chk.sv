@@ -11,25 +11,28 @@ module smp_xchg_chk (
     input logic [11:0] cfg_trig_age,
     input logic [11:0] cfg_orbit_len,
     input logic [ 1:0] cfg_xch_en,
-    input logic [61:0] xl_tx_data,
-    input logic [61:0] xu_tx_data,
-    input logic [61:0] xl_rx_data,
-    input logic [61:0] xu_rx_data,
+    input logic [ 1:0] spy_play_edge,
+    input logic [62:0] xl_tx_data,
+    input logic [62:0] xu_tx_data,
+    input logic [62:0] xl_rx_data,
+    input logic [62:0] xu_rx_data,
     input logic [23:0] xch_veto,
     input logic [23:0] xch_not_iso,
     input logic [ 1:0] xch_used,
+    input logic [ 1:0] xch_played,
     input logic [ 1:0] xch_bad
 );
 
   // Every property is one expression over the checker's own registers and
   // the ports, so the exchange proof takes this checker as it is.
 
-  localparam int A_W = 54;  // group A
-  localparam int W = 62;
+  localparam int A_W = 55;  // group A
+  localparam int W = 63;
   localparam int NCAND = 12;  // edge candidates per end
   localparam int BCID_LSB = 40;
   localparam int MARK = 52;
   localparam int END = 53;
+  localparam int PLAYED = 54;
 
   function automatic logic [7:0] crc8(input logic [A_W-1:0] data);
     logic [55:0] bytes;
@@ -57,6 +60,7 @@ module smp_xchg_chk (
   logic first_q;  // the current crossing is the first after reset
   logic [1:0] en_a_q;  // XCH_EN of cycle 0, from edge 1
   logic [1:0] en_b_q;  // the same from edge 2
+  logic [1:0] play_a_q;  // played edge links of cycle 0, from edge 1
   logic [11:0] bcid_q;  // frame BCID of the crossing
 
   wire [12:0] age_diff = {1'b0, tim_bc} - {1'b0, cfg_trig_age};
@@ -71,6 +75,7 @@ module smp_xchg_chk (
       first_q <= 1'b0;
       en_a_q  <= 2'b00;
       en_b_q  <= 2'b00;
+      play_a_q <= 2'b00;
       bcid_q  <= 12'd0;
     end else begin
       edge1_q <= cycle0;
@@ -80,6 +85,7 @@ module smp_xchg_chk (
         seen_q  <= 1'b1;
         first_q <= !seen_q;
         en_a_q  <= cfg_xch_en;
+        play_a_q <= spy_play_edge;
         bcid_q  <= bcid;
       end
       if (cycle1) en_b_q <= en_a_q;
@@ -90,22 +96,26 @@ module smp_xchg_chk (
   logic [23:0] veto_q;
   logic [23:0] not_iso_q;
   logic [ 1:0] used_q;
+  logic [ 1:0] played_q;
 
   always_ff @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) begin
       veto_q <= '0;
       not_iso_q <= '0;
       used_q <= '0;
+      played_q <= '0;
     end else begin
       veto_q <= xch_veto;
       not_iso_q <= xch_not_iso;
       used_q <= xch_used;
+      played_q <= xch_played;
     end
   end
 
   a_results_held :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
-                   edge4_q || (xch_veto == veto_q && xch_not_iso == not_iso_q && xch_used == used_q));
+                   edge4_q || (xch_veto == veto_q && xch_not_iso == not_iso_q && xch_used == used_q &&
+                               xch_played == played_q));
 
   // ENDS
   // The received word is judged at edge 4 from the capture of edge 3 and
@@ -118,6 +128,7 @@ module smp_xchg_chk (
     logic [W-1:0] tx_prev_q;
     logic [A_W-1:0] cap3_q;
     logic good_q;  // word good in the crossing whose results are out
+    logic rx_played_q;  // PLAYED of that word
     logic bad_q;
 
     wire [W-1:0] tx = tx_words[W*x+:W];
@@ -136,10 +147,14 @@ module smp_xchg_chk (
       if (!rst_sys_n) begin
         tx_prev_q <= '0;
         good_q <= 1'b0;
+        rx_played_q <= 1'b0;
         bad_q <= 1'b0;
       end else begin
         tx_prev_q <= tx;
-        if (cycle3) good_q <= good;
+        if (cycle3) begin
+          good_q <= good;
+          rx_played_q <= rx_a[PLAYED];
+        end
         bad_q <= cycle3 && en_a_q[x] && !first_q && !good;
       end
     end
@@ -148,6 +163,10 @@ module smp_xchg_chk (
     a_group_a_edge :
     assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
                      edge1_q || tx[A_W-1:0] == tx_prev_q[A_W-1:0]);
+
+    a_played_edge :
+    assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+                     edge1_q || tx[PLAYED] == tx_prev_q[PLAYED]);
 
     a_group_b_edge :
     assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
@@ -164,6 +183,10 @@ module smp_xchg_chk (
     assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
                      !en_a_q[x] || (tx[MARK] && tx[END] == (x == 1) && tx[BCID_LSB+:12] == bcid_q));
 
+    a_sent_played :
+    assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+                     tx[PLAYED] == (en_a_q[x] && play_a_q[x]));
+
     a_sent_crc :
     assert property (@(posedge clk_sys) disable iff (!rst_sys_n) cycle1 || tx[W-1:A_W] == crc8(
         tx[A_W-1:0]
@@ -176,6 +199,10 @@ module smp_xchg_chk (
 
     a_used :
     assert property (@(posedge clk_sys) disable iff (!rst_sys_n) xch_used[x] == good_q);
+
+    a_played :
+    assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+                     xch_played[x] == (good_q && rx_played_q));
 
     a_bad_pulse :
     assert property (@(posedge clk_sys) disable iff (!rst_sys_n) xch_bad[x] == bad_q);

@@ -13,6 +13,7 @@ module smp_xchg_fv (
     input logic [2*24-1:0] lnk_frame_pass,
     input logic [2*4-1:0] cfg_iso_pt_min,
     input logic [2*2-1:0] cfg_xch_en,
+    input logic [2*2-1:0] spy_play_edge,
     input logic [2*10-1:0] apb_paddr,
     input logic [1:0] rbus_xch_wr,
     input logic [2*10-1:0] rbus_ovl_addr,
@@ -24,7 +25,7 @@ module smp_xchg_fv (
   localparam int NE = 16;
   localparam int HB = NB / 2;
   localparam int HE = NE / 2;
-  localparam int W = 62;
+  localparam int W = 63;
   localparam int PAIRS = 2;  // overlap and isolation entries per edge boundary
   localparam int NENTRY = 2 * 4 * PAIRS;  // entries of one table, both ends
   localparam int OVL_WORD = 10'h300;  // 0x5C00 in the region
@@ -64,6 +65,7 @@ module smp_xchg_fv (
   logic [2*24-1:0] xch_veto;
   logic [2*24-1:0] xch_not_iso;
   logic [ 2*2-1:0] xch_used;
+  logic [ 2*2-1:0] xch_played;
   logic [ 2*2-1:0] xch_bad;
   logic [2*32-1:0] rbus_xch_rdata;
 
@@ -85,6 +87,7 @@ module smp_xchg_fv (
       .lnk_frame_pass(lnk_frame_pass[24*c+:24]), \
       .cfg_iso_pt_min(cfg_iso_pt_min[4*c+:4]), \
       .cfg_xch_en    (cfg_xch_en[2*c+:2]), \
+      .spy_play_edge (spy_play_edge[2*c+:2]), \
       .apb_paddr     (apb_paddr[10*c+:10]), \
       .rbus_xch_wr   (rbus_xch_wr[c]), \
       .rbus_ovl_addr (rbus_ovl_addr[10*c+:10]), \
@@ -98,6 +101,7 @@ module smp_xchg_fv (
       .xch_veto      (xch_veto[24*c+:24]), \
       .xch_not_iso   (xch_not_iso[24*c+:24]), \
       .xch_used      (xch_used[2*c+:2]), \
+      .xch_played    (xch_played[2*c+:2]), \
       .xch_bad       (xch_bad[2*c+:2]) \
   ); \
   smp_xchg_chk u_chk``c ( \
@@ -109,6 +113,7 @@ module smp_xchg_fv (
       .cfg_trig_age (cfg_trig_age[12*c+:12]), \
       .cfg_orbit_len(cfg_orbit_len[12*c+:12]), \
       .cfg_xch_en   (cfg_xch_en[2*c+:2]), \
+      .spy_play_edge(spy_play_edge[2*c+:2]), \
       .xl_tx_data   (xl_tx_data[W*c+:W]), \
       .xu_tx_data   (xu_tx_data[W*c+:W]), \
       .xl_rx_data   (xl_rx_data[W*c+:W]), \
@@ -116,6 +121,7 @@ module smp_xchg_fv (
       .xch_veto     (xch_veto[24*c+:24]), \
       .xch_not_iso  (xch_not_iso[24*c+:24]), \
       .xch_used     (xch_used[2*c+:2]), \
+      .xch_played   (xch_played[2*c+:2]), \
       .xch_bad      (xch_bad[2*c+:2]) \
   );
 
@@ -314,6 +320,7 @@ module smp_xchg_fv (
   logic [2*24-1:0] fv_rule_veto_q;
   logic [2*24-1:0] fv_rule_iso_q;
   logic [24*4-1:0] fv_pair_q;
+  logic [2*2-1:0] fv_play_q;  // played edge links of each chip and end
 
   wire fv_cycle0 = fv_run_q && fv_phase_q == 4'd0;
 
@@ -324,6 +331,7 @@ module smp_xchg_fv (
       fv_rule_veto_q <= fv_rule_veto;
       fv_rule_iso_q <= fv_rule_iso;
       fv_pair_q <= fv_pair;
+      fv_play_q <= spy_play_edge;
     end
   end
 
@@ -334,11 +342,18 @@ module smp_xchg_fv (
   logic fv_pair_ok;
   logic fv_veto_ok;
   logic fv_iso_ok;
+  logic fv_played_ok;
 
   always_comb begin
     fv_pair_ok = 1'b1;
     fv_veto_ok = 1'b1;
     fv_iso_ok  = 1'b1;
+    fv_played_ok = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      for (int x = 0; x < 2; x++) begin
+        if (xch_used[2*c+x] && xch_played[2*c+x] != fv_play_q[2*(1-c)+1-x]) fv_played_ok = 1'b0;
+      end
+    end
     for (int c = 0; c < 2; c++) begin
       for (int x = 0; x < 2; x++) begin
         for (int j = 12 * x; j < 12 * x + 12; j++) begin
@@ -379,6 +394,11 @@ module smp_xchg_fv (
   a_iso_rule :
   assert property (@(posedge clk_sys) !fv_check || fv_iso_ok);
 
+  // A used word shows the played bit of the facing end of the other chip in
+  // the same crossing.
+  a_played_rule :
+  assert property (@(posedge clk_sys) !fv_check || fv_played_ok);
+
   // The table read-back gives the entry at the word address of the edge
   // before.
   a_read_back :
@@ -418,10 +438,13 @@ module smp_xchg_fv (
 
   // REACH
   // Both ends of both chips used in one crossing, with a veto and a mark on
-  // each chip.
+  // each chip, and a played word used on each chip.
   c_all_used :
   cover property (@(posedge clk_sys)
                   fv_check && xch_used == 4'hF && xch_veto[0+:24] != '0 && xch_veto[24+:24] != '0 &&
                   xch_not_iso[0+:24] != '0 && xch_not_iso[24+:24] != '0);
+  c_played_used :
+  cover property (@(posedge clk_sys)
+                  fv_check && xch_used == 4'hF && xch_played[0+:2] != '0 && xch_played[2+:2] != '0);
 
 endmodule

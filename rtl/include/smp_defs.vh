@@ -61,6 +61,7 @@ localparam integer SMP_TX_IDX_W = 9;
 localparam integer SMP_TX_NOT_ISO = 25;
 localparam integer SMP_TX1_XL_USED = 45;  // TX1 word 0, exchange used at the lower end
 localparam integer SMP_TX1_XU_USED = 46;
+localparam integer SMP_TX1_PLAYBACK = 47;  // TX1 word 0, crossing carried played data
 
 // APB
 localparam integer SMP_APB_AW = 16;
@@ -89,7 +90,8 @@ localparam integer SMP_XCH_ISO_LSB = SMP_XCH_PT_LSB + SMP_PT_W * SMP_XCH_OVL_ENT
 localparam integer SMP_XCH_BCID_LSB = SMP_XCH_ISO_LSB + SMP_XCH_ISO_ENTRIES;
 localparam integer SMP_XCH_MARK = SMP_XCH_BCID_LSB + SMP_BCID_W;
 localparam integer SMP_XCH_END = SMP_XCH_MARK + 1;
-localparam integer SMP_XCH_A_W = SMP_XCH_END + 1;  // 54
+localparam integer SMP_XCH_PLAYED = SMP_XCH_END + 1;
+localparam integer SMP_XCH_A_W = SMP_XCH_PLAYED + 1;  // 55
 localparam integer SMP_XCH_CRC_BYTES = (SMP_XCH_A_W + 7) / 8;  // 7, bits above group A taken as zero
 localparam integer SMP_XCH_CRC_LSB = SMP_XCH_A_W;
-localparam integer SMP_XCH_W = SMP_XCH_A_W + 8;  // 62
+localparam integer SMP_XCH_W = SMP_XCH_A_W + 8;  // 63
