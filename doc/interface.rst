@@ -213,13 +213,13 @@ Multi-link ports are flattened vectors with link ``l`` at bits
      - derandomizer busy
    * - ``xl_tx_data``, ``xu_tx_data``
      - out
-     - 62
+     - 63
      - clk_sys
      - exchange word sent at the lower and the upper end (see Candidate
        exchange)
    * - ``xl_rx_data``, ``xu_rx_data``
      - in
-     - 62
+     - 63
      - clk_sys
      - exchange word received at the lower and the upper end
 
@@ -1138,9 +1138,10 @@ in 31:26. An empty position is all zero.
    * - Word
      - Content
    * - 0
-     - frame BCID in 63:52, exchange used at the upper end in 46 and at the
-       lower end in 45 (see Candidate exchange), multiplicity of threshold
-       ``k`` in bits ``3k-1 : 3k-3`` (44:0), zero elsewhere
+     - frame BCID in 63:52, playback bit in 47, exchange used at the upper
+       end in 46 and at the lower end in 45 (see Candidate exchange),
+       multiplicity of threshold ``k`` in bits ``3k-1 : 3k-3`` (44:0), zero
+       elsewhere
    * - 1
      - used-link map of links 0 to 63, bit ``l`` set when link ``l`` was up,
        admitted and its frame good
@@ -1153,6 +1154,14 @@ in 31:26. An empty position is all zero.
 
 The CRC of an output frame uses the link CRC algorithm over the 80 bytes of
 words 0 to 9, bits 7:0 of word 0 first.
+
+The *playback bit* of a crossing marks a crossing that carried played data,
+so that test data is never taken for collisions downstream. It is set when
+the crossing was played on this chip (see Snapshot and playback), or when
+the word of either end was used in the crossing (exchange used) and carries
+``PLAYED``, because the neighbour's played candidates can then have vetoed
+or marked our real ones. The level-1 record and the event header carry it
+as well. It is 0 in every crossing while playback is not used.
 
 Candidate exchange
 ------------------
@@ -1250,8 +1259,8 @@ Both hold only in a crossing in which the word of that end is good.
 Exchange word
 ~~~~~~~~~~~~~
 
-Each end sends one word and receives one word of 62 bits per crossing.
-Group A, bits 53:0, carries what the receiver compares. Group B, bits 61:54,
+Each end sends one word and receives one word of 63 bits per crossing.
+Group A, bits 54:0, carries what the receiver compares. Group B, bits 62:55,
 is the CRC of group A.
 
 .. list-table::
@@ -1277,13 +1286,21 @@ is the CRC of group A.
    * - 53
      - ``END``
      - the sending end, 0 lower and 1 upper
-   * - 61:54
+   * - 54
+     - ``PLAYED``
+     - 1 when the crossing is played on the sending chip and the played
+       group holds at least one of the four edge links of the sending end
+   * - 62:55
      - ``CRC``
-     - CRC-8 of bits 53:0
+     - CRC-8 of bits 54:0
 
 The CRC uses the link CRC algorithm (polynomial ``0x07``, initial value 0,
 each byte most significant bit first) over seven bytes, byte ``i`` being bits
-``8i+7 : 8i`` of group A with bits 55:54 taken as zero, byte 0 first.
+``8i+7 : 8i`` of group A with bit 55 taken as zero, byte 0 first.
+
+The played group holds edge links of the lower end when it is group 0, 2, 4
+or 8 and of the upper end when it is group 1, 3, 8 or 12 in the large build.
+In the small build every group holds edge links of both ends.
 
 A candidate is valid here as in the trigger path: ``pt`` not zero, the link
 admitted by the sample of cycle 10 before the crossing, and the frame good
@@ -1349,6 +1366,9 @@ Each end reports its state:
 
 - *Exchange used*, set when the word is good, in TX1 word 0 (bit 45 lower
   end, bit 46 upper end) and in the level-1 record of the crossing.
+- *Played*, the ``PLAYED`` bit of a word that is used, which sets the
+  playback bit of the crossing (see Output frames). ``PLAYED`` is not
+  checked itself, and the bit of a word that is not used is ignored.
 - ``STICKY.XL_ERR`` or ``XU_ERR``, set in every crossing in which ``XCH_EN``
   is set and the word is not good, except the first crossing after the
   release of ``rst_sys_n``. The flags are in ``IRQ_STATUS`` bits 11 and 12.
@@ -2380,10 +2400,10 @@ The data bits of a record word are packed from bit 0 up as follows.
      - candidate pairs 0 to ``PAIRS0 - 1``, the multiplicities (45 bits, laid
        out as TX1 word 0 bits 44:0), the frame BCID (12 bits), in the small
        build the used-link map (``NL`` bits, link ``l`` at bit ``l`` of the
-       map), and the exchange-used bits of the lower and the upper end (2
-       bits, lower end first)
-     - 475
-     - 227
+       map), the exchange-used bits of the lower and the upper end (2
+       bits, lower end first) and the playback bit
+     - 476
+     - 228
    * - 1
      - candidate pairs ``PAIRS0`` to 7, in the large build the used-link map
      - 104
@@ -2397,7 +2417,7 @@ all zero.
 
 Data bits 0 to 246 of a word are placed in column 0 bits 0 to 246, and data
 bits 247 and up in column 1 from bit 0 up. Only word 0 of the large build
-has such bits (228 of them). Column bits 0 to 246 beyond the data of the word
+has such bits (229 of them). Column bits 0 to 246 beyond the data of the word
 are written zero. Column bits 247 to 255 hold the check bits of the code.
 
 Window
@@ -2528,6 +2548,9 @@ cycles large.
    * - 51
      - ``UNCORRECTABLE``, a codeword read by the copy of this event had an
        uncorrectable error
+   * - 52
+     - ``PLAYBACK``, a written record of the window has its playback bit set
+       as the copy read it
    * - other
      - zero
 
@@ -2539,7 +2562,8 @@ cycles large.
    * - 0 to 7
      - TX0 words 0 to 7 of the crossing
    * - 8
-     - TX1 word 0 (frame BCID, exchange-used bits and multiplicities)
+     - TX1 word 0 (frame BCID, playback bit, exchange-used bits and
+       multiplicities)
    * - 9
      - TX1 word 1 (used-link map, links 0 to 63)
    * - 10 (large only)

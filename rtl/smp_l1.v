@@ -19,6 +19,7 @@ module smp_l1 #(
     mlt_count_q,
     dec_used_q,
     xch_used,
+    spy_playback,
     rbus_addr,
     rbus_wdata,
     rbus_wmask,
@@ -39,13 +40,13 @@ module smp_l1 #(
 
   localparam integer REC_W = SMP_REC_W;
   localparam integer PAIR_W = 2 * REC_W;
-  localparam integer INFO_W = SMP_BCID_W + SMP_MULT_VEC_W + SMP_XCH_ENDS;
+  localparam integer INFO_W = SMP_BCID_W + SMP_MULT_VEC_W + SMP_XCH_ENDS + 1;
   localparam integer PAIRS = SMP_NUM_OUT / 2;
 
   // MEMORY WORD
   // A record is two words. A 256-bit macro column holds 247 data bits and
   // their check bits. Word 0 takes as many pairs as fit beside the BCID,
-  // multiplicities and exchange-used bits, and word 1 the rest. The used-link
+  // multiplicities, exchange-used bits and playback bit, and word 1 the rest. The used-link
   // map follows the pairs of word 1 if they leave room for it, and the BCID
   // in word 0 otherwise. One column is enough when both words fit it this way.
   localparam integer COL_W = 256;
@@ -103,6 +104,7 @@ module smp_l1 #(
   input [SMP_MULT_VEC_W-1:0] mlt_count_q;
   input [SMP_NL-1:0] dec_used_q;
   input [SMP_XCH_ENDS-1:0] xch_used;
+  input spy_playback;
   input [SMP_RBUS_AW-1:0] rbus_addr;
   input [31:0] rbus_wdata;
   input [31:0] rbus_wmask;
@@ -309,14 +311,14 @@ module smp_l1 #(
   wire l1_head_lost = l1_head_desc[EVN_W+SMP_BCID_W+9];
   wire [1:0] l1_head_unwritten = l1_head_desc[EVN_W+SMP_BCID_W+10+:2];
   wire l1_head_ready = (l1_rd_ptr_q != l1_copy_ptr_q);
-  reg [2*SLOTS-1:0] l1_hflags_q;  // {UNCORRECTABLE, CORRECTED} header flags per slot
+  reg [3*SLOTS-1:0] l1_hflags_q;  // {PLAYBACK, UNCORRECTABLE, CORRECTED} header flags per slot
 
   // The flags of the head slot are complete two cycles after the copy, when
   // the header lands in the output queue at the earliest.
-  wire [1:0] l1_head_flags = l1_hflags_q[2*l1_rd_ptr_q[2:0]+:2];
+  wire [2:0] l1_head_flags = l1_hflags_q[3*l1_rd_ptr_q[2:0]+:3];
 
   wire [SMP_TX_W-1:0] l1_head_beat = {
-    12'd0,
+    11'd0,
     l1_head_flags,
     (l1_head_unwritten != 2'd0),
     l1_head_lost,
@@ -430,6 +432,7 @@ module smp_l1 #(
       .mlt_count_q  (mlt_count_q),
       .dec_used_q   (dec_used_q),
       .xch_used     (xch_used),
+      .spy_playback (spy_playback),
       .l1_on_q      (l1_on_q),
       .l1_xing_q    (l1_xing_q),
       .l1_pm_rd     (l1_pm_rd),
@@ -446,12 +449,14 @@ module smp_l1 #(
   wire [XING_AW-1:0] l1_ecc_xing_q;
   wire l1_ecc_word_q;
   wire [2:0] l1_ecc_slot_q;
+  wire l1_rec_play_q;
 
   smp_l1_copy #(
-      .XING_AW(XING_AW),
-      .MEM_W  (MEM_W),
-      .COLS0  (COLS0),
-      .COLS1  (COLS1)
+      .XING_AW (XING_AW),
+      .MEM_W   (MEM_W),
+      .COLS0   (COLS0),
+      .COLS1   (COLS1),
+      .PLAY_BIT(WORD0_W - 1)
   ) u_copy (
       .clk_sys      (clk_sys),
       .rst_sys_n    (rst_sys_n),
@@ -476,7 +481,8 @@ module smp_l1 #(
       .l1_ecc_unc_q (l1_ecc_unc_q),
       .l1_ecc_xing_q(l1_ecc_xing_q),
       .l1_ecc_word_q(l1_ecc_word_q),
-      .l1_ecc_slot_q(l1_ecc_slot_q)
+      .l1_ecc_slot_q(l1_ecc_slot_q),
+      .l1_rec_play_q(l1_rec_play_q)
   );
 
   // READOUT
@@ -550,7 +556,7 @@ module smp_l1 #(
       l1_addr_word_q <= 1'b0;
       l1_addr_col_q <= 1'b0;
       l1_addr_unc_q <= 1'b0;
-      l1_hflags_q <= {2 * SLOTS{1'b0}};
+      l1_hflags_q <= {3 * SLOTS{1'b0}};
     end else begin
       if (l1_wr_ecc_cnt) begin
         l1_corr_cnt_q <= {14'd0, l1_corr_count};
@@ -576,9 +582,10 @@ module smp_l1 #(
       // the event that held it before.
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (l1_accept && (l1_wr_ptr_q[2:0] == slot[2:0])) begin
-          l1_hflags_q[2*slot+:2] <= 2'd0;
+          l1_hflags_q[3*slot+:3] <= 3'd0;
         end else if (l1_ecc_slot_q == slot[2:0]) begin
-          l1_hflags_q[2*slot+:2] <= l1_hflags_q[2*slot+:2] | {(|l1_ecc_unc_q), (|l1_ecc_corr_q)};
+          l1_hflags_q[3*slot+:3] <= l1_hflags_q[3*slot+:3] |
+              {l1_rec_play_q, (|l1_ecc_unc_q), (|l1_ecc_corr_q)};
         end
       end
     end

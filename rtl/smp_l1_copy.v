@@ -3,7 +3,8 @@ module smp_l1_copy #(
     parameter integer XING_AW = 7,
     parameter integer MEM_W = 256,
     parameter integer COLS0 = 1,  // codewords of record word 0
-    parameter integer COLS1 = 1  // codewords of record word 1
+    parameter integer COLS1 = 1,  // codewords of record word 1
+    parameter integer PLAY_BIT = 227  // data bit of word 0 that holds the playback bit
 ) (
     clk_sys,
     rst_sys_n,
@@ -28,13 +29,15 @@ module smp_l1_copy #(
     l1_ecc_unc_q,
     l1_ecc_xing_q,
     l1_ecc_word_q,
-    l1_ecc_slot_q
+    l1_ecc_slot_q,
+    l1_rec_play_q
 );
 
   localparam integer COL_W = 256;
   localparam integer DATA_W = 247;
   localparam integer CHECK_W = COL_W - DATA_W;
   localparam integer COLS = MEM_W / COL_W;
+  localparam integer PLAY_POS = (PLAY_BIT / DATA_W) * COL_W + PLAY_BIT % DATA_W;
 
   input clk_sys;
   input rst_sys_n;
@@ -60,6 +63,7 @@ module smp_l1_copy #(
   output [XING_AW-1:0] l1_ecc_xing_q;
   output l1_ecc_word_q;
   output [2:0] l1_ecc_slot_q;
+  output l1_rec_play_q;  // a word 0 with the playback bit set was written
 
   generate
     if ((MEM_W % COL_W) != 0 || COLS0 > COLS || COLS1 > COLS) begin : g_width_error
@@ -168,6 +172,7 @@ module smp_l1_copy #(
   // ERROR REPORT
   reg [COLS-1:0] l1_corr3_q;
   reg [COLS-1:0] l1_unc3_q;
+  reg l1_play3_q;
   reg [XING_AW-1:0] l1_xing3_q;
   reg l1_word3_q;
   reg [2:0] l1_slot3_q;
@@ -176,9 +181,11 @@ module smp_l1_copy #(
     if (!rst_sys_n) begin
       l1_corr3_q <= {COLS{1'b0}};
       l1_unc3_q  <= {COLS{1'b0}};
+      l1_play3_q <= 1'b0;
     end else begin
       l1_corr3_q <= l1_corrected;
       l1_unc3_q  <= l1_uncorrectable;
+      l1_play3_q <= l1_rd2_q && !l1_word2 && l1_dm_wdata[PLAY_POS];
     end
   end
 
@@ -193,5 +200,6 @@ module smp_l1_copy #(
   assign l1_ecc_xing_q = l1_xing3_q;
   assign l1_ecc_word_q = l1_word3_q;
   assign l1_ecc_slot_q = l1_slot3_q;
+  assign l1_rec_play_q = l1_play3_q;
 
 endmodule

@@ -16,6 +16,7 @@ module smp_l1_rec #(
     mlt_count_q,
     dec_used_q,
     xch_used,
+    spy_playback,
     l1_on_q,
     l1_xing_q,
     l1_pm_rd,
@@ -38,7 +39,7 @@ module smp_l1_rec #(
   localparam integer DATA_ALL_W = COLS * DATA_W;  // data bits of a word over its columns
   localparam integer PAIRS = SMP_NUM_OUT / 2;
   localparam USED0 = PAIR_W * (PAIRS - PAIRS0) + SMP_NL > DATA_ALL_W;  // used-link map in word 0
-  localparam integer WORD0_W = PAIR_W * PAIRS0 + INFO_W + (USED0 ? SMP_NL : 0) + SMP_XCH_ENDS;
+  localparam integer WORD0_W = PAIR_W * PAIRS0 + INFO_W + (USED0 ? SMP_NL : 0) + SMP_XCH_ENDS + 1;
   localparam integer WORD1_W = PAIR_W * (PAIRS - PAIRS0) + (USED0 ? 0 : SMP_NL);
 
   // WRITE CYCLES, counted from the strobe of the record's crossing
@@ -50,8 +51,8 @@ module smp_l1_rec #(
   // HOLD WINDOWS OF THE INPUTS
   // The sorter result holds for one crossing from the cycle before TX_START,
   // the multiplicities up to cycle SMP_SLICE_START + 15, the used links up to
-  // cycle 12, and the frame BCID and the exchange-used bits are taken from
-  // the values of cycle 10.
+  // cycle 12, and the frame BCID, the exchange-used bits and the playback
+  // bit are taken from the values of cycle 10.
   localparam integer SRT_FIRST = SMP_TX_START - 1;
   localparam integer SRT_LAST = SRT_FIRST + XING - 1;
   localparam integer MULT_LAST = SMP_SLICE_START + 15;
@@ -80,6 +81,7 @@ module smp_l1_rec #(
   input [SMP_MULT_VEC_W-1:0] mlt_count_q;
   input [SMP_NL-1:0] dec_used_q;
   input [SMP_XCH_ENDS-1:0] xch_used;  // {upper, lower}
+  input spy_playback;
   input l1_on_q;
   input [XING_AW-1:0] l1_xing_q;
   input l1_pm_rd;
@@ -109,11 +111,13 @@ module smp_l1_rec #(
   wire [SMP_NL-1:0] rec_used;
   wire [SMP_BCID_W-1:0] rec_bcid_wr;
   wire [SMP_XCH_ENDS-1:0] rec_xch;
+  wire rec_play;
 
   reg [MULT_STAGES*SMP_MULT_VEC_W-1:0] rec_mult_q;
   reg [USED_STAGES*SMP_NL-1:0] rec_used_q;
   reg [BCID_STAGES*SMP_BCID_W-1:0] rec_bcid_q;
   reg [BCID_STAGES*SMP_XCH_ENDS-1:0] rec_xch_q;
+  reg [BCID_STAGES-1:0] rec_play_q;
   integer stage;
 
   always @(posedge clk_sys) begin
@@ -133,10 +137,12 @@ module smp_l1_rec #(
     if (tim_run && (tim_phase == BCID_LOAD_PHASE)) begin
       rec_bcid_q[0+:SMP_BCID_W]  <= rec_bcid;
       rec_xch_q[0+:SMP_XCH_ENDS] <= xch_used;
+      rec_play_q[0] <= spy_playback;
       for (stage = 1; stage < BCID_STAGES; stage = stage + 1) begin
         rec_bcid_q[stage*SMP_BCID_W+:SMP_BCID_W] <= rec_bcid_q[(stage-1)*SMP_BCID_W+:SMP_BCID_W];
         rec_xch_q[stage*SMP_XCH_ENDS+:SMP_XCH_ENDS] <=
             rec_xch_q[(stage-1)*SMP_XCH_ENDS+:SMP_XCH_ENDS];
+        rec_play_q[stage] <= rec_play_q[stage-1];
       end
     end
   end
@@ -145,6 +151,7 @@ module smp_l1_rec #(
   assign rec_used = rec_used_q[(USED_STAGES-1)*SMP_NL+:SMP_NL];
   assign rec_bcid_wr = rec_bcid_q[(BCID_STAGES-1)*SMP_BCID_W+:SMP_BCID_W];
   assign rec_xch = rec_xch_q[(BCID_STAGES-1)*SMP_XCH_ENDS+:SMP_XCH_ENDS];
+  assign rec_play = rec_play_q[BCID_STAGES-1];
 
   genvar pair;
   generate
@@ -167,7 +174,7 @@ module smp_l1_rec #(
   // Word 0 holds the first PAIRS0 candidate pairs, the multiplicities and the
   // frame BCID, word 1 the other pairs. The used-link map goes after the
   // pairs of word 1 when it fits there, and after the BCID otherwise. The
-  // exchange-used bits end word 0, lower end first.
+  // exchange-used bits, lower end first, and the playback bit end word 0.
   wire [DATA_ALL_W-1:0] rec_data0;
   wire [DATA_ALL_W-1:0] rec_data1;
 
@@ -175,6 +182,7 @@ module smp_l1_rec #(
     if (USED0) begin : g_used_word0
       assign rec_data0 = {
         {(DATA_ALL_W - WORD0_W) {1'b0}},
+        rec_play,
         rec_xch,
         rec_used,
         rec_bcid_wr,
@@ -186,13 +194,20 @@ module smp_l1_rec #(
       };
     end else if (PAIRS0 < PAIRS) begin : g_used_word1
       assign rec_data0 = {
-        {(DATA_ALL_W - WORD0_W) {1'b0}}, rec_xch, rec_bcid_wr, rec_mult, rec_srt[PAIR_W*PAIRS0-1:0]
+        {(DATA_ALL_W - WORD0_W) {1'b0}},
+        rec_play,
+        rec_xch,
+        rec_bcid_wr,
+        rec_mult,
+        rec_srt[PAIR_W*PAIRS0-1:0]
       };
       assign rec_data1 = {
         {(DATA_ALL_W - WORD1_W) {1'b0}}, rec_used, rec_srt[SMP_NUM_OUT*REC_W-1:PAIR_W*PAIRS0]
       };
     end else begin : g_used_alone
-      assign rec_data0 = {{(DATA_ALL_W - WORD0_W) {1'b0}}, rec_xch, rec_bcid_wr, rec_mult, rec_srt};
+      assign rec_data0 = {
+        {(DATA_ALL_W - WORD0_W) {1'b0}}, rec_play, rec_xch, rec_bcid_wr, rec_mult, rec_srt
+      };
       assign rec_data1 = {{(DATA_ALL_W - SMP_NL) {1'b0}}, rec_used};
     end
   endgenerate

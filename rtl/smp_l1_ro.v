@@ -202,7 +202,8 @@ module smp_l1_ro #(
 
   assign ro_info_beat = {
     ro_rbits[PAIR_W*PAIRS0+SMP_MULT_VEC_W+:SMP_BCID_W],
-    {(TX1_BCID_LSB - SMP_TX1_XU_USED - 1) {1'b0}},
+    {(TX1_BCID_LSB - SMP_TX1_PLAYBACK - 1) {1'b0}},
+    ro_rbits[XCH_LSB+SMP_XCH_ENDS],
     ro_rbits[XCH_LSB+:SMP_XCH_ENDS],
     ro_rbits[PAIR_W*PAIRS0+:SMP_MULT_VEC_W]
   };

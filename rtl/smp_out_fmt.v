@@ -15,6 +15,7 @@ module smp_out_fmt #(
     mlt_count_q,
     dec_used_q,
     xch_used,
+    spy_playback,
     tx0_data,
     tx0_sof,
     tx1_data,
@@ -55,8 +56,8 @@ module smp_out_fmt #(
   localparam [3:0] MULT_LOAD_PHASE = MULT_LOAD_CYCLE[3:0];
   localparam [3:0] USED_LOAD_PHASE = USED_LOAD_CYCLE[3:0];
 
-  // The BCID and the exchange-used bits are copied at the end of their
-  // crossing and kept for two more.
+  // The BCID, the exchange-used bits and the playback bit are copied at the
+  // end of their crossing and kept for two more.
   localparam [3:0] BCID_LOAD_PHASE = SMP_PHASE_LAST[3:0];
   localparam integer TX1_BCID_AGE = (LOAD_START + TX1_MULT_WORD) / XING;
   localparam integer TX0_BCID_AGE = (LOAD_START + TX0_INFO_WORD) / XING;
@@ -75,6 +76,7 @@ module smp_out_fmt #(
   input [SMP_MULT_VEC_W-1:0] mlt_count_q;
   input [SMP_NL-1:0] dec_used_q;
   input [SMP_XCH_ENDS-1:0] xch_used;  // {upper, lower}, cycles 4 to 14
+  input spy_playback;  // cycles 4 to 10
   output [SMP_TX_W-1:0] tx0_data;
   output tx0_sof;
   output [SMP_TX_W-1:0] tx1_data;
@@ -174,6 +176,8 @@ module smp_out_fmt #(
   reg [SMP_BCID_W-1:0] fmt_bcid2_q;  // two crossings back
   reg [SMP_XCH_ENDS-1:0] fmt_xch1_q;
   reg [SMP_XCH_ENDS-1:0] fmt_xch2_q;
+  reg fmt_play1_q;
+  reg fmt_play2_q;
 
   always @(posedge clk_sys) begin
     if (tim_run && (tim_phase == BCID_LOAD_PHASE)) begin
@@ -181,11 +185,14 @@ module smp_out_fmt #(
       fmt_bcid2_q <= fmt_bcid1_q;
       fmt_xch1_q  <= xch_used;
       fmt_xch2_q  <= fmt_xch1_q;
+      fmt_play1_q <= spy_playback;
+      fmt_play2_q <= fmt_play1_q;
     end
   end
 
   wire [SMP_BCID_W-1:0] fmt_tx1_bcid = (TX1_BCID_AGE == 1) ? fmt_bcid1_q : fmt_bcid2_q;
   wire [SMP_XCH_ENDS-1:0] fmt_tx1_xch = (TX1_BCID_AGE == 1) ? fmt_xch1_q : fmt_xch2_q;
+  wire fmt_tx1_play = (TX1_BCID_AGE == 1) ? fmt_play1_q : fmt_play2_q;
   wire [SMP_BCID_W-1:0] fmt_tx0_bcid = (TX0_BCID_AGE == 1) ? fmt_bcid1_q : fmt_bcid2_q;
 
   // MULTIPLICITIES AND USED LINKS
@@ -251,7 +258,8 @@ module smp_out_fmt #(
         {{(SMP_TX_W - 8) {1'b0}}, fmt_crc0_q});
 
     fmt_tx1_word = ({SMP_TX_W{fmt_word[TX1_MULT_WORD]}} &
-        {fmt_tx1_bcid, {(TX1_BCID_LSB - SMP_TX1_XU_USED - 1) {1'b0}}, fmt_tx1_xch, fmt_mult}) |
+        {fmt_tx1_bcid, {(TX1_BCID_LSB - SMP_TX1_PLAYBACK - 1) {1'b0}}, fmt_tx1_play, fmt_tx1_xch,
+         fmt_mult}) |
         ({SMP_TX_W{fmt_word[TX1_USED_WORD]}} & fmt_used_words[SMP_TX_W-1:0]) |
         ({SMP_TX_W{fmt_word[TX1_USED_WORD+1]}} & fmt_used_words[SMP_TX_W+:SMP_TX_W]) |
         ({SMP_TX_W{fmt_word[CRC_WORD]}} & {{(SMP_TX_W - 8) {1'b0}}, fmt_crc1_q});

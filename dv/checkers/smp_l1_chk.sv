@@ -33,6 +33,7 @@ module smp_l1_chk #(
     input logic l1_copy_done,
     input logic [COLS-1:0] l1_ecc_corr_q,
     input logic [COLS-1:0] l1_ecc_unc_q,
+    input logic l1_rec_play_q,
     input logic [COLS-1:0] l1_par_err_q,
     input logic [15:0] l1_corr_cnt_q,
     input logic [15:0] l1_unc_cnt_q,
@@ -240,16 +241,16 @@ module smp_l1_chk #(
   // Errors reported in the cycle after a derandomizer write belong to the
   // event in the slot that the write went to.
   logic [2:0] ref_wr_slot;
-  logic [1:0] ref_flags[0:7];  // {UNCORRECTABLE, CORRECTED} per slot
+  logic [2:0] ref_flags[0:7];  // {PLAYBACK, UNCORRECTABLE, CORRECTED} per slot
 
-  wire ref_report = |{l1_ecc_corr_q, l1_ecc_unc_q};
+  wire ref_report = |{l1_ecc_corr_q, l1_ecc_unc_q, l1_rec_play_q};
 
   always @(posedge clk_sys) begin
     ref_wr_slot <= l1_copy_ptr_q[2:0];
     for (int s = 0; s < 8; s++) begin
-      if (ref_accept && ref_push[2:0] == 3'(s)) ref_flags[s] <= 2'd0;
+      if (ref_accept && ref_push[2:0] == 3'(s)) ref_flags[s] <= 3'd0;
       else if (ref_report && ref_wr_slot == 3'(s))
-        ref_flags[s] <= ref_flags[s] | {(|l1_ecc_unc_q), (|l1_ecc_corr_q)};
+        ref_flags[s] <= ref_flags[s] | {l1_rec_play_q, (|l1_ecc_unc_q), (|l1_ecc_corr_q)};
     end
   end
 
@@ -258,7 +259,11 @@ module smp_l1_chk #(
 
   a_header_flags :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
-      ro_tvalid && !ref_in_event |-> ro_tdata[51:50] == ref_flags[ref_pop[2:0]]);
+      ro_tvalid && !ref_in_event |-> ro_tdata[52:50] == ref_flags[ref_pop[2:0]]);
+
+  a_header_zero :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      ro_tvalid && !ref_in_event |-> ro_tdata[63:53] == '0);
 
   // ERROR COUNTERS
   // Counters only move up and stop at 65535 until a write clears them.

@@ -81,7 +81,7 @@ module smp_out_fmt_chk #(
 
   a_tx1_mult_word :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
-                   sending && word_q == 0 |-> tx1_data[51:47] == '0);
+                   sending && word_q == 0 |-> tx1_data[51:48] == '0);
 
   a_tx1_used_low :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)

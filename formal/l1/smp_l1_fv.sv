@@ -67,6 +67,7 @@ module smp_l1_fv #(
       .mlt_count_q('0),
       .dec_used_q('0),
       .xch_used('0),
+      .spy_playback(1'b0),
       .rbus_addr(10'd0),
       .rbus_wdata(rbus_wdata),
       .rbus_wmask(rbus_wmask),

@@ -16,6 +16,7 @@ module smp_l1_rec #(
     mlt_count_q,
     dec_used_q,
     xch_used,
+    spy_playback,
     l1_on_q,
     l1_xing_q,
     l1_pm_rd,
@@ -36,6 +37,7 @@ module smp_l1_rec #(
   input [SMP_MULT_VEC_W-1:0] mlt_count_q;
   input [SMP_NL-1:0] dec_used_q;
   input [SMP_XCH_ENDS-1:0] xch_used;
+  input spy_playback;
   input l1_on_q;
   input [XING_AW-1:0] l1_xing_q;
   input l1_pm_rd;

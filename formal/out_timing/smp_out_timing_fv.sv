@@ -21,7 +21,9 @@ module smp_out_timing_fv #(
     input logic [103:0] dec_used_a,
     input logic [103:0] dec_used_b,
     input logic [1:0] xch_used_a,
-    input logic [1:0] xch_used_b
+    input logic [1:0] xch_used_b,
+    input logic spy_playback_a,
+    input logic spy_playback_b
 );
 
   `include "smp_defs.vh"
@@ -56,6 +58,7 @@ module smp_out_timing_fv #(
       .mlt_count_q  (mlt_count_a),
       .dec_used_q   (dec_used_a[SMP_NL-1:0]),
       .xch_used     (xch_used_a),
+      .spy_playback (spy_playback_a),
       .tx0_data     (tx0_data_a),
       .tx0_sof      (tx0_sof_a),
       .tx1_data     (tx1_data_a),
@@ -78,6 +81,7 @@ module smp_out_timing_fv #(
       .mlt_count_q  (mlt_count_b),
       .dec_used_q   (dec_used_b[SMP_NL-1:0]),
       .xch_used     (xch_used_b),
+      .spy_playback (spy_playback_b),
       .tx0_data     (tx0_data_b),
       .tx0_sof      (tx0_sof_b),
       .tx1_data     (tx1_data_b),

@@ -19,6 +19,7 @@ module tb_smp_l1 #(
   localparam int MULT_FIRST = SLICE_START + 5;  // multiplicities hold for one crossing from here
   localparam int USED_FIRST = 2;  // used links hold from cycle 2 to 12
   localparam int XCH_FIRST = 4;  // exchange-used bits hold from cycle 4 to 14
+  localparam int PLAY_FIRST = 4;  // the playback bit holds from cycle 4 to 10
   localparam int XING = 11;
   localparam int RB = (NL > 64) ? 11 : 10;
   localparam int FILL_XINGS = 130;
@@ -35,8 +36,9 @@ module tb_smp_l1 #(
   localparam int PAIRS0 = LARGE ? 8 : 3;
   localparam int USED_WORD = LARGE ? 1 : 0;  // record word of the used-link map
   localparam int USED_LSB = (USED_WORD == 0) ? PAIR_W * PAIRS0 + INFO_W : PAIR_W * (8 - PAIRS0);
-  localparam int XCH_LSB = PAIR_W * PAIRS0 + INFO_W + ((USED_WORD == 0) ? NL : 0);  // ends word 0
-  localparam int WORD0_W = LARGE ? 475 : 227;  // data bits of each word
+  localparam int XCH_LSB = PAIR_W * PAIRS0 + INFO_W + ((USED_WORD == 0) ? NL : 0);
+  localparam int PLAY_BIT = XCH_LSB + 2;  // ends word 0
+  localparam int WORD0_W = LARGE ? 476 : 228;  // data bits of each word
   localparam int WORD1_W = LARGE ? 104 : 240;
   localparam int COLS = PM_W / 256;
   localparam int DATA_W = 247;  // data bits of every codeword
@@ -72,6 +74,7 @@ module tb_smp_l1 #(
   logic [44:0] mlt_count_q = '0;
   logic [NL-1:0] dec_used_q = '0;
   logic [1:0] xch_used = '0;
+  logic spy_playback = 1'b0;
   logic [9:0] rbus_addr = '0;
   logic [31:0] rbus_wdata = '0;
   logic [31:0] rbus_wmask = '0;
@@ -109,6 +112,7 @@ module tb_smp_l1 #(
       .mlt_count_q   (mlt_count_q),
       .dec_used_q    (dec_used_q),
       .xch_used      (xch_used),
+      .spy_playback  (spy_playback),
       .rbus_addr     (rbus_addr),
       .rbus_wdata    (rbus_wdata),
       .rbus_wmask    (rbus_wmask),
@@ -145,6 +149,7 @@ module tb_smp_l1 #(
   int inj_refusals = 0;
   int timed_cases = 0;
   int inj_waited = 0;  // copies of unwritten records only that left a flip pending
+  int play_headers[2] = '{default: 0};  // expected headers with each PLAYBACK value
 
   task automatic finish();
     for (int w = 1; w <= 3; w++) begin
@@ -162,6 +167,11 @@ module tb_smp_l1 #(
              NAME, ecc_events, par_events, raw_corr, raw_unc);
     if (inj_single != 256 * CODEWORDS) error($sformatf("%0d single flips injected", inj_single));
     if (par_held == 0) error("no parity error was read while ro_tready held its beat");
+    $display("%s: %0d headers with PLAYBACK clear, %0d with it set", NAME, play_headers[0],
+             play_headers[1]);
+    foreach (play_headers[v]) begin
+      if (play_headers[v] == 0) error($sformatf("no header with PLAYBACK %0d", v));
+    end
     if (errors == 0) begin
       $display("%s: %0d events, %0d refused, %0d beats checked, %0d register reads in traffic",
                NAME, events_out, refused_total, beats_out, live_reads);
@@ -210,6 +220,10 @@ module tb_smp_l1 #(
     return mix(n, 300)[1:0];
   endfunction
 
+  function automatic logic play_of(input int n);
+    return mix(n, 301)[0];
+  endfunction
+
   function automatic logic [NL-1:0] used_of(input int n);
     logic [127:0] v = {mix(n, 200), mix(n, 201), mix(n, 202), mix(n, 203)};
     return v[NL-1:0];
@@ -246,7 +260,7 @@ module tb_smp_l1 #(
     if (n < 0) return '0;
     used = 128'(used_of(n));
     if (beat < 8) return {cand_field(cand_rec(n, 2 * beat + 1)), cand_field(cand_rec(n, 2 * beat))};
-    if (beat == 8) return {frame_bcid(n), 5'd0, xch_of(n), mult_of(n)};
+    if (beat == 8) return {frame_bcid(n), 4'd0, play_of(n), xch_of(n), mult_of(n)};
     if (beat == 9) return used[63:0];
     return used[127:64];
   endfunction
@@ -269,6 +283,8 @@ module tb_smp_l1 #(
     dec_used_q = (n < 0) ? NL'({$urandom, $urandom, $urandom, $urandom}) : used_of(n);
     n = source_xing(XCH_FIRST);
     xch_used = (n < 0) ? 2'($urandom) : xch_of(n);
+    if (run_cycle >= 0 && run_cycle % XING >= PLAY_FIRST) spy_playback = play_of(run_cycle / XING);
+    else spy_playback = 1'($urandom);
   endtask
 
   // RECORD WORDS
@@ -287,6 +303,7 @@ module tb_smp_l1 #(
     end
     if (w == USED_WORD) d[USED_LSB+:NL] = used_of(n);
     if (w == 0) d[XCH_LSB+:2] = xch_of(n);
+    if (w == 0) d[PLAY_BIT] = play_of(n);
     return d;
   endfunction
 
@@ -305,7 +322,7 @@ module tb_smp_l1 #(
       return {cand_field(word_cand(w0, w1, 2 * beat + 1)), cand_field(word_cand(w0, w1, 2 * beat))};
     end
     if (beat == 8) begin
-      return {w0[PAIRS0*PAIR_W+SMP_MULT_VEC_W+:SMP_BCID_W], 5'd0, w0[XCH_LSB+:2],
+      return {w0[PAIRS0*PAIR_W+SMP_MULT_VEC_W+:SMP_BCID_W], 4'd0, w0[PLAY_BIT], w0[XCH_LSB+:2],
               w0[PAIRS0*PAIR_W+:SMP_MULT_VEC_W]};
     end
     used = (USED_WORD == 0) ? 128'(w0[USED_LSB+:NL]) : 128'(w1[USED_LSB+:NL]);
@@ -618,6 +635,7 @@ module tb_smp_l1 #(
     int par_beat;
     bit refused;
     logic [1:0] flags;
+    logic played;
     logic [PM_W-1:0] rd[2];
     beat_t head;
     beat_t recs[$];
@@ -633,6 +651,7 @@ module tb_smp_l1 #(
         lost = 1'b1;
       end else begin
         flags = '0;
+        played = 1'b0;
         recs.delete();
         if (inj_pend && t - act_latency + act_window - 1 < 0) inj_waited++;
         for (int r = 0; r < act_window; r++) begin
@@ -641,6 +660,7 @@ module tb_smp_l1 #(
           if (n >= 0) begin
             model_read(t, r, n, 0, rd[0], flags, par_beat);
             model_read(t, r, n, 1, rd[1], flags, par_beat);
+            played |= rd[0][PLAY_BIT];
             copy_cycle_at[xing_cycle(t+1, 4+2*r)] = 1'b1;
             copy_cycle_at[xing_cycle(t+1, 5+2*r)] = 1'b1;
           end
@@ -662,6 +682,8 @@ module tb_smp_l1 #(
         head.data[49] = (t - act_latency) < 0;
         head.data[50] = flags[0];
         head.data[51] = flags[1];
+        head.data[52] = played;
+        play_headers[played]++;
         head.last = 1'b0;
         head.mem = 1'b0;
         head.par = 1'b0;
@@ -1513,7 +1535,7 @@ module tb_smp_l1 #(
     quiet = 1'b1;
 
     // The word sizes of the specification must match the fields packed
-    if (WORD0_W != PAIR_W * PAIRS0 + INFO_W + ((USED_WORD == 0) ? NL : 0) + 2 ||
+    if (WORD0_W != PAIR_W * PAIRS0 + INFO_W + ((USED_WORD == 0) ? NL : 0) + 3 ||
         WORD1_W != PAIR_W * (8 - PAIRS0) + ((USED_WORD == 1) ? NL : 0)) begin
       error("record word sizes do not match the packed fields");
     end

@@ -14,6 +14,7 @@ module tb_smp_out_fmt #(
   localparam int SORT_DONE = TX_START - 1;  // first cycle of the sorter result
   localparam int MULT_DONE = SLICE_START + 5;  // first cycle of the multiplicities
   localparam int XCH_DONE = 4;  // first cycle of the exchange-used bits
+  localparam int PLAY_FIRST = 4;  // the playback bit holds from cycle 4 to 10
   localparam int XING = 11;
   localparam int MAX_XINGS = 256;
   localparam int MAX_CYCLES = 20000;
@@ -34,6 +35,7 @@ module tb_smp_out_fmt #(
   logic [44:0] mlt_count_q = '0;
   logic [NL-1:0] dec_used_q = '0;
   logic [1:0] xch_used = '0;
+  logic spy_playback = 1'b0;
   wire [63:0] tx0_data;
   wire tx0_sof;
   wire [63:0] tx1_data;
@@ -60,6 +62,7 @@ module tb_smp_out_fmt #(
       .mlt_count_q  (mlt_count_q),
       .dec_used_q   (dec_used_q),
       .xch_used     (xch_used),
+      .spy_playback (spy_playback),
       .tx0_data     (tx0_data),
       .tx0_sof      (tx0_sof),
       .tx1_data     (tx1_data),
@@ -78,12 +81,14 @@ module tb_smp_out_fmt #(
   logic [NL-1:0] xing_used[MAX_XINGS];
   logic [11:0] xing_bc[MAX_XINGS];
   logic [1:0] xing_xch[MAX_XINGS];  // {upper, lower}
+  logic xing_play[MAX_XINGS];
   int cycle = 0;
   int frames_checked = 0;
   int not_iso_checked = 0;  // candidate fields checked with NOT_ISO set
   int words_checked = 0;
   int wraps_seen = 0;
   int xch_seen[4] = '{default: 0};  // frames with each value of the exchange-used bits
+  int play_seen[2] = '{default: 0};  // frames with each value of the playback bit
   string step_name = "reset";
 
   task automatic fail(input string reason);
@@ -147,7 +152,7 @@ module tb_smp_out_fmt #(
     tx0[9] = '0;
     tx0[10] = {56'd0, frame_crc(tx0)};
     used = 128'(xing_used[x]);
-    tx1[0] = {frame_bcid(x), 5'd0, xing_xch[x][1], xing_xch[x][0], xing_mult[x]};
+    tx1[0] = {frame_bcid(x), 4'd0, xing_play[x], xing_xch[x][1], xing_xch[x][0], xing_mult[x]};
     tx1[1] = used[63:0];
     tx1[2] = used[127:64];
     for (int w = 3; w < 10; w++) tx1[w] = '0;
@@ -186,6 +191,7 @@ module tb_smp_out_fmt #(
       xing_mult[x] = 45'({$urandom, $urandom});
       xing_used[x] = NL'({$urandom, $urandom, $urandom, $urandom});
       xing_xch[x] = 2'($urandom);
+      xing_play[x] = 1'($urandom);
       if (x > 0) begin
         xing_bc[x] = (xing_bc[x-1] + 1 == cfg_orbit_len) ? 12'd0 : xing_bc[x-1] + 1;
         if ($urandom_range(63) < bcr_in_64) xing_bc[x] = 12'($urandom_range(int'(cfg_orbit_len) - 1));
@@ -199,6 +205,7 @@ module tb_smp_out_fmt #(
     mlt_count_q = 45'({$urandom, $urandom});
     dec_used_q = NL'({$urandom, $urandom, $urandom, $urandom});
     xch_used = 2'($urandom);
+    spy_playback = 1'($urandom);
     tim_bc = 12'($urandom);
   endtask
 
@@ -220,6 +227,7 @@ module tb_smp_out_fmt #(
     mlt_count_q = (t >= MULT_DONE) ? xing_mult[(t-MULT_DONE)/XING] : 45'({$urandom, $urandom});
     dec_used_q = (t >= 2) ? xing_used[(t-2)/XING] : NL'({$urandom, $urandom, $urandom, $urandom});
     xch_used = (t >= XCH_DONE) ? xing_xch[(t-XCH_DONE)/XING] : 2'($urandom);
+    spy_playback = ((t % XING) >= PLAY_FIRST) ? xing_play[t/XING] : 1'($urandom);
   endtask
 
   task automatic check_cycle(input int t);
@@ -236,6 +244,7 @@ module tb_smp_out_fmt #(
     words_checked++;
     if (w == 0) frames_checked++;
     if (w == 0) xch_seen[xing_xch[x]]++;
+    if (w == 0) play_seen[xing_play[x]]++;
     if (tx0_sof !== (w == 0) || tx1_sof !== (w == 0)) begin
       fail($sformatf("crossing %0d word %0d: sof %b %b", x, w, tx0_sof, tx1_sof));
     end
@@ -348,6 +357,9 @@ module tb_smp_out_fmt #(
     if (not_iso_checked == 0) fail("no candidate field with NOT_ISO set");
     foreach (xch_seen[v]) begin
       if (xch_seen[v] == 0) fail($sformatf("no frame with exchange-used bits %0d", v));
+    end
+    foreach (play_seen[v]) begin
+      if (play_seen[v] == 0) fail($sformatf("no frame with playback bit %0d", v));
     end
     $display("%s: %0d frames, %0d words checked, %0d fields with NOT_ISO", NAME, frames_checked,
              words_checked, not_iso_checked);

@@ -57,9 +57,9 @@ pipeline that is read out over AXI4-Stream.
   sector rings, for overlaps and isolation across the chip boundary. Each
   end (sector 0 and sector `H-1` of the barrel and endcap rings of both
   sides, eight edge links and 24 edge candidates) sends and receives one
-  62-bit word per crossing with the highest `pt` per cross-chip overlap
+  63-bit word per crossing with the highest `pt` per cross-chip overlap
   entry, one isolation bit per entry, the frame BCID, a marker, the sending
-  end and a CRC-8. A word is used only when all of its checks pass, and each
+  end, a played bit and a CRC-8. A word is used only when all of its checks pass, and each
   end reports its use in TX1 word 0 and in the level-1 record, with a sticky
   flag, an `irq` bit and a count of bad crossings (registers `XCH_CFG`,
   `XCH_CNT`, `STICKY` bits 2 and 3, the tables at `0x5C00` and `0x5C80`).
@@ -113,8 +113,8 @@ The exchange ports are the block's only chip-to-chip interface:
 
 | Port | Dir | Width | Timing |
 |---|---|---|---|
-| `xl_tx_data`, `xu_tx_data` | out | 62 | `clk_sys`, group A (bits 53:0) from the end of cycle 0 and group B (bits 61:54) from the end of cycle 1, each held for a crossing |
-| `xl_rx_data`, `xu_rx_data` | in | 62 | `clk_sys`, group A taken at the ends of cycles 2 and 3, group B at the end of cycle 3 |
+| `xl_tx_data`, `xu_tx_data` | out | 63 | `clk_sys`, group A (bits 54:0) from the end of cycle 0 and group B (bits 62:55) from the end of cycle 1, each held for a crossing |
+| `xl_rx_data`, `xu_rx_data` | in | 63 | `clk_sys`, group A taken at the ends of cycles 2 and 3, group B at the end of cycle 3 |
 
 The board connects `xu_tx_data` of each chip to `xl_rx_data` of the next in
 phi and back. Its budget from the launch edge in one chip to the capture edge
