@@ -924,6 +924,15 @@ below). The times follow the logic the block has on each path.
        path, and the link needs the rest of the 1,772 ps slot limit for the
        frame check itself (the link layout at 80% missed it by 69 ps)
 
+The playback substitution puts one AND-OR gate in ``smp_top`` on the slot
+candidates, ``lnk_frame_good``, ``lnk_frame_pass`` and the admission
+``lnk_ok`` of every link, between the link (and the monitor's tap inside it)
+and the trigger-path readers. Its selects are registers of ``smp_spy`` that
+hold for the crossing. This gate is what the 5% between units pays for, so
+none of these budgets moves. Before playback these nets had no gate in
+``smp_top``. The timing of the joined path is checked by ``make synth``
+before placement.
+
 The exchange ports leave and enter the block. Their budget is the
 specification's split of the two-period board budget: 1.5 periods of output
 and input delay, with a multicycle of two for setup and one for hold on the

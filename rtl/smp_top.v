@@ -39,10 +39,10 @@ module smp_top #(
     output wire        tx1_sof,
 
     // CANDIDATE EXCHANGE
-    output wire [61:0] xl_tx_data,
-    output wire [61:0] xu_tx_data,
-    input  wire [61:0] xl_rx_data,
-    input  wire [61:0] xu_rx_data,
+    output wire [62:0] xl_tx_data,
+    output wire [62:0] xu_tx_data,
+    input  wire [62:0] xl_rx_data,
+    input  wire [62:0] xu_rx_data,
 
     // READOUT
     output wire [63:0] ro_tdata,
@@ -153,12 +153,37 @@ module smp_top #(
   wire [               SMP_NL-1:0] lnk_ok;
   wire [               SMP_NL-1:0] dec_admit_q;
 
+  // LINKS AS THE TRIGGER PATH SEES THEM
+  wire [        32*NUM_BARREL-1:0] lnk_trig_cand_b;
+  wire [        64*NUM_ENDCAP-1:0] lnk_trig_cand_e;
+  wire [               SMP_NL-1:0] lnk_trig_frame_good;
+  wire [               SMP_NL-1:0] lnk_trig_frame_pass;
+  wire [               SMP_NL-1:0] lnk_trig_ok;
+
+  // SNAPSHOT AND PLAYBACK
+  wire                             rbus_write;
+  wire                             rbus_spy_req;
+  wire                             rbus_spy_win;
+  wire                             spy_ack;
+  wire [                     31:0] rbus_spy_rdata;
+  wire                             rbus_spy_refuse;
+  wire                             spy_irq;
+  wire [       SMP_SPY_GROUPS-1:0] spy_play_q;
+  wire [       SMP_SPY_GROUPS-1:0] spy_next_q;
+  wire [                    511:0] spy_pat_q;
+  wire [                      7:0] spy_valid_q;
+  wire [                      7:0] spy_next_valid_q;
+  wire                             spy_played_q;
+  wire [         SMP_XCH_ENDS-1:0] spy_play_edge;
+  wire                             spy_playback;
+
   // TRIGGER PATH
   wire [            SMP_NCAND-1:0] ovl_veto;
   wire [            SMP_NCAND-1:0] ovl_not_iso;
   wire [        SMP_XCH_NCAND-1:0] xch_veto;
   wire [        SMP_XCH_NCAND-1:0] xch_not_iso;
   wire [         SMP_XCH_ENDS-1:0] xch_used;
+  wire [         SMP_XCH_ENDS-1:0] xch_played;
   wire [         SMP_XCH_ENDS-1:0] xch_bad;
   wire [    SMP_KPS*SMP_REC_W-1:0] dec_slice_rec_q;
   wire [               SMP_NL-1:0] dec_used_q;
@@ -287,7 +312,12 @@ module smp_top #(
     for (link = 0; link < SMP_NL; link = link + 1) begin : g_link
       localparam integer LinkType = (link < NUM_BARREL) ? SMP_TYPE_BARREL : SMP_TYPE_ENDCAP;
       localparam integer NumWords = (link < NUM_BARREL) ? SMP_CAND_BARREL : SMP_CAND_ENDCAP;
+      localparam integer Group = link / SMP_SPY_LINKS;
+      localparam integer Member = link % SMP_SPY_LINKS;
       wire [16*NumWords-1:0] rd_cand;
+      wire [16*NumWords-1:0] trig_cand;
+      wire play = spy_play_q[Group];
+      wire play_next = spy_next_q[Group];
 
       smp_link #(
           .LINK_TYPE(LinkType)
@@ -335,10 +365,25 @@ module smp_top #(
           .lnk_bcid       (lnk_bcid[14*link+:14])
       );
 
+      // PLAYBACK SUBSTITUTION
+      // The pattern replaces the slot read after the monitor has taken it,
+      // with one AND-OR per bit. Its selects are registers that hold for
+      // the whole crossing, so the slot path gains one gate and no select
+      // logic.
+      assign trig_cand = ({16 * NumWords{~play}} & rd_cand) |
+          ({16 * NumWords{play}} & spy_pat_q[64*Member+:16*NumWords]);
+      assign lnk_trig_frame_good[link] = (~play & lnk_frame_good[link]) |
+          (play & spy_valid_q[Member]);
+      assign lnk_trig_frame_pass[link] = (~play & lnk_frame_pass[link]) |
+          (play & spy_valid_q[Member]);
+      assign lnk_trig_ok[link] = (~play_next & lnk_ok[link]) | (play_next & spy_next_valid_q[Member]);
+
       if (link < NUM_BARREL) begin : g_barrel
         assign lnk_rd_cand_b[32*link+:32] = rd_cand;
+        assign lnk_trig_cand_b[32*link+:32] = trig_cand;
       end else begin : g_endcap
         assign lnk_rd_cand_e[64*(link-NUM_BARREL)+:64] = rd_cand;
+        assign lnk_trig_cand_e[64*(link-NUM_BARREL)+:64] = trig_cand;
       end
     end
   endgenerate
@@ -350,6 +395,54 @@ module smp_top #(
   // The engine notes at take-up whether a link is in use, to restore it on a
   // failure.
   wire [SMP_NL-1:0] lnk_in_use = lnk_up & cfg_admit;
+
+  // SNAPSHOT AND PLAYBACK MEMORY
+  // The unit records the real slot reads and frame checks of its group.
+  smp_spy #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP)
+  ) u_spy (
+      .clk_sys         (clk_sys),
+      .rst_sys_n       (sys_rst_n),
+      .tim_run         (tim_run),
+      .tim_phase       (tim_phase),
+      .tim_bc          (tim_bc),
+      .cfg_bc_load     (cfg_bc_load),
+      .lnk_rd_cand_b   (lnk_rd_cand_b),
+      .lnk_rd_cand_e   (lnk_rd_cand_e),
+      .lnk_frame_good  (lnk_frame_good),
+      .dec_admit_q     (dec_admit_q),
+      .rbus_addr       (rbus_addr),
+      .rbus_wdata      (rbus_wdata),
+      .rbus_wmask      (rbus_wmask),
+      .rbus_write      (rbus_write),
+      .rbus_spy_req    (rbus_spy_req),
+      .rbus_spy_win    (rbus_spy_win),
+      .spy_ack         (spy_ack),
+      .rbus_spy_rdata  (rbus_spy_rdata),
+      .rbus_spy_refuse (rbus_spy_refuse),
+      .spy_irq         (spy_irq),
+      .spy_play_q      (spy_play_q),
+      .spy_next_q      (spy_next_q),
+      .spy_pat_q       (spy_pat_q),
+      .spy_valid_q     (spy_valid_q),
+      .spy_next_valid_q(spy_next_valid_q),
+      .spy_played_q    (spy_played_q)
+  );
+
+  // An end sends its word as played when a group that holds one of its edge
+  // links is played.
+  assign spy_play_edge[0] = spy_play_q[SMP_XCH_LINK_L0/SMP_SPY_LINKS] |
+      spy_play_q[SMP_XCH_LINK_L1/SMP_SPY_LINKS] | spy_play_q[SMP_XCH_LINK_L2/SMP_SPY_LINKS] |
+      spy_play_q[SMP_XCH_LINK_L3/SMP_SPY_LINKS];
+  assign spy_play_edge[1] = spy_play_q[SMP_XCH_LINK_U0/SMP_SPY_LINKS] |
+      spy_play_q[SMP_XCH_LINK_U1/SMP_SPY_LINKS] | spy_play_q[SMP_XCH_LINK_U2/SMP_SPY_LINKS] |
+      spy_play_q[SMP_XCH_LINK_U3/SMP_SPY_LINKS];
+
+  // A crossing carries played data when it was played here or when a word
+  // that the exchange used was played on the neighbour. xch_played is set
+  // only for a used word. Both hold from cycle 4 to cycle 10.
+  assign spy_playback = spy_played_q | (|xch_played);
 
   // CALIBRATION ENGINE
   smp_calib #(
@@ -406,10 +499,10 @@ module smp_top #(
       .rst_sys_n     (sys_rst_n),
       .tim_phase     (tim_phase),
       .tim_run       (tim_run),
-      .lnk_rd_cand_b (lnk_rd_cand_b),
-      .lnk_rd_cand_e (lnk_rd_cand_e),
+      .lnk_rd_cand_b (lnk_trig_cand_b),
+      .lnk_rd_cand_e (lnk_trig_cand_e),
       .dec_admit_q   (dec_admit_q),
-      .lnk_frame_good(lnk_frame_good),
+      .lnk_frame_good(lnk_trig_frame_good),
       .cfg_iso_pt_min(cfg_iso_pt_min),
       .ovl_veto      (ovl_veto),
       .ovl_not_iso   (ovl_not_iso),
@@ -435,12 +528,13 @@ module smp_top #(
       .tim_bc        (tim_bc),
       .cfg_trig_age  (cfg_xing_trig_age),
       .cfg_orbit_len (cfg_xing_orbit_len),
-      .lnk_rd_cand_b (lnk_rd_cand_b),
-      .lnk_rd_cand_e (lnk_rd_cand_e),
+      .lnk_rd_cand_b (lnk_trig_cand_b),
+      .lnk_rd_cand_e (lnk_trig_cand_e),
       .dec_admit_q   (dec_admit_q),
-      .lnk_frame_pass(lnk_frame_pass),
+      .lnk_frame_pass(lnk_trig_frame_pass),
       .cfg_iso_pt_min(cfg_iso_pt_min),
       .cfg_xch_en    (cfg_xch_en),
+      .spy_play_edge (spy_play_edge),
       .apb_paddr     (apb_paddr[SMP_RBUS_AW+1:2]),
       .rbus_xch_wr   (rbus_xch_wr),
       .rbus_ovl_addr (rbus_ovl_addr),
@@ -454,6 +548,7 @@ module smp_top #(
       .xch_veto      (xch_veto),
       .xch_not_iso   (xch_not_iso),
       .xch_used      (xch_used),
+      .xch_played    (xch_played),
       .xch_bad       (xch_bad)
   );
 
@@ -466,10 +561,10 @@ module smp_top #(
       .rst_sys_n      (sys_rst_n),
       .tim_phase      (tim_phase),
       .tim_run        (tim_run),
-      .lnk_rd_cand_b  (lnk_rd_cand_b),
-      .lnk_rd_cand_e  (lnk_rd_cand_e),
-      .lnk_ok         (lnk_ok),
-      .lnk_frame_good (lnk_frame_good),
+      .lnk_rd_cand_b  (lnk_trig_cand_b),
+      .lnk_rd_cand_e  (lnk_trig_cand_e),
+      .lnk_ok         (lnk_trig_ok),
+      .lnk_frame_good (lnk_trig_frame_good),
       .ovl_veto       (ovl_veto),
       .ovl_not_iso    (ovl_not_iso),
       .xch_veto       (xch_veto),
@@ -524,6 +619,7 @@ module smp_top #(
       .mlt_count_q  (mlt_count_q),
       .dec_used_q   (dec_used_q),
       .xch_used     (xch_used),
+      .spy_playback (spy_playback),
       .tx0_data     (tx0_data),
       .tx0_sof      (tx0_sof),
       .tx1_data     (tx1_data),
@@ -550,6 +646,7 @@ module smp_top #(
       .mlt_count_q   (mlt_count_q),
       .dec_used_q    (dec_used_q),
       .xch_used      (xch_used),
+      .spy_playback  (spy_playback),
       .rbus_addr     (rbus_addr),
       .rbus_wdata    (rbus_wdata),
       .rbus_wmask    (rbus_wmask),

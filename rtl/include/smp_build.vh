@@ -46,5 +46,9 @@ localparam integer SMP_XCH_LINK_U1 = NUM_BARREL - 1;
 localparam integer SMP_XCH_LINK_U2 = NUM_BARREL + SMP_HE - 1;
 localparam integer SMP_XCH_LINK_U3 = NUM_BARREL + NUM_ENDCAP - 1;
 
+// SNAPSHOT AND PLAYBACK GROUPS of eight links, barrel links first
+localparam integer SMP_SPY_LINKS = 8;
+localparam integer SMP_SPY_GROUPS = (NUM_BARREL + NUM_ENDCAP) / SMP_SPY_LINKS;
+
 // OVERLAP BOUNDARIES: barrel ring, endcap ring, barrel to endcap
 localparam integer SMP_NBOUND = NUM_BARREL + 2 * NUM_ENDCAP;

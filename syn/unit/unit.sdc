@@ -68,6 +68,11 @@ proc smp_block_outputs { ports clock period } {
 #   85%  the frame check of cycle 0, which the exchange unit only gates into
 #        a register; it ends the slot path, so the link keeps most of the
 #        1,772 ps slot limit for the frame check itself
+# The playback substitution in smp_top (one AND-OR per bit of the slot
+# candidates, frame checks and admission, selected by registers of smp_spy)
+# is one of the gates between units that the 5% pays for, so no budget moves
+# with it. Before it these nets had no gate in smp_top, and the 5% held only
+# their wire.
 # For hold, a driver keeps its output for at least 20 ps after the edge, less
 # than the clock-to-output time of a register at the fast corner, and a
 # receiver counts on exactly that.
@@ -132,7 +137,7 @@ proc smp_unit_outputs { ports name } {
 }
 
 # Inter-unit signals carry the prefix of the unit that drives them.
-set unit_prefixes {tim cfg reg rbus cal lnk dec ovl srt mlt l1 xch}
+set unit_prefixes {tim cfg reg rbus cal lnk dec ovl srt mlt l1 xch spy}
 
 proc smp_port_names { ports } {
   set names {}
