@@ -56,7 +56,8 @@ BUILDS := large small
 TOP := smp_top
 PARAMS_large := NUM_BARREL=32 NUM_ENDCAP=72
 PARAMS_small := NUM_BARREL=8 NUM_ENDCAP=16
-SIM_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v
+SIM_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v dv/models/fakeram_256x64.v \
+              dv/models/fakeram7_64x28.v
 RTL_SOURCES := $(wildcard rtl/*.v rtl/include/*.vh rtl/*.f)
 
 # SIMULATION

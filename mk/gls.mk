@@ -15,7 +15,8 @@ GLS_VLT_JOBS ?= 4
 
 GLS_X_TB := dv/gls/tb_smp_gls.v dv/gls/smp_gls_link.v
 GLS_RTL := $(shell grep -E '^rtl/.*\.v$$' rtl/smp_small.f)
-GLS_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v
+GLS_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v dv/models/fakeram_256x64.v \
+              dv/models/fakeram7_64x28.v
 
 # Icarus takes the platform models as they are, flops included. Verilator has
 # no UDP tables, so dv/gls/smp_gls_cells.v stands in for the sequential cell

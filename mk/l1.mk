@@ -10,7 +10,8 @@ L1_PARAMS_large := -GNUM_BARREL=32 -GNUM_ENDCAP=72
 L1_PARAMS_small := -GNUM_BARREL=8 -GNUM_ENDCAP=16
 L1_RTL := rtl/smp_l1.v rtl/smp_l1_copy.v rtl/smp_l1_rec.v rtl/smp_l1_ro.v rtl/smp_ram_sp.v \
           rtl/smp_secded_enc.v rtl/smp_secded_dec.v
-L1_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v
+L1_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v dv/models/fakeram_256x64.v \
+             dv/models/fakeram7_64x28.v
 L1_SOURCES := dv/unit/l1/tb_smp_l1.sv dv/checkers/smp_l1_chk.sv \
               $(L1_RTL) $(L1_MODELS)
 L1_DEPS := $(L1_SOURCES) dv/checkers/smp_l1_bound.svh $(wildcard rtl/include/*.vh) rtl/lint/verilator.vlt

@@ -1,4 +1,4 @@
-// Single-port RAM with registered read, built from fakeram7 macros above 4096 bits.
+// Single-port RAM with registered read, built from fakeram macros above 4096 bits and for the spy shapes.
 module smp_ram_sp #(
     parameter DEPTH = 256,
     parameter WIDTH = 256,
@@ -19,8 +19,39 @@ module smp_ram_sp #(
   localparam integer COLUMNS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam integer PAD_W = COLUMNS * MACRO_W - WIDTH;
 
+  // Exact shapes with a macro of their own, the spy memories
+  localparam SHAPE_256X64 = (DEPTH == 256) && (WIDTH == 64);
+  localparam SHAPE_64X28 = (DEPTH == 64) && (WIDTH == 28);
+
   generate
-    if (DEPTH * WIDTH > FLOP_MAX_BITS) begin : g_macro
+    if (SHAPE_256X64 || SHAPE_64X28) begin : g_shape
+
+      // SINGLE MACRO
+      wire [AW-1:0] macro_addr = addr;
+
+      if (SHAPE_256X64 && (AW == 8)) begin : g_256x64
+        fakeram_256x64 u_macro (
+            .clk    (clk),
+            .addr_in(macro_addr),
+            .we_in  (we),
+            .ce_in  (ce),
+            .wd_in  (wdata),
+            .rd_out (rdata)
+        );
+      end else if (SHAPE_64X28 && (AW == 6)) begin : g_64x28
+        fakeram7_64x28 u_macro (
+            .clk    (clk),
+            .addr_in(macro_addr),
+            .we_in  (we),
+            .ce_in  (ce),
+            .wd_in  (wdata),
+            .rd_out (rdata)
+        );
+      end else begin : g_aw_error
+        $error("smp_ram_sp: AW must match the depth of the 256x64 and 64x28 shapes");
+      end
+
+    end else if (DEPTH * WIDTH > FLOP_MAX_BITS) begin : g_macro
 
       // MACRO COLUMNS
       // The macro has no write mask, so the pad bits are written as zero and

@@ -21,6 +21,7 @@ rtl/smp_secded_dec.v
 rtl/smp_secded_enc.v
 rtl/smp_sort.v
 rtl/smp_sort_net.v
+rtl/smp_spy.v
 rtl/smp_sync.v
 rtl/smp_sync_buf.v
 rtl/smp_timing.v

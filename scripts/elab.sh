@@ -23,7 +23,9 @@ for arg in "$@"; do
   # The macro model only supplies the ports of the blackbox.
   log=$out/$build.log
   yosys -l "$log" -q -p "
-    read_slang -f $filelist --top $top $params --blackboxed-module fakeram7_256x256 --blackboxed-module fakeram7_64x256 dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v
+    read_slang -f $filelist --top $top $params --blackboxed-module fakeram7_256x256 --blackboxed-module fakeram7_64x256 \
+      --blackboxed-module fakeram_256x64 --blackboxed-module fakeram7_64x28 \
+      dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v dv/models/fakeram_256x64.v dv/models/fakeram7_64x28.v
     hierarchy -check -top $top
     proc
     flatten

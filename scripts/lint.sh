@@ -45,7 +45,8 @@ for arg in "$@"; do
   log=$out/verilator-$build.log
   verilator --lint-only -Wall --top-module "$top" "${vlt_params[@]}" \
     rtl/lint/verilator.vlt -f "$filelist" \
-    -v dv/models/fakeram7_256x256.v -v dv/models/fakeram7_64x256.v > "$log" 2>&1
+    -v dv/models/fakeram7_256x256.v -v dv/models/fakeram7_64x256.v \
+    -v dv/models/fakeram_256x64.v -v dv/models/fakeram7_64x28.v > "$log" 2>&1
   status=$?
   report "verilator $build" $status "($(grep -c '^%' "$log") messages, see $log)"
   [ $status -eq 0 ] || grep '^%' "$log" | head -20
@@ -53,7 +54,8 @@ for arg in "$@"; do
   # SLANG
   log=$out/slang-$build.log
   slang -f rtl/lint/slang.f -f "$filelist" --top "$top" "${slang_params[@]}" \
-    -v dv/models/fakeram7_256x256.v -v dv/models/fakeram7_64x256.v > "$log" 2>&1
+    -v dv/models/fakeram7_256x256.v -v dv/models/fakeram7_64x256.v \
+    -v dv/models/fakeram_256x64.v -v dv/models/fakeram7_64x28.v > "$log" 2>&1
   status=$?
   report "slang $build" $status "($(grep -cE ': (error|warning):' "$log") messages, see $log)"
   [ $status -eq 0 ] || grep -E ': (error|warning):' "$log" | head -20

@@ -230,3 +230,52 @@ localparam integer SMP_L1_INJ_DOUBLE = 18;
 // L1_CMD
 localparam integer SMP_L1_CMD_INJ = 0;
 localparam integer SMP_L1_CMD_PAR = 1;
+
+// SNAPSHOT AND PLAYBACK, registers at SMP_SPY_BASE, memory window at
+// SMP_SPY_MEM_BASE + SMP_SPY_MEM_ENTRY * entry + 8 * link (+ 4 for bits 63:32)
+localparam [15:0] SMP_SPY_BASE = 16'h7000;
+localparam [15:0] SMP_SPY_CFG = 16'h7000;
+localparam [15:0] SMP_SPY_BCID = 16'h7004;
+localparam [15:0] SMP_SPY_LEN = 16'h7008;
+localparam [15:0] SMP_SPY_CMD = 16'h700C;
+localparam [15:0] SMP_SPY_STATUS = 16'h7010;
+localparam [15:0] SMP_SPY_STICKY = 16'h7014;
+localparam [15:0] SMP_SPY_MEM_BASE = 16'h8000;
+localparam [15:0] SMP_SPY_MEM_ENTRY = 16'h0080;
+localparam [15:0] SMP_SPY_MEM_FLAGS = 16'h0040;  // flags word of an entry
+localparam integer SMP_IRQ_SPY_DONE = 15;
+// SPY_CFG
+localparam integer SMP_SPY_CFG_GROUP_LSB = 0;
+localparam integer SMP_SPY_CFG_TRIG_BCID = 8;
+localparam integer SMP_SPY_CFG_TRIG_ERR = 9;
+localparam integer SMP_SPY_CFG_START = 12;
+localparam integer SMP_SPY_CFG_LOOP = 13;
+localparam integer SMP_SPY_CFG_POST_LSB = 16;
+// SPY_LEN
+localparam [5:0] SMP_SPY_LEN_RESET = 6'd32;
+// SPY_CMD
+localparam integer SMP_SPY_CMD_ARM = 0;
+localparam integer SMP_SPY_CMD_TRIG = 1;
+localparam integer SMP_SPY_CMD_PLAY = 2;
+localparam integer SMP_SPY_CMD_STOP = 3;
+// SPY_STATUS
+localparam integer SMP_SPY_STATUS_STATE_LSB = 0;
+localparam integer SMP_SPY_STATUS_TRIGGERED = 2;
+localparam integer SMP_SPY_STATUS_WRAPPED = 3;
+localparam integer SMP_SPY_STATUS_TRIG_ENTRY_LSB = 8;
+localparam integer SMP_SPY_STATUS_LAST_ENTRY_LSB = 16;
+localparam integer SMP_SPY_STATUS_TRIG_SRC_LSB = 24;
+localparam [1:0] SMP_SPY_STATE_IDLE = 2'd0;
+localparam [1:0] SMP_SPY_STATE_REC = 2'd1;
+localparam [1:0] SMP_SPY_STATE_WAIT = 2'd2;
+localparam [1:0] SMP_SPY_STATE_PLAY = 2'd3;
+localparam [1:0] SMP_SPY_SRC_CMD = 2'd1;
+localparam [1:0] SMP_SPY_SRC_BCID = 2'd2;
+localparam [1:0] SMP_SPY_SRC_ERR = 2'd3;
+// SPY_STICKY
+localparam integer SMP_SPY_STICKY_DONE = 0;
+// Flags word of an entry
+localparam integer SMP_SPY_FLAGS_GOOD_LSB = 0;
+localparam integer SMP_SPY_FLAGS_ADMIT_LSB = 8;
+localparam integer SMP_SPY_FLAGS_BC_LSB = 16;
+localparam integer SMP_SPY_FLAGS_W = 28;
