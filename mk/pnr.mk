@@ -45,7 +45,7 @@ synth-small: synth-units-small
 # Every unit of smp_top is synthesized alone from syn/unit/config.mk at the
 # parameters of a build, and scripts/pnr_table.py multiplies the links by
 # their count. Unit runs are single-threaded, so SYNTH_JOBS run at once.
-PNR_UNITS := sort overlap link_endcap link_barrel regs calib l1 mult cand_dec xchg out_fmt timing
+PNR_UNITS := sort overlap link_endcap link_barrel regs calib l1 spy mult cand_dec xchg out_fmt timing
 SYNTH_JOBS ?= 2
 UNIT_COUNTS_small := link_barrel=8 link_endcap=16
 UNIT_COUNTS_large := link_barrel=32 link_endcap=72

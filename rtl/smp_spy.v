@@ -371,7 +371,9 @@ module smp_spy #(
   // out to the memory in each of cycles 1 to 8. Playback shifts the read data
   // in at the top in cycles 2 to 9, so word 0 is at the bottom after the
   // eighth shift.
-  wire spy_cap_go = spy_cycle0 && spy_recording && !spy_stop;
+  // A STOP applied at the edge that ends cycle 0 comes after that cycle 0, so
+  // it lets the crossing be written whole.
+  wire spy_cap_go = spy_cycle0 && spy_recording && !spy_stop_q;
   wire spy_shift = (spy_cap_on_q && spy_mem_cycle) || (spy_rd_on_q && spy_fill_cycle);
 
   always @(posedge clk_sys) begin
@@ -412,7 +414,7 @@ module smp_spy #(
   reg [GROUP_LINKS-1:0] spy_next_valid_r;
 
   wire spy_start_hit = spy_start_bcid_q ? (tim_bc == spy_bcid_q) : (tim_bc == cfg_bc_load);
-  wire spy_rd_go = spy_cycle0 && !spy_stop &&
+  wire spy_rd_go = spy_cycle0 && !spy_stop_q &&
       ((spy_waiting && spy_start_hit) || (spy_playing && spy_more_q));
   wire spy_rd_end = spy_rd_on_q && spy_cycle9;
   wire [5:0] spy_entry_inc = {1'b0, spy_entry_q} + 6'd1;
@@ -450,13 +452,14 @@ module smp_spy #(
         spy_cap_on_q <= 1'b0;
         spy_entry_q  <= spy_entry_q + {{(ENTRY_W - 1) {1'b0}}, 1'b1};
       end
-      if (spy_recording && (spy_rec_done || (spy_stop && (!spy_cap_on_q || spy_rec_end)))) begin
+      if (spy_recording &&
+          (spy_rec_done || (spy_stop && !spy_cap_go && (!spy_cap_on_q || spy_rec_end)))) begin
         spy_state_q <= SMP_SPY_STATE_IDLE;
         spy_stop_q  <= 1'b0;
       end
 
       // Playback
-      if (spy_waiting && spy_stop) begin
+      if (spy_waiting && spy_stop && !spy_rd_go) begin
         spy_state_q <= SMP_SPY_STATE_IDLE;
         spy_stop_q  <= 1'b0;
       end

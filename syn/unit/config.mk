@@ -8,7 +8,7 @@ include $(SMP_ROOT)/syn/common.mk
 # UNITS
 # Every unit of smp_top at the parameters of the build. Links of one type are
 # the same netlist, so one barrel and one endcap link stand for all of them.
-SMP_UNITS := timing regs link_barrel link_endcap calib cand_dec overlap xchg sort mult out_fmt l1
+SMP_UNITS := timing regs link_barrel link_endcap calib cand_dec overlap xchg sort mult out_fmt l1 spy
 
 module_timing := smp_timing
 module_regs := smp_regs
@@ -22,6 +22,7 @@ module_sort := smp_sort
 module_mult := smp_mult
 module_out_fmt := smp_out_fmt
 module_l1 := smp_l1
+module_spy := smp_spy
 
 # The parameters smp_top passes at each build (rtl/include/smp_build.vh).
 links_small := NUM_BARREL 8 NUM_ENDCAP 16
@@ -44,6 +45,7 @@ params_sort := $(sort_$(SMP_UNIT_BUILD))
 params_mult := $(LINK_PARAMS)
 params_out_fmt := $(LINK_PARAMS)
 params_l1 := $(LINK_PARAMS)
+params_spy := $(LINK_PARAMS)
 
 ifeq ($(filter $(SMP_UNIT),$(SMP_UNITS)),)
 $(error SMP_UNIT must be one of: $(SMP_UNITS))
@@ -82,6 +84,8 @@ utilization_xchg := 30
 density_xchg := 0.55
 utilization_l1 := 35
 density_l1 := 0.55
+utilization_spy := 35
+density_spy := 0.55
 
 export CORE_UTILIZATION = $(or $(utilization_$(SMP_UNIT)),$(utilization_default))
 export PLACE_DENSITY = $(or $(density_$(SMP_UNIT)),$(density_default))

@@ -64,7 +64,9 @@ proc smp_block_outputs { ports clock period } {
 #   70%  read-back data and the alignment request, which collects register
 #        requests
 #   80%  frame error events and write refusals, which the receiver only
-#        selects and registers
+#        selects and registers, and the spy unit's ack, which is moved from
+#        25% because a window read is acked one cycle later than a register,
+#        so the ack depends on the window select of the access phase
 #   85%  the frame check of cycle 0, which the exchange unit only gates into
 #        a register; it ends the slot path, so the link keeps most of the
 #        1,772 ps slot limit for the frame check itself
@@ -82,8 +84,9 @@ set unit_fractions {
   rbus_xch_rdata 0.60
   reg_align_req 0.65 reg_snap_req 0.65 reg_cnt_clr 0.65 reg_sticky_clr 0.65 reg_prbs_clr 0.65
   rbus_cal_wr 0.65 rbus_l1_wr 0.65 rbus_ovl_wr 0.65 rbus_iso_wr 0.65 rbus_xch_wr 0.65
-  tim_align_req 0.70 rbus_cal_rdata 0.70 rbus_l1_rdata 0.70
-  lnk_err_evt 0.80 rbus_cal_refuse 0.80 rbus_l1_refuse 0.80
+  rbus_spy_req 0.65 rbus_spy_win 0.65
+  tim_align_req 0.70 rbus_cal_rdata 0.70 rbus_l1_rdata 0.70 rbus_spy_rdata 0.70
+  lnk_err_evt 0.80 rbus_cal_refuse 0.80 rbus_l1_refuse 0.80 rbus_spy_refuse 0.80 spy_ack 0.80
   lnk_frame_pass 0.85
 }
 set unit_hold 20.0
@@ -132,7 +135,7 @@ proc smp_unit_outputs { ports name } {
 }
 
 # Inter-unit signals carry the prefix of the unit that drives them.
-set unit_prefixes {tim cfg reg rbus cal lnk dec ovl srt mlt l1 xch}
+set unit_prefixes {tim cfg reg rbus cal lnk dec ovl srt mlt l1 xch spy}
 
 proc smp_port_names { ports } {
   set names {}
