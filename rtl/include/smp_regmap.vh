@@ -287,11 +287,11 @@ localparam integer SMP_RATE_GLOBALS = 51;
 localparam integer SMP_SPY_CFG_GROUP_LSB = 0;
 localparam integer SMP_SPY_CFG_TRIG_BCID = 8;
 localparam integer SMP_SPY_CFG_TRIG_ERR = 9;
-localparam integer SMP_SPY_CFG_START = 12;  // 0 orbit boundary, 1 SPY_BCID
+localparam integer SMP_SPY_CFG_START = 12;
 localparam integer SMP_SPY_CFG_LOOP = 13;
 localparam integer SMP_SPY_CFG_POST_LSB = 16;
 // SPY_LEN
-localparam [31:0] SMP_SPY_LEN_RESET = 32'h0000_0020;
+localparam [5:0] SMP_SPY_LEN_RESET = 6'd32;
 // SPY_CMD
 localparam integer SMP_SPY_CMD_ARM = 0;
 localparam integer SMP_SPY_CMD_TRIG = 1;
@@ -304,12 +304,17 @@ localparam integer SMP_SPY_STATUS_WRAPPED = 3;
 localparam integer SMP_SPY_STATUS_TRIG_ENTRY_LSB = 8;
 localparam integer SMP_SPY_STATUS_LAST_ENTRY_LSB = 16;
 localparam integer SMP_SPY_STATUS_TRIG_SRC_LSB = 24;
-localparam [1:0] SMP_SPY_IDLE = 2'd0;
-localparam [1:0] SMP_SPY_RECORDING = 2'd1;
-localparam [1:0] SMP_SPY_WAITING = 2'd2;
-localparam [1:0] SMP_SPY_PLAYING = 2'd3;
+localparam [1:0] SMP_SPY_STATE_IDLE = 2'd0;
+localparam [1:0] SMP_SPY_STATE_REC = 2'd1;
+localparam [1:0] SMP_SPY_STATE_WAIT = 2'd2;
+localparam [1:0] SMP_SPY_STATE_PLAY = 2'd3;
 localparam [1:0] SMP_SPY_SRC_CMD = 2'd1;
 localparam [1:0] SMP_SPY_SRC_BCID = 2'd2;
 localparam [1:0] SMP_SPY_SRC_ERR = 2'd3;
 // SPY_STICKY
 localparam integer SMP_SPY_STICKY_DONE = 0;
+// Flags word of an entry
+localparam integer SMP_SPY_FLAGS_GOOD_LSB = 0;
+localparam integer SMP_SPY_FLAGS_ADMIT_LSB = 8;
+localparam integer SMP_SPY_FLAGS_BC_LSB = 16;
+localparam integer SMP_SPY_FLAGS_W = 28;

@@ -8,7 +8,7 @@ include $(SMP_ROOT)/syn/common.mk
 # UNITS
 # Every unit of smp_top at the parameters of the build. Links of one type are
 # the same netlist, so one barrel and one endcap link stand for all of them.
-SMP_UNITS := timing regs link_barrel link_endcap calib cand_dec overlap xchg sort mult out_fmt l1 rate
+SMP_UNITS := timing regs link_barrel link_endcap calib cand_dec overlap xchg sort mult out_fmt l1 rate spy
 
 module_timing := smp_timing
 module_regs := smp_regs
@@ -23,6 +23,7 @@ module_mult := smp_mult
 module_out_fmt := smp_out_fmt
 module_l1 := smp_l1
 module_rate := smp_rate
+module_spy := smp_spy
 
 # The parameters smp_top passes at each build (rtl/include/smp_build.vh).
 links_small := NUM_BARREL 8 NUM_ENDCAP 16
@@ -46,6 +47,7 @@ params_mult := $(LINK_PARAMS)
 params_out_fmt := $(LINK_PARAMS)
 params_l1 := $(LINK_PARAMS)
 params_rate := $(LINK_PARAMS) CNT_W 32
+params_spy := $(LINK_PARAMS)
 
 ifeq ($(filter $(SMP_UNIT),$(SMP_UNITS)),)
 $(error SMP_UNIT must be one of: $(SMP_UNITS))
@@ -92,6 +94,8 @@ utilization_l1 := 35
 density_l1 := 0.55
 utilization_rate := 35
 density_rate := 0.55
+utilization_spy := 35
+density_spy := 0.55
 
 export CORE_UTILIZATION = $(or $(utilization_$(SMP_UNIT)),$(utilization_default))
 export PLACE_DENSITY = $(or $(density_$(SMP_UNIT)),$(density_default))
