@@ -82,6 +82,7 @@ test-top-model-build:
 test-top-model:
 	@$(TOP_PYTHON) dv/model/test_smp_model.py
 	@$(TOP_PYTHON) dv/model/test_smp_xchg_model.py
+	@$(TOP_PYTHON) dv/model/test_smp_spy_model.py
 
 TEST_TARGETS += test-top-model test-top-e2e test-top-e2e-large test-top-sweep test-top-phyreset \
                 test-top-corner test-top-errors test-top-resets test-top-stopclk test-top-admit \
@@ -183,5 +184,8 @@ TOP_COVER_XCH_FLAGS := $(call TOP_XCH_LIST,$(call TOP_XCH_ENDS,$(call TOP_XCH_IR
 TOP_COVER_XCH_FLAGS_LARGE := $(call TOP_XCH_LIST,$(call TOP_XCH_ENDS,$(call TOP_XCH_IRQ,reset flip)) xch_irq_cycles)
 
 $(eval $(call TOP_RING_TEST,test-top-xchg-flags,84,xchg_cases,80000,--require $(TOP_COVER_XCH_FLAGS),+xchg_flags))
+
+# Fragments read before this one queue their TOP_RING_TEST calls in TOP_RING_LATE_RULES.
+$(foreach rules,$(TOP_RING_LATE_RULES),$(eval $(value $(rules))))
 $(eval $(call TOP_TEST,test-top-xchg-flags-large,large,85,xchg_large,80000,--require $(TOP_COVER_XCH_FLAGS_LARGE),+xchg_flags))
 TEST_TARGETS += test-top-xchg-flags test-top-xchg-flags-large

@@ -46,10 +46,10 @@ module smp_top #(
     output wire        busy,
 
     // CANDIDATE EXCHANGE
-    output wire [61:0] xl_tx_data,
-    output wire [61:0] xu_tx_data,
-    input  wire [61:0] xl_rx_data,
-    input  wire [61:0] xu_rx_data
+    output wire [62:0] xl_tx_data,
+    output wire [62:0] xu_tx_data,
+    input  wire [62:0] xl_rx_data,
+    input  wire [62:0] xu_rx_data
 );
 
   // The netlist is synthesized for the small build only.

@@ -46,10 +46,10 @@ module tb_smp_gls;
   reg ro_tready;
   wire ro_tlast;
   wire busy;
-  wire [61:0] xl_tx_data;
-  wire [61:0] xu_tx_data;
-  reg [61:0] xl_board_r;  // upper end to lower end
-  reg [61:0] xu_board_r;  // lower end to upper end
+  wire [62:0] xl_tx_data;
+  wire [62:0] xu_tx_data;
+  reg [62:0] xl_board_r;  // upper end to lower end
+  reg [62:0] xu_board_r;  // lower end to upper end
 
   smp_top #(
       .NUM_BARREL(NUM_BARREL),

@@ -7,11 +7,14 @@ import os
 import sys
 from collections import defaultdict
 
-from smp_model import (Build, T_SYS_FS, TX_START_LIMIT, TX_WORDS, XING_FS, CYC_PER_XING,
+from smp_model import (Build, T_SYS_FS, TX1_PLAYBACK, TX_START_LIMIT, TX_WORDS, XING_FS, CYC_PER_XING,
                        crc8, isolation_marks, valid_candidates, word_bytes, sys_edge_fs, tx_frames)
 from smp_regs import (LNK_CFG, LNK_CFG_MASK, LNK_CMD, LNK_STATUS, REG_CAL_AGES, REG_CAL_CMD, REG_CAL_SEL,
                       REG_CAL_STATUS, REG_CMD, REG_LINK_UP, REG_TRIG_AGE, RegModel)
 from smp_l1_model import check_readout, l1_register
+from smp_spy_check import check_spy, place_spy, played_links, played_use
+from smp_spy_model import spy_address
+from smp_xchg_model import XCH_PLAYED
 from smp_xchg_check import (PORT_KINDS, XCH_REGISTERS, check_ports, check_registers, exchange_cover,
                             exchange_of, parse_port_line, place_exchange)
 
@@ -351,6 +354,7 @@ class Checker:
         self.xch_writes = []
         self.xch_access = []  # (edge, rw, addr, data, strb, slverr)
         self.sys_resets = []  # (fs of the assertion, fs of the release or None)
+        self.spy_access = []  # (edge, rw, addr, data, strb, slverr) of the snapshot and playback unit
         held = [False] * build.nl
         disturbed_fs = [0] * build.nl
         up_read = [0] * build.nl
@@ -407,6 +411,9 @@ class Checker:
             if kind == "apb":
                 edge, rw, addr, data, strb, slverr = (int(fields[2]), fields[3], int(fields[4], 16),
                                                       int(fields[5], 16), int(fields[6], 16), int(fields[7]))
+                if spy_address(addr):
+                    self.spy_access.append((edge, rw, addr, data, strb, slverr))
+                    continue
                 if l1_register(addr):
                     continue
                 word = (addr & 0xFFFC) - REG_CAL_SEL
@@ -600,6 +607,7 @@ class Checker:
         self.mark_transitions()
         self.place_isolation()
         place_exchange(self)
+        place_spy(self)
 
     def place_isolation(self):
         """Isolation settings of every crossing, and for each write that changes them the crossing
@@ -795,7 +803,14 @@ class Checker:
         strobe_fs = sys_edge_fs(strobe.edge)
         used = []
         frames = {}
+        record, group = played_links(self, strobe)
         for link in range(build.nl):
+            if link in group:
+                valid, words = played_use(self, record, link)
+                if valid:
+                    used.append(link)
+                    frames[link] = words
+                continue
             if not snap.admitted[link] or link in strobe.busy:
                 continue
             if link in strobe.dontcare or link in strobe.refill:
@@ -869,8 +884,21 @@ class Checker:
         used = []
         frames = {}
         bad = False
+        record, group = played_links(self, strobe)
         for link in range(build.nl):
             seen = (used_map >> link) & 1
+            # A played link is used exactly when its VALID bit is set, whatever the real link does.
+            if link in group:
+                valid, words = played_use(self, record, link)
+                if seen != valid:
+                    self.error("spy-play", f"edge {sof_edge}: played link {link} (entry {record.entry}) "
+                               f"{'used' if seen else 'not used'}, VALID {int(valid)}")
+                    bad = True
+                if valid:
+                    used.append(link)
+                    frames[link] = words
+                self.cover[f"spy_played_link_{'valid' if valid else 'invalid'}"] += 1
+                continue
             # A waiting link runs on the settings it had. A link back from the engine runs on those of
             # its calcfg record, and before that record any use must carry the frame of TRIG_AGE.
             engine = self.engine_state(link, strobe.edge)
@@ -971,8 +999,40 @@ class Checker:
         if bad:
             self.cover["bad_frames"] += 1
         self.count_cover(info)
+        self.spy_cover(record, group, used, info, exchange, tx1)
         self.isolation_cover(strobe, bcid, used, frames, exp0, exchange)
         exchange_cover(self, strobe, bcid, used, frames, exchange, info, (exp0, exp1))
+
+    def spy_cover(self, record, group, used, info, exchange, tx1):
+        """Played crossings whose patterns reach overlap removal, isolation and the exchange, and the
+        playback bit as sent."""
+        cover = self.cover
+        if (tx1[0] >> TX1_PLAYBACK) & 1:
+            cover["spy_tx1_playback"] += 1
+        if exchange.played_in[0] or exchange.played_in[1]:
+            cover["spy_playback_from_neighbour"] += 1
+            if any(exchange.veto) or any(exchange.not_iso):
+                cover["spy_neighbour_played_veto_or_mark"] += 1
+        if record is None:
+            return
+        links = info["links"]
+        played = {pos for pos, link in enumerate(links) if int(link) in group}
+        if any(int(link) not in group for link in used):
+            cover["spy_outside_group_used"] += 1
+        indices = {int(info["index"][pos]) for pos in played}
+        for _, index_a, index_b, equal in info["events"]:
+            if index_a in indices or index_b in indices:
+                cover["spy_played_overlap"] += 1
+                if equal:
+                    cover["spy_played_equal_pt"] += 1
+                if (index_a in indices) != (index_b in indices):
+                    cover["spy_played_overlap_across_group"] += 1
+                    if equal:
+                        cover["spy_played_equal_pt_across_group"] += 1
+        if any(counts and (cand in played or partner in played) for _, cand, partner, counts in info["iso_events"]):
+            cover["spy_played_iso"] += 1
+        if any(end for end in exchange.sent if (end >> XCH_PLAYED) & 1):
+            cover["spy_played_sent"] += 1
 
     def isolation_cover(self, strobe, bcid, used, frames, exp0, exchange):
         """Crossings whose frames tell a write in traffic used one crossing early or late from one used
@@ -1119,6 +1179,7 @@ class Checker:
         self.check_tx()
         check_ports(self)
         check_registers(self)
+        check_spy(self)
         if self.readout:
             check_readout(self)
         if max_latency_ns is not None and self.latency:

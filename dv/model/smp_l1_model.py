@@ -7,7 +7,7 @@ from collections import defaultdict
 
 import numpy as np
 
-from smp_model import CYC_PER_XING, TX1_XL_USED, TX_NOT_ISO, tx_frames
+from smp_model import CYC_PER_XING, TX1_PLAYBACK, TX1_XL_USED, TX_NOT_ISO, tx_frames
 from smp_regs import IRQ_MASK_BITS, REG_IRQ_MASK, inj_refused
 
 # REGISTERS
@@ -36,7 +36,8 @@ EVENT_MASK = 0xFFFFFF
 OVF_MAX = 0xFFFF
 HEADER_FIELDS = (("event", 0, 24), ("bc", 24, 12), ("window", 36, 2), ("latency", 40, 7),
                  ("lost", 48, 1), ("unwritten", 49, 1), ("corrected", 50, 1), ("uncorrectable", 51, 1))
-HEADER_USED = sum(((1 << width) - 1) << low for _, low, width in HEADER_FIELDS)
+HEADER_PLAYBACK = 52  # OR of the playback bits of the records of the window
+HEADER_USED = sum(((1 << width) - 1) << low for _, low, width in HEADER_FIELDS) | (1 << HEADER_PLAYBACK)
 # A register read samples its state somewhere between its setup phase and its last access
 # cycle, which the specification does not pin down, so these cycles before the logged edge
 # are accepted.
@@ -77,9 +78,10 @@ def cfg_legal(value):
     return 1 <= window <= 3 and window + 1 <= latency and 1 <= threshold <= 7
 
 
-def header_word(event, bc, window, latency, lost, unwritten, corrected=False, uncorrectable=False):
+def header_word(event, bc, window, latency, lost, unwritten, corrected=False, uncorrectable=False, playback=False):
     return ((event & EVENT_MASK) | ((bc & 0xFFF) << 24) | (window << 36) | (latency << 40)
-            | (int(lost) << 48) | (int(unwritten) << 49) | (int(corrected) << 50) | (int(uncorrectable) << 51))
+            | (int(lost) << 48) | (int(unwritten) << 49) | (int(corrected) << 50) | (int(uncorrectable) << 51)
+            | (int(playback) << HEADER_PLAYBACK))
 
 
 def record_beats(build, tx0, tx1):
@@ -178,12 +180,13 @@ class RecordLayout:
         # large build after its pairs, of which there are none.
         map_word = 1 if self.large else 0
         self.map_at = (map_word, self.pair_w * (8 - self.pairs0) if self.large else self.bcid_lsb + 12)
-        # The exchange-used bits, lower end first, close word 0.
+        # The exchange-used bits, lower end first, and the playback bit close word 0.
         self.used_lsb = self.bcid_lsb + 12 if self.large else self.map_at[1] + build.nl
+        self.playback_at = self.used_lsb + 2
         if self.large:
-            self.word_bits = (self.used_lsb + 2, self.map_at[1] + build.nl)
+            self.word_bits = (self.playback_at + 1, self.map_at[1] + build.nl)
         else:
-            self.word_bits = (self.used_lsb + 2, self.pair_w * (8 - self.pairs0))
+            self.word_bits = (self.playback_at + 1, self.pair_w * (8 - self.pairs0))
         # codeword columns of each record word, large word 1 column 1 holds no data
         self.columns = tuple(tuple(range((bits + DATA_W - 1) // DATA_W)) for bits in self.word_bits)
         # record word of each beat, and the first beat of each word, where its parity is checked
@@ -230,6 +233,7 @@ class RecordLayout:
         link_map = (tx1[1] | (tx1[2] << 64)) & ((1 << self.build.nl) - 1)
         words[self.map_at[0]] |= link_map << self.map_at[1]
         words[0] |= ((tx1[0] >> TX1_XL_USED) & 3) << self.used_lsb
+        words[0] |= ((tx1[0] >> TX1_PLAYBACK) & 1) << self.playback_at
         return words[0], words[1]
 
     def beats_of(self, word0, word1):
@@ -244,7 +248,8 @@ class RecordLayout:
         mult = (word0 >> self.mult_lsb) & ((1 << 45) - 1)
         bcid = (word0 >> self.bcid_lsb) & 0xFFF
         used = (word0 >> self.used_lsb) & 3
-        beats.append(mult | (used << TX1_XL_USED) | (bcid << 52))
+        playback = (word0 >> self.playback_at) & 1
+        beats.append(mult | (used << TX1_XL_USED) | (playback << TX1_PLAYBACK) | (bcid << 52))
         link_map = ((word0, word1)[self.map_at[0]] >> self.map_at[1]) & ((1 << self.build.nl) - 1)
         beats.append(link_map & (2**64 - 1))
         if self.large:
@@ -967,6 +972,8 @@ class L1Model:
                            event.unwritten, event.corrected, event.uncorrectable)
         beats = [head]
         known = [bc is not None]
+        playback = False
+        self.playback_known = True
         for k in range(event.window):
             crossing = event.crossing - event.latency + k
             if crossing < 0:
@@ -979,8 +986,13 @@ class L1Model:
                 beats += [0] * self.rb
                 known += [False] * self.rb
                 self.cover["record_not_predicted"] += 1
+                self.playback_known = False
             else:
+                playback = playback or bool((record[1][0] >> TX1_PLAYBACK) & 1)
                 flipped = [event.flips.get((k, word)) for word in (0, 1)]
+                if flipped[0] and event.uncorrectable:
+                    # an uncorrectable word 0 may pass either value of the playback bit
+                    self.playback_known = False
                 if any(flipped):
                     words = list(self.layout.words_of(*record))
                     for word in (0, 1):
@@ -994,6 +1006,7 @@ class L1Model:
                 self.cover["record_compared"] += 1
                 if any((word >> (32 * half + TX_NOT_ISO)) & 1 for word in record[0][:8] for half in (0, 1)):
                     self.cover["record_not_iso"] += 1
+        beats[0] |= int(playback) << HEADER_PLAYBACK
         return beats, known
 
     def check_beats(self, epoch, events, beats):
@@ -1020,6 +1033,11 @@ class L1Model:
                 self.cover["header_corrected"] += 1
             if (head >> 51) & 1:
                 self.cover["header_uncorrectable"] += 1
+            if self.playback_known and (want[0] ^ head) >> HEADER_PLAYBACK & 1:
+                self.error("header", f"event of the L1A at cycle {event.cycle} (crossing {event.crossing}): "
+                           f"PLAYBACK {(head >> HEADER_PLAYBACK) & 1}, expected {(want[0] >> HEADER_PLAYBACK) & 1}")
+            elif self.playback_known and (head >> HEADER_PLAYBACK) & 1:
+                self.cover["header_playback"] += 1
             if known[0]:
                 for name, low, width in HEADER_FIELDS:
                     e = (want[0] >> low) & ((1 << width) - 1)

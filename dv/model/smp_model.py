@@ -25,6 +25,7 @@ ISO_SELF = 2
 TX_NOT_ISO = 25
 TX1_XL_USED = 45
 TX1_XU_USED = 46
+TX1_PLAYBACK = 47
 ORBIT_DEFAULT = 3564
 ORBIT_MIN = 16
 ID_VALUE = 0x534D0102  # release 1.2
@@ -281,7 +282,9 @@ def tx_frames(build, bcid, used_links, frames, table, info=None, iso=None, xch=N
     not_iso = isolation_marks(build, iso, pts, rois, links, iso_events)
     local_not_iso = not_iso.copy()
     used_bits = (False, False)
+    playback = False
     if xch is not None:
+        playback = xch.playback
         for pos, cand in enumerate(index):
             veto[pos] |= int(cand) in xch.veto
             not_iso[pos] |= int(cand) in xch.not_iso
@@ -302,6 +305,7 @@ def tx_frames(build, bcid, used_links, frames, table, info=None, iso=None, xch=N
     tx0.append(crc8(word_bytes(tx0, 8)))
     mult = multiplicities(pts_k)
     word = ((bcid & 0xFFF) << 52) | (int(used_bits[0]) << TX1_XL_USED) | (int(used_bits[1]) << TX1_XU_USED)
+    word |= int(playback) << TX1_PLAYBACK
     for k, value in enumerate(mult, start=1):
         word |= value << (3 * k - 3)
     link_map = 0

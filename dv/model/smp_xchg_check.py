@@ -6,7 +6,8 @@ from smp_model import CYC_PER_XING, sys_edge_fs, tx_frames
 from smp_regs import (IRQ_MASK_BITS, IRQ_XCH_LSB, REG_IRQ_MASK, REG_IRQ_STATUS, REG_STICKY, REG_TRIG_AGE,
                       REG_XCH_CFG, REG_XCH_CNT, STICKY_XCH_LSB, XCH_OVL_BASE, XCH_TABLE_END, merge)
 from smp_xchg_model import (BAD, CNT_MAX, DISABLED, END_NAMES, FIRST, GOOD, LOWER, UPPER, XCH_A_MASK,
-                            XCH_B_MASK, XCH_BCID_LSB, XCH_CRC_LSB, XCH_END, XCH_MARK, XCH_TAG_MASK, XCH_W,
+                            XCH_B_MASK, XCH_BCID_LSB, XCH_CRC_LSB, XCH_END, XCH_MARK, XCH_PLAYED, XCH_TAG_MASK,
+                            XCH_W, end_played,
                             cross_chip, receive_state, send_word, word_faults, xch_crc)
 
 # xirq carries the irq pin, sampled at the falling edge of each cycle in which it changes, as
@@ -25,7 +26,7 @@ EDGE_MARGIN_FS = 10
 
 
 def parse_port_line(fields, line):
-    """xtx or xrx line: time in fs, end and the 62-bit word. xirq line: time in fs, 0 and the level."""
+    """xtx or xrx line: time in fs, end and the 63-bit word. xirq line: time in fs, 0 and the level."""
     try:
         if len(fields) != 4 or fields[2] not in ("0", "1"):
             raise ValueError
@@ -127,7 +128,12 @@ def exchange_of(checker, strobe, frames, settings=None):
         states = [receive_state(settings, end, strobe.first, *strobe.captures[end], bcid)[0]
                   for end in (LOWER, UPPER)]
     received = [capture3 & XCH_A_MASK for capture3, _ in strobe.captures]
-    return cross_chip(checker.build, settings, frames, bcid, states, received)
+    return cross_chip(checker.build, settings, frames, bcid, states, received, played_group(checker, strobe))
+
+
+def played_group(checker, strobe):
+    played = checker.spy_played.get(strobe.edge)
+    return None if played is None else played.group
 
 
 # COVER POINTS OF ONE CHECKED CROSSING
@@ -244,7 +250,8 @@ def check_ports(checker):
             else:
                 use = checker.model_use(strobe)
                 if use is not None:
-                    want = send_word(checker.build, strobe.xch, end, use[1], frame_bcid(checker, strobe))
+                    want = send_word(checker.build, strobe.xch, end, use[1], frame_bcid(checker, strobe),
+                                     played_group(checker, strobe))
             if want is not None:
                 full += 1
                 if group != want & XCH_A_MASK or crc != want >> XCH_CRC_LSB:
@@ -254,7 +261,8 @@ def check_ports(checker):
             # the candidate fields are open, the rest is known
             part += 1
             tag = (1 << XCH_MARK) | (end << XCH_END)
-            mask = (1 << XCH_MARK) | (1 << XCH_END)
+            tag |= int(end_played(checker.build, end, played_group(checker, strobe))) << XCH_PLAYED
+            mask = (1 << XCH_MARK) | (1 << XCH_END) | (1 << XCH_PLAYED)
             if strobe.check and not checker.written_in_flight(strobe):
                 tag |= frame_bcid(checker, strobe) << XCH_BCID_LSB
                 mask = XCH_TAG_MASK

@@ -3,8 +3,8 @@
 from smp_model import ISO_PAIRS, OVL_PAIRS, crc8
 
 # EXCHANGE WORD
-XCH_W = 62
-XCH_A_W = 54
+XCH_W = 63
+XCH_A_W = 55
 XCH_MASK = (1 << XCH_W) - 1
 XCH_A_MASK = (1 << XCH_A_W) - 1
 XCH_B_MASK = XCH_MASK ^ XCH_A_MASK
@@ -13,7 +13,8 @@ XCH_ISO_LSB = 32
 XCH_BCID_LSB = 40
 XCH_MARK = 52
 XCH_END = 53
-XCH_CRC_LSB = 54
+XCH_PLAYED = 54
+XCH_CRC_LSB = 55
 XCH_CRC_BYTES = 7
 XCH_TAG_MASK = ((1 << 14) - 1) << XCH_BCID_LSB  # BCID, MARK and END
 
@@ -34,6 +35,7 @@ XCH_CFG_MASK = 0x3
 
 # TX1 WORD 0
 TX1_USED_LSB = 45
+TX1_PLAYBACK = 47
 
 # CROSSING STATES OF ONE END
 DISABLED = "disabled"
@@ -120,9 +122,15 @@ def candidates_of(frames, link):
 
 
 # SENDER
-def send_group(build, settings, end, frames, bcid):
+def end_played(build, end, played_group):
+    """PLAYED of the word sent at one end: the crossing is played and an edge link of the end is in
+    the played group."""
+    return played_group is not None and any(link // 8 == played_group for link in edge_links(build)[end])
+
+
+def send_group(build, settings, end, frames, bcid, played_group=None):
     """Group A sent at one end. frames holds the candidate words of the used links only."""
-    group = 0
+    group = int(end_played(build, end, played_group)) << XCH_PLAYED
     for bound, link in enumerate(edge_links(build)[end]):
         cands = candidates_of(frames, link)
         for entry in range(OVL_PAIRS):
@@ -140,11 +148,11 @@ def send_group(build, settings, end, frames, bcid):
     return group
 
 
-def send_word(build, settings, end, frames, bcid):
+def send_word(build, settings, end, frames, bcid, played_group=None):
     """Word sent at one end in a crossing, zero with XCH_EN of the end clear."""
     if not settings.enabled(end):
         return 0
-    return full_word(send_group(build, settings, end, frames, bcid))
+    return full_word(send_group(build, settings, end, frames, bcid, played_group))
 
 
 # RECEIVER
@@ -184,6 +192,12 @@ class Exchange:
         self.not_iso = {}  # index -> ends whose word marks it
         self.ties = []  # (end, index, kept)
         self.multi = []  # (end, index): DR-22 shape, vetoed by one entry and winning on another
+        self.played = False  # the crossing is played on this chip
+        self.played_in = [False, False]  # per end, the word used carries PLAYED
+
+    @property
+    def playback(self):
+        return self.played or any(self.played_in)
 
     def without(self, end):
         """The same crossing with the vetoes and marks of one end left out."""
@@ -192,20 +206,25 @@ class Exchange:
         other.used = list(self.used)
         other.veto = {i: e - {end} for i, e in self.veto.items() if e - {end}}
         other.not_iso = {i: e - {end} for i, e in self.not_iso.items() if e - {end}}
+        other.played = self.played
+        other.played_in = list(self.played_in)
         return other
 
 
-def cross_chip(build, settings, frames, bcid, states, received):
+def cross_chip(build, settings, frames, bcid, states, received, played_group=None):
     """Exchange of one crossing.
 
-    states: receive_state per end. received: group A of the edge-3 capture per end."""
+    states: receive_state per end. received: group A of the edge-3 capture per end. played_group:
+    the group played on this chip in the crossing, or None."""
     exchange = Exchange()
+    exchange.played = played_group is not None
     for end in (LOWER, UPPER):
-        exchange.sent[end] = send_word(build, settings, end, frames, bcid)
+        exchange.sent[end] = send_word(build, settings, end, frames, bcid, played_group)
         if states[end] != GOOD:
             continue
         exchange.used[end] = True
         group = received[end]
+        exchange.played_in[end] = bool((group >> XCH_PLAYED) & 1)
         for bound, link in enumerate(edge_links(build)[end]):
             for slot, pt, roi in candidates_of(frames, link):
                 index = build.cand_index(link, slot)

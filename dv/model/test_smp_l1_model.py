@@ -7,7 +7,7 @@ import numpy as np
 
 from smp_l1_model import (CLEAN, CORRECTED, UNCORRECTABLE, L1Model, PinsLog, ReadoutLog, RecordLayout, header_word,
                           record_beats, secded_decode, secded_encode)
-from smp_model import Build
+from smp_model import TX1_PLAYBACK, Build
 
 FIRST_STROBE = 40
 BCR_EDGE = 30
@@ -66,8 +66,10 @@ def synthetic_run():
             if stored >= 8:
                 lost = True
             else:
-                words = [header_word(number, t % 40, WINDOW, LATENCY, lost, t - LATENCY < 0)]
-                for n in range(t - LATENCY, t - LATENCY + WINDOW):
+                window = range(t - LATENCY, t - LATENCY + WINDOW)
+                played = any(n >= 0 and (record(n)[1][0] >> TX1_PLAYBACK) & 1 for n in window)
+                words = [header_word(number, t % 40, WINDOW, LATENCY, lost, t - LATENCY < 0, playback=played)]
+                for n in window:
                     words += [0] * 10 if n < 0 else record_beats(build, *record(n))
                 event = {"cycle": cycle, "words": words, "sent": 0, "last": None}
                 events.append(event)
@@ -312,20 +314,20 @@ def cand_field(rng, ncand):
             | (int(rng.integers(0, ncand)) << 16) | (int(rng.integers(0, 2)) << 25))
 
 
-def random_record(rng, build):
+def random_record(rng, build, played=True):
     tx0 = [cand_field(rng, build.ncand) | (cand_field(rng, build.ncand) << 32) for _ in range(8)]
     tx0 += [0, 0, 0]
     link_map = int(rng.integers(0, 1 << 62)) | (int(rng.integers(0, 1 << 62)) << 62)
     link_map &= (1 << build.nl) - 1
-    mult = int(rng.integers(0, 1 << 45)) | (int(rng.integers(0, 4)) << 45)
+    mult = int(rng.integers(0, 1 << 45)) | (int(rng.integers(0, 8 if played else 4)) << 45)
     tx1 = [mult | (int(rng.integers(0, 4096)) << 52), link_map & (2**64 - 1), link_map >> 64] + [0] * 8
     return tx0, tx1
 
 
 def test_layout(expect):
     rng = np.random.default_rng(11)
-    for build, bits, columns in ((Build(8, 16), (227, 240), ((0,), (0,))),
-                                 (Build(32, 72), (475, 104), ((0, 1), (0,)))):
+    for build, bits, columns in ((Build(8, 16), (228, 240), ((0,), (0,))),
+                                 (Build(32, 72), (476, 104), ((0, 1), (0,)))):
         layout = RecordLayout(build)
         expect(layout.word_bits == bits, f"record word sizes {layout.word_bits}, expected {bits}")
         expect(layout.columns == columns, f"codeword columns {layout.columns}")
@@ -390,7 +392,7 @@ def ecc_run(inject_at, command, upsets=(), reads=(), l1a_xings=(10, 14, 18)):
     """Three events of window 2 with ro_tready high and the flags set by the rules directly."""
     build = Build(8, 16)
     rng = np.random.default_rng(5)
-    records = {n: random_record(rng, build) for n in range(0, 40)}
+    records = {n: random_record(rng, build, played=False) for n in range(0, 40)}
     latency, window = 4, 2
     l1a = [FIRST_STROBE + 11 * t + 1 for t in l1a_xings]
     apb = [(12, True, 0x3000, latency | (window << 8) | (3 << 12), 0xF, 0)]

@@ -270,7 +270,7 @@ def test_regs():
     expect(regs.isolation()[1][1][1] == (2, 0, 1) and regs.isolation()[0][79 // 2][1] == (0xFF, 0xFF, 1),
            "isolation settings from the tables")
     expect(regs.write(0x0068, 0x1F, 0xF) == 0 and regs.read(0x0068) == 0xF, "ISO_PT_MIN is four bits")
-    expect(regs.write(0x0034, 0xFFFFFFFF, 0xF) == 0 and regs.read(0x0034) == 0x1FFF, "IRQ_MASK is 13 bits")
+    expect(regs.write(0x0034, 0xFFFFFFFF, 0xF) == 0 and regs.read(0x0034) == 0x9FFF, "IRQ_MASK is 13 bits and the DONE bit of the snapshot and playback unit")
     expect(regs.write(0x006C, 0xFFFFFFFF, 0xF) == 0 and regs.read(0x006C) == 3, "XCH_CFG is two bits")
     expect(regs.write(0x0070, 0xFFFFFFFF, 0xF) == 0 and regs.read(0x0070) is None, "XCH_CNT is status")
     expect(regs.write(0x5C00 + 4 * 15, 0xFFFFFFFF, 0xF) == 0 and regs.read(0x5C3C) == 0x100FF,

@@ -90,6 +90,7 @@ package `SMP_TB_ENV_PKG;
     `include "smp_tb_prbs.svh"
     `include "smp_tb_iso.svh"
     `include "smp_tb_xchg.svh"
+    `include "smp_tb_spy.svh"
     `include "smp_tb_tests.svh"
     /* verilator lint_on UNUSEDSIGNAL */
   endclass

@@ -17,6 +17,6 @@ interface smp_tb_if (
   logic apb_pready;
   logic apb_pslverr;
   logic irq;
-  logic [61:0] xl_rx_data;  // exchange inputs of a chip alone
-  logic [61:0] xu_rx_data;
+  logic [62:0] xl_rx_data;  // exchange inputs of a chip alone
+  logic [62:0] xu_rx_data;
 endinterface

@@ -5,6 +5,7 @@ localparam int CAL_LAST_RESTORED = 24;
 
 int recal_target;  // the running TRIG_AGE
 linkset_t recal_running;  // links that must stay in the used-link map
+linkset_t recal_played;  // links of a played group, whose use the pattern sets
 int recal_polls;  // CAL_STATUS polls of the run
 int recal_out;  // polls that saw the link under calibration and out of the map
 int recal_misses;  // polls that found another running link out of the map
@@ -163,13 +164,14 @@ task recal_watch(input int link, input string where);
       read_status(link, data);
       if (step >= 1 && step <= 7) begin
         if (data[ST_ADMITTED]) tb_error($sformatf("%s: link %0d in step %0d reads ADMITTED", where, link, step));
-        if (tx_last_map[link])
+        if (recal_played[link]) recal_out++;
+        else if (tx_last_map[link])
           tb_error($sformatf("%s: link %0d in step %0d is in the used-link map", where, link, step));
         else recal_out++;
       end
     end
     for (int l = 0; l < nl; l++) begin
-      if (l == link || !recal_running[l] || tx_last_map[l]) continue;
+      if (l == link || !recal_running[l] || recal_played[l] || tx_last_map[l]) continue;
       recal_misses++;
       if (recal_misses <= 3)
         tb_error($sformatf("%s: link %0d left the used-link map while link %0d was recalibrated", where, l, link));
@@ -305,7 +307,7 @@ task recal_run(input int link, input int code, input bit restored, input string 
   end
   wait_xings(6);
   read_status(link, data);
-  if (data[ST_ADMITTED] != back || tx_last_map[link] != back)
+  if (data[ST_ADMITTED] != back || (tx_last_map[link] != back && !recal_played[link]))
     tb_error($sformatf("%s: link %0d after the run: ADMITTED %0d, used %0d, expected %0d", where, link,
                        data[ST_ADMITTED], tx_last_map[link], back));
 

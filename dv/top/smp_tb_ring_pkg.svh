@@ -12,7 +12,7 @@ package smp_tb_ring_pkg;
   localparam int CABLE_SAME = 1;  // upper ports together, lower ports together
   int cable = CABLE_RING;
   bit open_end[2][2];  // chip, end: no neighbour, the input reads zero
-  bit [61:0] flip[2][2];  // chip, end: bits inverted on the wires into that port
+  bit [62:0] flip[2][2];  // chip, end: bits inverted on the wires into that port
   /* verilator lint_on UNUSEDSIGNAL */
 
   // MEETING POINTS

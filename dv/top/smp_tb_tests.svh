@@ -1602,6 +1602,11 @@ task run_test(input string name);
     "recal": test_recal();
     "recal_down": test_recal_down();
     "recal_sweep": test_recal_sweep();
+    "spy_snap": test_spy_snap();
+    "spy_play": test_spy_play();
+    "spy_play_links": test_spy_play_links();
+    "spy_ring": test_spy_ring(60);
+    "spy_reset": test_spy_reset();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

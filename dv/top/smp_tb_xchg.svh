@@ -8,6 +8,8 @@ localparam int XCH_ISO_LSB = 32;
 localparam int XCH_BCID_LSB = 40;
 localparam int XCH_MARK = 52;
 localparam int XCH_END = 53;
+localparam int XCH_PLAYED = 54;
+localparam int XCH_CRC_LSB = 55;
 localparam int XCH_USED_LSB = 45;  // TX1 word 0, lower end, upper end one above
 
 // CROSS-CHIP TABLES AS WRITTEN, entry e of edge boundary k of end x at (4*x + k)*2 + e
@@ -876,7 +878,7 @@ task board_errors();
       automatic int offset = 11 * (3 * (3 * port + kind) + 2) + ((kind == 1) ? 2 : 1);
       automatic longint launch = strobe + longint'(offset);
       automatic longint restore = launch + longint'((kind == 2) ? 1 : 11);
-      automatic int bit_index = (kind == 0) ? 4 * port + 2 : (kind == 1) ? 54 + 2 * port : XCH_BCID_LSB + port;
+      automatic int bit_index = (kind == 0) ? 4 * port + 2 : (kind == 1) ? XCH_CRC_LSB + 2 * port : XCH_BCID_LSB + port;
       fork
         board_flip(chip, x, bit_index, sys_edge_fs(launch) + BOARD_FS, sys_edge_fs(restore) + BOARD_FS);
       join_none
@@ -901,18 +903,19 @@ int nbr_kind[2];
 bit nbr_ovl_en[2][8];  // the neighbour's own enables at the boundary facing ours
 bit nbr_iso_en[2][8];
 int nbr_words[8];  // words sent per kind
+bit nbr_played;  // the neighbour marks some of its words PLAYED
 
-function logic [7:0] xch_crc(logic [53:0] group);
+function logic [7:0] xch_crc(logic [54:0] group);
   logic [55:0] bytes;
   logic [7:0] crc;
-  bytes = {2'b00, group};
+  bytes = {1'b0, group};
   crc = 8'h00;
   for (int i = 0; i < 7; i++) crc = crc8_byte(crc, bytes[8*i+:8]);
   return crc;
 endfunction
 
-function logic [61:0] nbr_word(int x, longint crossing, int bcid, int kind);
-  logic [53:0] group;
+function logic [62:0] nbr_word(int x, longint crossing, int bcid, int kind);
+  logic [54:0] group;
   logic [7:0] crc;
   longint unsigned h;
   group = '0;
@@ -927,18 +930,19 @@ function logic [61:0] nbr_word(int x, longint crossing, int bcid, int kind);
   if (kind == NBR_BCID) group[XCH_BCID_LSB+:12] = 12'(bcid) ^ 12'(1 + h % 4095);
   group[XCH_MARK] = kind != NBR_MARK;
   group[XCH_END] = (x == 0) != (kind == NBR_END);
+  group[XCH_PLAYED] = nbr_played && h[24];
   crc = xch_crc(group);
   if (kind == NBR_CRC) crc = crc ^ (8'h01 << (h >> 16) % 8);
   return {crc, group};
 endfunction
 
-task nbr_drive(input int x, input longint launch, input logic [61:0] word);
+task nbr_drive(input int x, input longint launch, input logic [62:0] word);
   wait_until_fs(sys_edge_fs(launch) + BOARD_FS);
-  if (x == 0) vif.xl_rx_data[53:0] = word[53:0];
-  else vif.xu_rx_data[53:0] = word[53:0];
+  if (x == 0) vif.xl_rx_data[54:0] = word[54:0];
+  else vif.xu_rx_data[54:0] = word[54:0];
   wait_until_fs(sys_edge_fs(launch + 1) + BOARD_FS);
-  if (x == 0) vif.xl_rx_data[61:54] = word[61:54];
-  else vif.xu_rx_data[61:54] = word[61:54];
+  if (x == 0) vif.xl_rx_data[62:55] = word[62:55];
+  else vif.xu_rx_data[62:55] = word[62:55];
 endtask
 
 task nbr_run();
@@ -956,7 +960,7 @@ task nbr_run();
       automatic int port = x;
       automatic int kind = nbr_kind[x];
       automatic longint launch = sys_edge + ((kind == NBR_LATE) ? 2 : (kind == NBR_EARLY) ? 0 : 1);
-      automatic logic [61:0] word = nbr_word(x, crossing, bcid, kind);
+      automatic logic [62:0] word = nbr_word(x, crossing, bcid, kind);
       nbr_words[kind]++;
       fork
         nbr_drive(port, launch, word);

@@ -45,8 +45,8 @@ module tb_smp_ring #(
 );
   import smp_tb_ring_pkg::*;
 
-  logic [61:0] tx[2][2];  // chip, end (0 lower, 1 upper)
-  logic [61:0] rx[2][2];
+  logic [62:0] tx[2][2];  // chip, end (0 lower, 1 upper)
+  logic [62:0] rx[2][2];
 
   // CHIPS
   // Both clocks are made by the same formula from time zero, so every clk_sys edge of one
@@ -80,10 +80,10 @@ module tb_smp_ring #(
   // flight and both groups of a word are in flight at once.
   for (genvar c = 0; c < 2; c++) begin : g_chip
     for (genvar x = 0; x < 2; x++) begin : g_end
-      logic [61:0] line;
-      logic [61:0] delayed;
+      logic [62:0] line;
+      logic [62:0] delayed;
       longint due[$];
-      logic [61:0] value[$];
+      logic [62:0] value[$];
       event pushed;
 
       always_comb begin

@@ -8,10 +8,10 @@ module `SMP_TB_TOP #(
     parameter int CHIP = -1  // position in the ring testbench, -1 for a chip alone
 ) (
     // exchange ports of a chip in the ring testbench, unused alone
-    output logic [61:0] ring_xl_tx,
-    output logic [61:0] ring_xu_tx,
-    input  logic [61:0] ring_xl_rx,
-    input  logic [61:0] ring_xu_rx
+    output logic [62:0] ring_xl_tx,
+    output logic [62:0] ring_xu_tx,
+    input  logic [62:0] ring_xl_rx,
+    input  logic [62:0] ring_xu_rx
 );
   import `SMP_TB_PKG::*;
   import `SMP_TB_ENV_PKG::*;
@@ -39,10 +39,10 @@ module `SMP_TB_TOP #(
   logic ro_tready;
   logic ro_tlast;
   logic busy;
-  logic [61:0] xl_tx_data;
-  logic [61:0] xu_tx_data;
-  logic [61:0] xl_rx_data;
-  logic [61:0] xu_rx_data;
+  logic [62:0] xl_tx_data;
+  logic [62:0] xu_tx_data;
+  logic [62:0] xl_rx_data;
+  logic [62:0] xu_rx_data;
 
   smp_tb_if u_if (.clk_sys(clk_sys));
 
@@ -126,7 +126,7 @@ module `SMP_TB_TOP #(
   assign ring_xl_tx = xl_tx_data;
   assign ring_xu_tx = xu_tx_data;
 
-  function automatic void log_port(string kind, int port_end, logic [61:0] value);
+  function automatic void log_port(string kind, int port_end, logic [62:0] value);
     log_line($sformatf("%s %0d %0d %016h", kind, now_fs(), port_end, value));
   endfunction
 

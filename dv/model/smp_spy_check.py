@@ -1,0 +1,317 @@
+"""Runs the snapshot and playback unit of the model over a checked run, and checks its registers,
+its memory window and the refusals of both."""
+
+import bisect
+
+from smp_model import CYC_PER_XING, sys_edge_fs
+from smp_spy_model import (CFG_LOOP, CFG_START, CMD_ARM, CMD_PLAY, CMD_STOP, CMD_TRIG, DEPTH, IDLE, RECORDING,
+                           REG_SPY_BCID, REG_SPY_CFG, REG_SPY_CMD, REG_SPY_LEN, REG_SPY_STATUS, REG_SPY_STICKY,
+                           SRC_BCID, SRC_CMD, SRC_ERR, SpyUnit, group_links, pattern_cands, window_address,
+                           window_decode)
+
+# A register read samples in its first access cycle, two edges before its log edge, and a window
+# read in its second. A write is applied at the edge before its log edge.
+READ_EDGES = 2
+WRITE_EDGES = 1
+# The cycle of a crossing in which the unit changes STATE, DONE and the status fields is not
+# specified, so a read within this many cycles of a change may show either side of it.
+CHANGE_MARGIN = 2 * CYC_PER_XING
+# Log edge of a transfer whose setup phase is the first cycle after the release, counted from the
+# edge before the release: two edges to the release, one setup cycle, the wait states and the
+# completing cycle.
+FIRST_CYCLE_LOG_EDGES = {"reg": 5, "window_read": 6, "window_write": 5}
+SRC_NAMES = {SRC_CMD: "cmd", SRC_BCID: "bcid", SRC_ERR: "err"}
+REGISTER_NAMES = {REG_SPY_CFG: "cfg", REG_SPY_BCID: "bcid", REG_SPY_LEN: "len", REG_SPY_CMD: "cmd",
+                  REG_SPY_STATUS: "status", REG_SPY_STICKY: "sticky"}
+
+
+def tri_and(a, b):
+    if a is False or b is False:
+        return False
+    if a is None or b is None:
+        return None
+    return True
+
+
+def tri_or(a, b):
+    if a is True or b is True:
+        return True
+    if a is None or b is None:
+        return None
+    return False
+
+
+def tri_not(a):
+    return None if a is None else not a
+
+
+class Capture:
+    """What the snapshot of one crossing takes from a group link."""
+
+    def __init__(self, checker, strobe):
+        self.checker = checker
+        self.strobe = strobe
+
+    def link(self, link):
+        """(candidate words, frame_good, admitted), each None where the logs leave it open."""
+        checker = self.checker
+        strobe = self.strobe
+        snap = strobe.snap
+        if link in strobe.transition or link in strobe.dontcare:
+            return None, None, None
+        if checker.engine_state(link, strobe.edge) is not None:
+            return None, None, None
+        bcid = (strobe.bc - snap.bcid_ofs[link]) % snap.orbit
+        frame, hazard = checker.expected_frame(link, bcid, sys_edge_fs(strobe.edge))
+        admitted = bool(snap.admitted[link]) and link not in strobe.busy
+        if frame is None or hazard:
+            return None, None, (False if not snap.admitted[link] else None)
+        if not frame.clean:
+            return None, False, (admitted if not snap.admitted[link] else None)
+        return frame.cands, True, admitted
+
+
+class SpyRun:
+    """The unit over one run: the crossings played and recorded and the expected register and
+    window contents at every access."""
+
+    def __init__(self, checker):
+        self.checker = checker
+        self.unit = SpyUnit(checker.build)
+        self.history = []  # (edge, STATUS, DONE, STATE) after every change
+        self.reads = []  # (log edge, addr, data, slverr, expected, care, expected PSLVERR, sample edge)
+        self.runs = []  # (ARM edge, group, [strobe edge of each recorded crossing])
+        self.hints = []  # (edge, TRIG_ENTRY) of STATUS reads with TRIGGERED set
+
+    def events(self):
+        checker = self.checker
+        items = []
+        for edge, rw, addr, data, strb, slverr in checker.spy_access:
+            if rw == "w":
+                items.append((edge - WRITE_EDGES, 0, "w", (edge, addr, data, strb, slverr)))
+            else:
+                sample = edge - READ_EDGES - int(window_address(addr))
+                items.append((sample, 2, "r", (edge, addr, data, slverr)))
+                if addr & 0xFFFC == REG_SPY_STATUS and (data >> 2) & 1:
+                    self.hints.append((edge, (data >> 8) & 0x1F))
+        for start, _ in checker.sys_resets:
+            items.append((edge_before(start), 3, "reset", None))
+        for edge in checker.strobes:
+            items.append((edge, 1, "x", edge))
+        items.sort(key=lambda item: item[:2])
+        return items
+
+    def note(self, edge):
+        unit = self.unit
+        entry = (edge, unit.status(), unit.done, unit.state)
+        if not self.history or self.history[-1][1:] != entry[1:]:
+            self.history.append(entry)
+
+    def error_trigger(self, previous, capture, group):
+        """Error trigger of a crossing, None where the logs leave it open."""
+        fire = False
+        admitted_now = {}
+        for link in group_links(group):
+            _, good, admitted = capture.link(link)
+            admitted_now[link] = admitted
+            fire = tri_or(fire, tri_and(admitted, tri_not(good)))
+            fire = tri_or(fire, tri_and(previous.get(link, False), tri_not(admitted)))
+        return fire, admitted_now
+
+    def hint_entry(self, after_edge):
+        pos = bisect.bisect_right([edge for edge, _ in self.hints], after_edge)
+        return self.hints[pos][1] if pos < len(self.hints) else None
+
+    def run(self):
+        checker = self.checker
+        unit = self.unit
+        played = {}
+        previous = {}
+        arm_edge = None
+        open_trigger = False
+        for edge, _, kind, payload in self.events():
+            if kind == "reset":
+                unit.reset()
+                previous = {}
+            elif kind == "w":
+                log_edge, addr, data, strb, slverr = payload
+                state = unit.state
+                expect = unit.write(addr, data, strb)
+                if expect != slverr and not self.near_change(edge):
+                    checker.error("spy-reg", f"write {addr:#06x} data {data:#010x} strb {strb:x} at edge {log_edge}: "
+                                  f"PSLVERR {slverr}, expected {expect}")
+                self.write_cover(addr, data, slverr, state)
+                if addr & 0xFFFC == REG_SPY_CMD and not slverr and (data >> CMD_ARM) & 1:
+                    arm_edge = log_edge
+                    previous = {}
+                    open_trigger = False
+                    self.runs.append((log_edge, unit.group_run, []))
+            elif kind == "r":
+                log_edge, addr, data, slverr = payload
+                value, care, refused = unit.read(addr)
+                self.reads.append((log_edge, addr & 0xFFFC, data, slverr, value, care, refused, edge))
+            else:
+                strobe = checker.strobes[payload]
+                capture = Capture(checker, strobe)
+                trig = {}
+                if unit.state == RECORDING:
+                    fire, previous = self.error_trigger(previous, capture, unit.group_run)
+                    if fire is None and not unit.triggered:
+                        # The crossing is taken as the trigger where the first STATUS read after the
+                        # ARM that shows TRIGGERED names its entry.
+                        open_trigger = True
+                        fire = self.hint_entry(arm_edge) == unit.count % DEPTH
+                        checker.cover["spy_err_trigger_open"] += 1
+                    trig["error"] = fire
+                was_recording = unit.state == RECORDING
+                record, written = unit.crossing(strobe.bc, strobe.snap.bc_load,
+                                                lambda link: trig[link] if link == "error" else capture.link(link))
+                if record is not None:
+                    played[payload] = record
+                if written is not None:
+                    self.runs[-1][2].append(payload)
+                if was_recording and unit.state == IDLE:
+                    checker.cover[f"spy_done_{SRC_NAMES[unit.trig_src]}"] += 1
+                    checker.cover[f"spy_post_{unit.post()}" if unit.post() in (0, DEPTH - 1) else "spy_post_mid"] += 1
+                    if unit.wrapped:
+                        checker.cover["spy_wrapped"] += 1
+                    if open_trigger:
+                        checker.cover["spy_trigger_from_status"] += 1
+            self.note(edge)
+        checker.spy_played = played
+        return self
+
+    def near_change(self, edge):
+        """A change of STATE within the margin of an edge."""
+        edges = [e for e, *_ in self.history]
+        low = bisect.bisect_left(edges, edge - CHANGE_MARGIN)
+        high = bisect.bisect_right(edges, edge + CHANGE_MARGIN)
+        states = {state for _, _, _, state in self.history[max(0, low - 1):high]}
+        return len(states) > 1
+
+    def states_near(self, edge):
+        edges = [e for e, *_ in self.history]
+        low = bisect.bisect_left(edges, edge - CHANGE_MARGIN)
+        high = bisect.bisect_right(edges, edge + CHANGE_MARGIN)
+        return self.history[max(0, low - 1):high]
+
+    def write_cover(self, addr, data, slverr, state):
+        cover = self.checker.cover
+        addr &= 0xFFFC
+        mode = ("idle", "recording", "waiting", "playing")[state]
+        if window_address(addr):
+            cover[f"spy_window_write_{mode}{'_refused' if slverr else ''}"] += 1
+        elif addr == REG_SPY_CMD and not slverr:
+            for bit, name in ((CMD_ARM, "arm"), (CMD_TRIG, "trig"), (CMD_PLAY, "play"), (CMD_STOP, "stop")):
+                if (data >> bit) & 1:
+                    cover[f"spy_cmd_{name}_{mode}"] += 1
+            if (data >> CMD_PLAY) & 1:
+                unit = self.unit
+                cover["spy_play_loop" if (unit.cfg >> CFG_LOOP) & 1 else "spy_play_once"] += 1
+                cover["spy_start_bcid" if (unit.cfg >> CFG_START) & 1 else "spy_start_orbit"] += 1
+        elif slverr:
+            cover[f"spy_{REGISTER_NAMES.get(addr, 'other')}_refused"] += 1
+
+    # READS
+    def check_reads(self):
+        checker = self.checker
+        for log_edge, addr, data, slverr, value, care, refused, sample in self.reads:
+            name = f"{addr:#06x}"
+            if window_address(addr):
+                if slverr != refused:
+                    if not any(state != IDLE for *_, state in self.states_near(sample)) or \
+                            not any(state == IDLE for *_, state in self.states_near(sample)):
+                        checker.error("spy-window", f"read {name} at edge {log_edge}: PSLVERR {slverr}, "
+                                      f"expected {refused}")
+                    continue
+                mode = "refused" if slverr else "idle"
+                checker.cover[f"spy_window_read_{mode}"] += 1
+                if slverr:
+                    if data:
+                        checker.error("spy-window", f"refused read {name} at edge {log_edge} returns {data:#010x}")
+                    continue
+                if (data ^ value) & care:
+                    kind, entry, link = window_decode(addr)
+                    checker.error("spy-window", f"read {name} (entry {entry}, {kind} {'' if link is None else link}) "
+                                  f"at edge {log_edge}: {data:#010x}, expected {value:#010x} on bits {care:#010x}")
+                else:
+                    checker.cover["spy_window_read_checked"] += 1
+                    if care == 0xFFFFFFFF:
+                        checker.cover["spy_window_read_exact"] += 1
+                continue
+            if slverr:
+                checker.error("spy-reg", f"read {name} at edge {log_edge} has PSLVERR")
+            if addr in (REG_SPY_STATUS, REG_SPY_STICKY):
+                near = self.states_near(sample)
+                allowed = {status if addr == REG_SPY_STATUS else int(done) for _, status, done, _ in near}
+                allowed.add(value)
+                if data not in allowed:
+                    checker.error("spy-reg", f"read {name} at edge {log_edge}: {data:#010x}, expected "
+                                  f"{' or '.join(f'{v:#010x}' for v in sorted(allowed))}")
+                elif addr == REG_SPY_STATUS and (data >> 2) & 1 and len(allowed) == 1:
+                    checker.cover["spy_status_exact"] += 1
+            elif (data ^ value) & care:
+                checker.error("spy-reg", f"read {name} at edge {log_edge}: {data:#010x}, expected {value:#010x}")
+
+    def first_cycle_cover(self):
+        checker = self.checker
+        releases = [edge_before(release) for _, release in checker.sys_resets if release is not None]
+        for edge, rw, addr, _, _, _ in checker.spy_access:
+            if window_address(addr):
+                kind = "window_read" if rw == "r" else "window_write"
+                name = f"spy_first_cycle_{'window' if rw == 'r' else 'window_write'}"
+            else:
+                kind = "reg"
+                name = f"spy_first_cycle_{REGISTER_NAMES.get(addr & 0xFFFC, 'other')}"
+            if any(edge == release + FIRST_CYCLE_LOG_EDGES[kind] for release in releases):
+                checker.cover[name] += 1
+
+
+def edge_before(fs):
+    """Latest clk_sys edge at or before fs."""
+    edge = fs * CYC_PER_XING // (CYC_PER_XING * sys_edge_fs(1)) if fs > 0 else 0
+    while sys_edge_fs(edge + 1) <= fs:
+        edge += 1
+    while edge > 0 and sys_edge_fs(edge) > fs:
+        edge -= 1
+    return edge
+
+
+def place_spy(checker):
+    """Crossings played, before the TX frames are checked."""
+    checker.spy = SpyRun(checker).run()
+
+
+def check_spy(checker):
+    spy = checker.spy
+    spy.check_reads()
+    spy.first_cycle_cover()
+    played = checker.spy_played
+    if played:
+        groups = {record.group for record in played.values()}
+        for group in groups:
+            checker.cover[f"spy_played_group_{group}"] += 1
+        checker.notes.append(f"spy: {len(played)} crossings played, groups {sorted(groups)}")
+    for arm_edge, group, edges in spy.runs:
+        if edges:
+            checker.notes.append(f"spy: snapshot of group {group} armed at edge {arm_edge} recorded "
+                                 f"{len(edges)} crossings")
+            checker.cover[f"spy_snapshot_group_{group}"] += 1
+
+
+def played_links(checker, strobe):
+    """The played record of a crossing and its group links, or (None, ())."""
+    record = checker.spy_played.get(strobe.edge)
+    if record is None:
+        return None, ()
+    return record, group_links(record.group)
+
+
+def played_use(checker, record, link):
+    """Whether a played link is used and its candidate words."""
+    if record.valid is None or record.words[link % 8] is None:
+        raise AssertionError(f"entry {record.entry} of the played pattern was never written")
+    if not record.link_valid(link):
+        return False, None
+    return True, pattern_cands(checker.build, link, record.link_word(link))
+
