@@ -127,6 +127,8 @@
 #define SMP_IRQ_XL_ERR_MASK 0x00000800u
 #define SMP_IRQ_XU_ERR_SHIFT 12 /* STICKY.XU_ERR */
 #define SMP_IRQ_XU_ERR_MASK 0x00001000u
+#define SMP_IRQ_SPY_DONE_SHIFT 15 /* SPY_STICKY.DONE */
+#define SMP_IRQ_SPY_DONE_MASK 0x00008000u
 #define SMP_IRQ_W 13
 #define SMP_IRQ_ALL_MASK 0x00001FFFu
 #define SMP_IRQ_MASK_RESET 0x00000000u
@@ -439,5 +441,91 @@
 #define SMP_XCH_EN_SHIFT 16
 #define SMP_XCH_EN_MASK 0x00010000u
 #define SMP_XCH_RESET 0x00000000u
+
+/* SNAPSHOT AND PLAYBACK. SPY_CFG, SPY_BCID and SPY_LEN are refused while STATE is not idle,
+   and so is every access to the memory window (reads return 0). */
+#define SMP_REG_SPY_CFG 0x7000u
+#define SMP_REG_SPY_BCID 0x7004u
+#define SMP_REG_SPY_LEN 0x7008u
+#define SMP_REG_SPY_CMD 0x700Cu
+#define SMP_REG_SPY_STATUS 0x7010u
+#define SMP_REG_SPY_STICKY 0x7014u
+#define SMP_SPY_DEPTH 32u
+#define SMP_SPY_GROUP_LINKS 8u
+
+/* SPY_CFG, GROUP at or above the number of groups is refused */
+#define SMP_SPY_CFG_GROUP_SHIFT 0
+#define SMP_SPY_CFG_GROUP_MASK 0x0000000Fu
+#define SMP_SPY_CFG_TRIG_BCID_SHIFT 8
+#define SMP_SPY_CFG_TRIG_BCID_MASK 0x00000100u
+#define SMP_SPY_CFG_TRIG_ERR_SHIFT 9
+#define SMP_SPY_CFG_TRIG_ERR_MASK 0x00000200u
+#define SMP_SPY_CFG_START_SHIFT 12 /* 0 at an orbit boundary, 1 at SPY_BCID */
+#define SMP_SPY_CFG_START_MASK 0x00001000u
+#define SMP_SPY_CFG_LOOP_SHIFT 13
+#define SMP_SPY_CFG_LOOP_MASK 0x00002000u
+#define SMP_SPY_CFG_POST_SHIFT 16
+#define SMP_SPY_CFG_POST_MASK 0x001F0000u
+#define SMP_SPY_CFG_RESET 0x00000000u
+
+/* SPY_BCID */
+#define SMP_SPY_BCID_SHIFT 0
+#define SMP_SPY_BCID_MASK 0x00000FFFu
+#define SMP_SPY_BCID_RESET 0x00000000u
+
+/* SPY_LEN, 1 to 32 */
+#define SMP_SPY_LEN_SHIFT 0
+#define SMP_SPY_LEN_MASK 0x0000003Fu
+#define SMP_SPY_LEN_RESET 0x00000020u
+
+/* SPY_CMD, write only, reads 0. ARM or PLAY while a mode runs, or both together, is refused. */
+#define SMP_SPY_CMD_ARM_SHIFT 0
+#define SMP_SPY_CMD_ARM_MASK 0x00000001u
+#define SMP_SPY_CMD_TRIG_SHIFT 1
+#define SMP_SPY_CMD_TRIG_MASK 0x00000002u
+#define SMP_SPY_CMD_PLAY_SHIFT 2
+#define SMP_SPY_CMD_PLAY_MASK 0x00000004u
+#define SMP_SPY_CMD_STOP_SHIFT 3
+#define SMP_SPY_CMD_STOP_MASK 0x00000008u
+
+/* SPY_STATUS */
+#define SMP_SPY_STATUS_STATE_SHIFT 0
+#define SMP_SPY_STATUS_STATE_MASK 0x00000003u
+#define SMP_SPY_STATE_IDLE 0u
+#define SMP_SPY_STATE_RECORDING 1u
+#define SMP_SPY_STATE_WAITING 2u
+#define SMP_SPY_STATE_PLAYING 3u
+#define SMP_SPY_STATUS_TRIGGERED_SHIFT 2
+#define SMP_SPY_STATUS_TRIGGERED_MASK 0x00000004u
+#define SMP_SPY_STATUS_WRAPPED_SHIFT 3
+#define SMP_SPY_STATUS_WRAPPED_MASK 0x00000008u
+#define SMP_SPY_STATUS_TRIG_ENTRY_SHIFT 8
+#define SMP_SPY_STATUS_TRIG_ENTRY_MASK 0x00001F00u
+#define SMP_SPY_STATUS_LAST_ENTRY_SHIFT 16
+#define SMP_SPY_STATUS_LAST_ENTRY_MASK 0x001F0000u
+#define SMP_SPY_STATUS_TRIG_SRC_SHIFT 24
+#define SMP_SPY_STATUS_TRIG_SRC_MASK 0x03000000u
+#define SMP_SPY_SRC_CMD 1u
+#define SMP_SPY_SRC_BCID 2u
+#define SMP_SPY_SRC_ERR 3u
+
+/* SPY_STICKY, W1C */
+#define SMP_SPY_STICKY_DONE_SHIFT 0
+#define SMP_SPY_STICKY_DONE_MASK 0x00000001u
+
+/* MEMORY WINDOW, entry e (0 to 31) and link i of the group (0 to 7). A write to the low word
+   only fills the staging register, a write to the high word commits staging to the memory,
+   and a write to the flags word commits staging bits 27:0. */
+#define SMP_SPY_MEM_BASE 0x8000u
+#define SMP_SPY_MEM_ENTRY_STRIDE 0x80u
+#define SMP_SPY_MEM_LOW(e, i) (SMP_SPY_MEM_BASE + 0x80u * (unsigned)(e) + 8u * (unsigned)(i))
+#define SMP_SPY_MEM_HIGH(e, i) (SMP_SPY_MEM_LOW(e, i) + 4u)
+#define SMP_SPY_MEM_FLAGS(e) (SMP_SPY_MEM_BASE + 0x80u * (unsigned)(e) + 0x40u)
+#define SMP_SPY_FLAGS_GOOD_SHIFT 0 /* FRAME_GOOD in a snapshot, VALID in playback */
+#define SMP_SPY_FLAGS_GOOD_MASK 0x000000FFu
+#define SMP_SPY_FLAGS_ADMITTED_SHIFT 8
+#define SMP_SPY_FLAGS_ADMITTED_MASK 0x0000FF00u
+#define SMP_SPY_FLAGS_BC_SHIFT 16
+#define SMP_SPY_FLAGS_BC_MASK 0x0FFF0000u
 
 #endif

@@ -113,6 +113,7 @@ class Snapshot:
         self.admitted = [a and not p for a, p in zip(self.admitted_cfg, self.prbs)]
         self.bcid_ofs = [regs.bcid_ofs(l) for l in range(regs.build.nl)]
         self.rd_offset = [(regs.lnk_cfg[l] >> 8) & 7 for l in range(regs.build.nl)]
+        self.lock_loss = regs.lock_loss
         self.table = regs.table()
 
     def key(self):

@@ -61,14 +61,26 @@ class Capture:
             return None, None, None
         if checker.engine_state(link, strobe.edge) is not None:
             return None, None, None
-        bcid = (strobe.bc - snap.bcid_ofs[link]) % snap.orbit
-        frame, hazard = checker.expected_frame(link, bcid, sys_edge_fs(strobe.edge))
+        frame, hazard = self.frame(link, 0)
         admitted = bool(snap.admitted[link]) and link not in strobe.busy
         if frame is None or hazard:
             return None, None, (False if not snap.admitted[link] else None)
         if not frame.clean:
-            return None, False, (admitted if not snap.admitted[link] else None)
+            # A link loses its frame lock only after LOCK_LOSS damaged frames in a row.
+            run = 1
+            while run < snap.lock_loss:
+                before, _ = self.frame(link, run)
+                if before is None or not before.clean:
+                    break
+                run += 1
+            return None, False, (admitted if run == snap.lock_loss or not snap.admitted[link] else None)
         return frame.cands, True, admitted
+
+    def frame(self, link, back):
+        """Frame and hazard of the link for the crossing back crossings before this one."""
+        snap = self.strobe.snap
+        bcid = (self.strobe.bc - back - snap.bcid_ofs[link]) % snap.orbit
+        return self.checker.expected_frame(link, bcid, sys_edge_fs(self.strobe.edge - back * CYC_PER_XING))
 
 
 class SpyRun:
@@ -143,7 +155,6 @@ class SpyRun:
                 self.write_cover(addr, data, slverr, state)
                 if addr & 0xFFFC == REG_SPY_CMD and not slverr and (data >> CMD_ARM) & 1:
                     arm_edge = log_edge
-                    previous = {}
                     open_trigger = False
                     self.runs.append((log_edge, unit.group_run, []))
             elif kind == "r":
@@ -154,8 +165,9 @@ class SpyRun:
                 strobe = checker.strobes[payload]
                 capture = Capture(checker, strobe)
                 trig = {}
+                group = unit.group_run if unit.state == RECORDING else unit.group()
+                fire, previous = self.error_trigger(previous, capture, group)
                 if unit.state == RECORDING:
-                    fire, previous = self.error_trigger(previous, capture, unit.group_run)
                     if fire is None and not unit.triggered:
                         # The crossing is taken as the trigger where the first STATUS read after the
                         # ARM that shows TRIGGERED names its entry.

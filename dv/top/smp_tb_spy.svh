@@ -481,7 +481,14 @@ task test_spy_reset();
   bit write;
   random_phases(1'b0);
   bring_up(40, tb_rand(4), tb_rand(11), 0, 1'b1);
+  align_min_latency(age);
   spy_write_pattern(0, 4);
+  reg_write(REG_SPY_CFG, 32'(spy_cfg(0, 1'b0, 1'b0, 1'b0, 1'b1, 0)));
+  log_check(1'b1);
+  spy_cmd(SPY_CMD_PLAY);
+  wait_xings(reg_orbit + 10);
+  log_check(1'b0);
+  wait_xings(3);
   for (int access = 0; access < 9; access++) begin
     case (access % 3)
       0: begin
