@@ -1665,6 +1665,11 @@ task run_test(input string name);
     "rate_idle": test_rate_idle();
     "rate_reset": test_rate_reset();
     "rate_full": test_rate_full();
+    "spy_snap": test_spy_snap();
+    "spy_play": test_spy_play();
+    "spy_play_links": test_spy_play_links();
+    "spy_ring": test_spy_ring(60);
+    "spy_reset": test_spy_reset();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
