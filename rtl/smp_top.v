@@ -167,7 +167,6 @@ module smp_top #(
   wire [               SMP_NL-1:0] lnk_trig_ok;
 
   // SNAPSHOT AND PLAYBACK
-  wire                             rbus_write;
   wire                             rbus_spy_req;
   wire                             rbus_spy_win;
   wire                             spy_ack;
@@ -279,6 +278,12 @@ module smp_top #(
       .rbus_rate_rdata   (rbus_rate_rdata),
       .rbus_rate_refuse  (rbus_rate_refuse),
       .rate_irq          (rate_irq),
+      .rbus_spy_req      (rbus_spy_req),
+      .rbus_spy_win      (rbus_spy_win),
+      .spy_ack           (spy_ack),
+      .rbus_spy_rdata    (rbus_spy_rdata),
+      .rbus_spy_refuse   (rbus_spy_refuse),
+      .spy_irq           (spy_irq),
       .cal_cfg_wr        (cal_cfg_wr),
       .cal_cfg_link      (cal_cfg_link),
       .cal_cfg_en        (cal_cfg_en),
