@@ -19,6 +19,7 @@ localparam int SPY_IRQ_DONE = 15;
 
 // PATTERN AS WRITTEN
 bit ok_flag;
+bit spy_irq_unmasked;  // IRQ_MASK holds the DONE bit alone
 logic [63:0] spy_pattern[SPY_DEPTH][8];
 logic [7:0] spy_valid[SPY_DEPTH];
 
@@ -54,7 +55,7 @@ task spy_wait_idle(input int xings, input string where);
   logic [31:0] status;
   for (int i = 0; i < xings; i++) begin
     spy_status(status);
-    if (status[1:0] == SPY_IDLE) return;
+    if (int'(status[1:0]) == SPY_IDLE) return;
     wait_xings(1);
   end
   tb_error($sformatf("%s: SPY_STATUS.STATE %0d after %0d crossings", where, status[1:0], xings));
@@ -86,13 +87,15 @@ task spy_read_entry(input int entry);
   reg_read(spy_flags_addr(entry), data);
 endtask
 
-// Reads back every entry that the last recording wrote, from its status.
-task spy_read_snapshot(input string where);
+// Reads back every entry that the last recording wrote, from its status, and at least the first
+// min_entries.
+task spy_read_snapshot(input string where, input bit triggered = 1'b1, input int min_entries = 0);
   logic [31:0] status;
   int entries;
   spy_status(status);
-  if (!status[2]) tb_error($sformatf("%s: SPY_STATUS %08h without TRIGGERED", where, status));
+  if (triggered && !status[2]) tb_error($sformatf("%s: SPY_STATUS %08h without TRIGGERED", where, status));
   entries = status[3] ? SPY_DEPTH : int'(status[20:16]) + 1;
+  if (entries < min_entries) entries = min_entries;
   for (int e = 0; e < entries; e++) spy_read_entry(e);
 endtask
 
@@ -142,7 +145,7 @@ task spy_write_pattern(input int group, input int len, input bit all_valid = 1'b
       spy_write_word(e, i, word);
     end
     spy_valid[e] = all_valid ? 8'hFF : (e % 4 == 3) ? 8'h00 : 8'(hash3(64'(e), 64'(group), 64'h56) | 64'h1);
-    reg_write(spy_flags_addr(e), {20'(hash3(64'(e), 64'd0, 64'h46)), spy_valid[e]});
+    reg_write(spy_flags_addr(e), 32'({20'(hash3(64'(e), 64'd0, 64'h46)), spy_valid[e]}));
   end
   reg_write(REG_SPY_LEN, 32'(len));
 endtask
@@ -231,6 +234,7 @@ task spy_snapshot(input int group, input int source, input int post, input int l
     SPY_SRC_CMD: spy_cmd(SPY_CMD_TRIG);
     SPY_SRC_BAD: lk_kmis_fs[link] = now_fs();
     SPY_SRC_RESET: begin
+      log_dc(link, 1'b1);
       lk_hold_reset[link] = 1'b1;
       wait_xings(4);
       lk_hold_reset[link] = 1'b0;
@@ -241,12 +245,16 @@ task spy_snapshot(input int group, input int source, input int post, input int l
   spy_status(status);
   reg_read(REG_SPY_STICKY, status);
   if (!status[0]) tb_error($sformatf("snapshot of group %0d: SPY_STICKY.DONE clear", group));
+  if (spy_irq_unmasked && !vif.irq) tb_error("irq low with SPY_STICKY.DONE set and unmasked");
   spy_read_snapshot($sformatf("snapshot of group %0d", group));
   spy_clear_done();
+  repeat (3) @(posedge vif.clk_sys);
+  if (spy_irq_unmasked && vif.irq) tb_error("irq high after the W1C of SPY_STICKY.DONE");
   if (source == SPY_SRC_RESET) begin
     wait_up(single(link), 40, ok_flag);
     if (!ok_flag) tb_error($sformatf("link %0d not up again after its reset", link));
-    wait_xings(2);
+    wait_xings(4);
+    log_dc(link, 1'b0);
   end
 endtask
 
@@ -254,18 +262,18 @@ endtask
 task test_spy_snap();
   int age;
   int post;
-  logic [31:0] status;
   random_phases(1'b0);
   bring_up(40, tb_rand(4), tb_rand(11), 0, 1'b1);
   align_min_latency(age);
+  clear_flags(all_links());
   reg_write(REG_IRQ_MASK, 32'(1 << SPY_IRQ_DONE));
+  spy_irq_unmasked = 1'b1;
   log_check(1'b1);
 
   // every group once, each source, both ends of POST
   for (int g = 0; g < spy_groups(); g++) begin
     post = (g % 3 == 0) ? 0 : (g % 3 == 1) ? SPY_DEPTH - 1 : 1 + tb_rand(SPY_DEPTH - 2);
     spy_snapshot(g, 1 + g % 3, post, (g % 2 == 0) ? 2 : SPY_DEPTH + 3);
-    if (g == 0 && !vif.irq) tb_error("irq low with SPY_STICKY.DONE set and unmasked");
   end
   spy_snapshot(spy_groups() - 1, SPY_SRC_RESET, 3, 6);
   spy_snapshot(0, SPY_SRC_CMD, SPY_DEPTH - 1, SPY_DEPTH + 7);
@@ -279,7 +287,7 @@ task test_spy_snap();
   spy_expect_state(SPY_RECORDING, "after refused accesses");
   spy_cmd(SPY_CMD_STOP);
   spy_wait_idle(4, "STOP");
-  spy_status(status);
+  spy_read_snapshot("stopped recording", 1'b0, 8);
   spy_cmd(SPY_CMD_TRIG);
   spy_snapshot(1, SPY_SRC_CMD, 4, 5);
   log_check(1'b0);
@@ -347,6 +355,7 @@ task test_spy_play();
   spy_play(0, 6, 1'b0, 0, 1'b1, 30);
   wait_xings(20);
   xch_expect_bad(1'b0, 1'b0, "played neighbour");
+  l1_drain(60);
   log_check(1'b0);
   wait_xings(3);
 endtask
@@ -405,7 +414,12 @@ task test_spy_play_links();
   prbs_wait_lock(20, ok_flag);
   if (!ok_flag) tb_error("played link not locked in PRBS mode");
   wait_xings(10);
-  prbs_expect_status("PRBS while played", 1'b1, 1'b0);
+  prbs_expect_status("PRBS while played", 1'b1, 1'b1);
+  prbs_cmd(CMD_PRBS_CLEAR);
+  wait_xings(1);
+  prbs_expect_status("PRBS clear while played", 1'b1, 1'b0);
+  wait_xings(8);
+  prbs_snap_read("PRBS while played", 1'b1);
   prbs_leave(link_prbs);
   wait_up(single(link_prbs), 60, ok_flag);
   if (!ok_flag) tb_error("link not up after PRBS mode while played");
@@ -487,6 +501,8 @@ task test_spy_reset();
   log_check(1'b1);
   spy_cmd(SPY_CMD_PLAY);
   wait_xings(reg_orbit + 10);
+  spy_cmd(SPY_CMD_STOP);
+  spy_wait_idle(3, "STOP before the resets");
   log_check(1'b0);
   wait_xings(3);
   for (int access = 0; access < 9; access++) begin
