@@ -13,9 +13,9 @@ from smp_regs import (LNK_CFG, LNK_CFG_MASK, LNK_CMD, LNK_STATUS, REG_CAL_AGES, 
                       REG_CAL_STATUS, REG_CMD, REG_LINK_UP, REG_TRIG_AGE, RegModel)
 from smp_l1_model import check_readout, l1_register
 from smp_rate_check import check_rate
-from smp_rate_model import Layout as RateLayout, counts_from_trigger
+from smp_rate_model import Layout as RateLayout, RATE_CNT_BASE, RATE_END, counts_from_trigger
 from smp_spy_check import check_spy, place_spy, played_links, played_use
-from smp_spy_model import spy_address
+from smp_spy_model import spy_address, window_address
 from smp_xchg_model import XCH_PLAYED
 from smp_xchg_check import (PORT_KINDS, XCH_REGISTERS, check_ports, check_registers, exchange_cover,
                             exchange_of, parse_port_line, place_exchange)
@@ -915,6 +915,12 @@ class Checker:
                     used.append(link)
                     frames[link] = words
                 self.cover[f"spy_played_link_{'valid' if valid else 'invalid'}"] += 1
+                if valid and snap.prbs[link]:
+                    self.cover["spy_played_link_prbs"] += 1
+                if valid and self.engine_state(link, strobe.edge) is not None:
+                    self.cover["spy_played_link_calibrating"] += 1
+                if valid and link in strobe.dontcare:
+                    self.cover["spy_played_link_dontcare"] += 1
                 continue
             # A waiting link runs on the settings it had. A link back from the engine runs on those of
             # its calcfg record, and before that record any use must carry the frame of TRIG_AGE.
@@ -1024,8 +1030,8 @@ class Checker:
 
     def first_access_cover(self):
         """Transfers whose setup phase is the first cycle after a release of rst_sys_n, which the
-        specification serves with one wait state. The log names the edge that starts the setup
-        phase."""
+        specification serves normally: one wait state, and two for a read of the rate counter or
+        the spy window. The log names the edge that starts the setup phase."""
         first_cycle = None
         for _, _, kind, fields in self.events:
             if kind == "rsys":
@@ -1035,7 +1041,8 @@ class Checker:
                 continue
             addr = int(fields[4], 16) & 0xFFFC
             waits = int(fields[2]) - first_cycle - 2
-            if waits != 1:
+            window = fields[3] == "r" and (RATE_CNT_BASE <= addr < RATE_END or window_address(addr))
+            if waits != 1 + int(window):
                 self.error("first_access", f"transfer to {addr:04x} with its setup phase at edge {first_cycle}, "
                                            f"the first cycle after the release, took {waits} wait states")
                 continue

@@ -4,10 +4,10 @@ its memory window and the refusals of both."""
 import bisect
 
 from smp_model import CYC_PER_XING, sys_edge_fs
-from smp_spy_model import (CFG_LOOP, CFG_START, CMD_ARM, CMD_PLAY, CMD_STOP, CMD_TRIG, DEPTH, IDLE, RECORDING,
-                           REG_SPY_BCID, REG_SPY_CFG, REG_SPY_CMD, REG_SPY_LEN, REG_SPY_STATUS, REG_SPY_STICKY,
-                           SRC_BCID, SRC_CMD, SRC_ERR, SpyUnit, group_links, pattern_cands, window_address,
-                           window_decode)
+from smp_spy_model import (CFG_LOOP, CFG_START, CFG_TRIG_ERR, CMD_ARM, CMD_PLAY, CMD_STOP, CMD_TRIG, DEPTH, IDLE,
+                           PLAYING, RECORDING, REG_SPY_BCID, REG_SPY_CFG, REG_SPY_CMD, REG_SPY_LEN, REG_SPY_STATUS,
+                           REG_SPY_STICKY, SRC_BCID, SRC_CMD, SRC_ERR, SpyUnit, group_links, pattern_cands,
+                           window_address, window_decode)
 
 # A register read samples in its first access cycle, two edges before its log edge, and a window
 # read in its second. A write is applied at the edge before its log edge.
@@ -20,6 +20,8 @@ CHANGE_MARGIN = 2 * CYC_PER_XING
 # edge before the release: two edges to the release, one setup cycle, the wait states and the
 # completing cycle.
 FIRST_CYCLE_LOG_EDGES = {"reg": 5, "window_read": 6, "window_write": 5}
+MODE_NAMES = ("idle", "recording", "waiting", "playing")
+STATUS_FIELDS = (0x3, 0x4, 0x8, 0x1F00, 0x1F0000, 0x3000000)
 SRC_NAMES = {SRC_CMD: "cmd", SRC_BCID: "bcid", SRC_ERR: "err"}
 REGISTER_NAMES = {REG_SPY_CFG: "cfg", REG_SPY_BCID: "bcid", REG_SPY_LEN: "len", REG_SPY_CMD: "cmd",
                   REG_SPY_STATUS: "status", REG_SPY_STICKY: "sticky"}
@@ -94,6 +96,7 @@ class SpyRun:
         self.reads = []  # (log edge, addr, data, slverr, expected, care, expected PSLVERR, sample edge)
         self.runs = []  # (ARM edge, group, [strobe edge of each recorded crossing])
         self.hints = []  # (edge, TRIG_ENTRY) of STATUS reads with TRIGGERED set
+        self.runs_since_reset = 0
 
     def events(self):
         checker = self.checker
@@ -120,15 +123,19 @@ class SpyRun:
             self.history.append(entry)
 
     def error_trigger(self, previous, capture, group):
-        """Error trigger of a crossing, None where the logs leave it open."""
+        """Error trigger of a crossing, None where the logs leave it open, its certain causes and the
+        admission of the group links."""
         fire = False
+        causes = set()
         admitted_now = {}
         for link in group_links(group):
             _, good, admitted = capture.link(link)
             admitted_now[link] = admitted
-            fire = tri_or(fire, tri_and(admitted, tri_not(good)))
-            fire = tri_or(fire, tri_and(previous.get(link, False), tri_not(admitted)))
-        return fire, admitted_now
+            bad_frame = tri_and(admitted, tri_not(good))
+            left = tri_and(previous.get(link, False), tri_not(admitted))
+            fire = tri_or(tri_or(fire, bad_frame), left)
+            causes |= {name for name, term in (("bad_frame", bad_frame), ("link_left", left)) if term is True}
+        return fire, causes, admitted_now
 
     def hint_entry(self, after_edge):
         pos = bisect.bisect_right([edge for edge, _ in self.hints], after_edge)
@@ -143,6 +150,8 @@ class SpyRun:
         open_trigger = False
         for edge, _, kind, payload in self.events():
             if kind == "reset":
+                checker.cover[f"spy_reset_{MODE_NAMES[unit.state]}"] += 1
+                self.runs_since_reset = 0
                 unit.reset()
                 previous = {}
             elif kind == "w":
@@ -154,21 +163,24 @@ class SpyRun:
                                   f"PSLVERR {slverr}, expected {expect}")
                 self.write_cover(addr, data, slverr, state)
                 if addr & 0xFFFC == REG_SPY_CMD and not slverr and (data >> CMD_ARM) & 1:
+                    if self.runs_since_reset:
+                        checker.cover["spy_rearm"] += 1
+                    self.runs_since_reset += 1
                     arm_edge = log_edge
                     open_trigger = False
                     self.runs.append((log_edge, unit.group_run, []))
             elif kind == "r":
                 log_edge, addr, data, slverr = payload
                 value, care, refused = unit.read(addr)
-                self.reads.append((log_edge, addr & 0xFFFC, data, slverr, value, care, refused, edge))
+                self.reads.append((log_edge, addr & 0xFFFC, data, slverr, value, care, refused, edge, unit.state))
             else:
                 strobe = checker.strobes[payload]
                 capture = Capture(checker, strobe)
                 trig = {}
                 group = unit.group_run if unit.state == RECORDING else unit.group()
-                fire, previous = self.error_trigger(previous, capture, group)
+                fire, causes, previous = self.error_trigger(previous, capture, group)
                 if unit.state == RECORDING:
-                    if fire is None and not unit.triggered:
+                    if fire is None and not unit.triggered and (unit.cfg >> CFG_TRIG_ERR) & 1:
                         # The crossing is taken as the trigger where the first STATUS read after the
                         # ARM that shows TRIGGERED names its entry.
                         open_trigger = True
@@ -176,12 +188,21 @@ class SpyRun:
                         checker.cover["spy_err_trigger_open"] += 1
                     trig["error"] = fire
                 was_recording = unit.state == RECORDING
+                was_triggered = unit.triggered
+                done_before = unit.done
                 record, written = unit.crossing(strobe.bc, strobe.snap.bc_load,
                                                 lambda link: trig[link] if link == "error" else capture.link(link))
                 if record is not None:
                     played[payload] = record
+                    if unit.state == IDLE:
+                        # The last crossing of a pass is itself played, so STATE reads PLAYING in
+                        # it even when the pass began in this crossing (LEN 1).
+                        self.history.append((edge, (unit.status() & ~3) | PLAYING, done_before, PLAYING))
                 if written is not None:
                     self.runs[-1][2].append(payload)
+                if was_recording and not was_triggered and unit.trig_src == SRC_ERR:
+                    for cause in causes if fire is True and causes else ("open",):
+                        checker.cover[f"spy_err_{cause}"] += 1
                 if was_recording and unit.state == IDLE:
                     checker.cover[f"spy_done_{SRC_NAMES[unit.trig_src]}"] += 1
                     checker.cover[f"spy_post_{unit.post()}" if unit.post() in (0, DEPTH - 1) else "spy_post_mid"] += 1
@@ -210,7 +231,7 @@ class SpyRun:
     def write_cover(self, addr, data, slverr, state):
         cover = self.checker.cover
         addr &= 0xFFFC
-        mode = ("idle", "recording", "waiting", "playing")[state]
+        mode = MODE_NAMES[state]
         if window_address(addr):
             cover[f"spy_window_write_{mode}{'_refused' if slverr else ''}"] += 1
         elif addr == REG_SPY_CMD and not slverr:
@@ -227,7 +248,7 @@ class SpyRun:
     # READS
     def check_reads(self):
         checker = self.checker
-        for log_edge, addr, data, slverr, value, care, refused, sample in self.reads:
+        for log_edge, addr, data, slverr, value, care, refused, sample, state in self.reads:
             name = f"{addr:#06x}"
             if window_address(addr):
                 if slverr != refused:
@@ -238,6 +259,8 @@ class SpyRun:
                     continue
                 mode = "refused" if slverr else "idle"
                 checker.cover[f"spy_window_read_{mode}"] += 1
+                if slverr and state != IDLE:
+                    checker.cover[f"spy_window_read_{MODE_NAMES[state]}_refused"] += 1
                 if slverr:
                     if data:
                         checker.error("spy-window", f"refused read {name} at edge {log_edge} returns {data:#010x}")
@@ -255,12 +278,16 @@ class SpyRun:
                 checker.error("spy-reg", f"read {name} at edge {log_edge} has PSLVERR")
             if addr in (REG_SPY_STATUS, REG_SPY_STICKY):
                 near = self.states_near(sample)
-                allowed = {status if addr == REG_SPY_STATUS else int(done) for _, status, done, _ in near}
-                allowed.add(value)
-                if data not in allowed:
+                values = {status if addr == REG_SPY_STATUS else int(done) for _, status, done, _ in near}
+                values.add(value)
+                # Each field changes in a cycle of its own, so each is taken from any nearby state.
+                fields = STATUS_FIELDS if addr == REG_SPY_STATUS else (1,)
+                wrong = [mask for mask in fields if data & mask not in {v & mask for v in values}]
+                reserved = data & ~sum(fields) & 0xFFFFFFFF
+                if wrong or reserved:
                     checker.error("spy-reg", f"read {name} at edge {log_edge}: {data:#010x}, expected "
-                                  f"{' or '.join(f'{v:#010x}' for v in sorted(allowed))}")
-                elif addr == REG_SPY_STATUS and (data >> 2) & 1 and len(allowed) == 1:
+                                  f"{' or '.join(f'{v:#010x}' for v in sorted(values))} field by field")
+                elif addr == REG_SPY_STATUS and (data >> 2) & 1 and len(values) == 1:
                     checker.cover["spy_status_exact"] += 1
             elif (data ^ value) & care:
                 checker.error("spy-reg", f"read {name} at edge {log_edge}: {data:#010x}, expected {value:#010x}")
