@@ -178,11 +178,12 @@ class RateCheck:
 
     def check_group(self, seq_before, seq_after, group, edge):
         """Counters read between two RATE_STATUS reads: from one snapshot when SEQ agrees, else each from
-        the snapshot of one of the two."""
+        a snapshot published from the first read to the second. A group that takes longer than an
+        interval can span two publishes."""
         checker = self.checker
         epoch = self.result.epochs[bisect.bisect_right(self.epoch_starts, group[0][0]) - 1][1]
         by_seq = {s.seq: s for s in epoch}
-        seqs = {seq_before, seq_after}
+        seqs = {(seq_before + step) & 0xFFFF for step in range(((seq_after - seq_before) & 0xFFFF) + 1)}
         if seq_before == seq_after:
             checker.cover["rate_group_one_snapshot"] += 1
             if len({index for _, index, _ in group}) == self.layout.ncnt:
