@@ -23,7 +23,8 @@ SPY_COVER_PLAY := $(call SPY_LIST,spy_played_link_valid spy_played_link_invalid 
 SPY_COVER_LINKS := $(call SPY_LIST,spy_played_link_valid spy_played_link_calibrating spy_played_link_dontcare \
                    spy_played_link_prbs spy_tx1_playback spy_cmd_stop_playing calibrated_link_used header_playback \
                    record_compared event_checked)
-SPY_COVER_RING := $(call SPY_LIST,spy_played_sent spy_playback_from_neighbour spy_neighbour_played_veto_or_mark \
+SPY_COVER_RING := $(call SPY_LIST,spy_played_sent spy_playback_from_neighbour spy_neighbour_played_veto \
+                  spy_neighbour_played_mark spy_neighbour_played_veto_or_mark \
                   spy_tx1_playback spy_cmd_stop_playing header_playback record_compared event_checked)
 SPY_COVER_RESET := $(call SPY_LIST,spy_first_cycle_cfg spy_first_cycle_bcid spy_first_cycle_len \
                    spy_first_cycle_status spy_first_cycle_sticky spy_first_cycle_cmd spy_first_cycle_window \

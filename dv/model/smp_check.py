@@ -1060,6 +1060,9 @@ class Checker:
             cover["spy_playback_from_neighbour"] += 1
             if any(exchange.veto) or any(exchange.not_iso):
                 cover["spy_neighbour_played_veto_or_mark"] += 1
+            for kind, marks in (("veto", exchange.veto), ("mark", exchange.not_iso)):
+                if any(exchange.played_in[end] for ends in marks.values() for end in ends):
+                    cover[f"spy_neighbour_played_{kind}"] += 1
         if record is None:
             return
         links = info["links"]

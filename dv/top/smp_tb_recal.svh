@@ -283,13 +283,16 @@ endtask
 
 // Recalibrates one link in target mode at the running TRIG_AGE, as the specification tells
 // software to, and checks the link back in the trigger (or out, for a failure that keeps MASK).
-task recal_run(input int link, input int code, input bit restored, input string where);
+// The result is read settle crossings after the engine ends, so that a run can see the link back
+// in the trigger before its calcfg record.
+task recal_run(input int link, input int code, input bit restored, input string where, input int settle = 0);
   logic [31:0] data;
   bit back;
   bit ok;
   log_point($sformatf("recalibration %s link %0d", where, link));
   eng_start(single(link), 1);
   recal_watch(link, where);
+  wait_xings(settle);
   recal_check(link, code, restored, where);
   recal_check_others(link, where);
   clear_flags(single(link));

@@ -380,7 +380,7 @@ task test_spy_play_links();
   link_prbs = 8 * group + 3;
   link_cal = 8 * group + 6;
 
-  recal_run(link_cal, RES_DONE, 1'b0, "without playback");
+  recal_run(link_cal, RES_DONE, 1'b0, "without playback", 4);
   reg_read(REG_CAL_LAST, last);
   reg_read(lnk_addr(link_cal, LNK_CFG), cfg);
   spy_write_pattern(group, 8, 1'b1);
@@ -392,7 +392,7 @@ task test_spy_play_links();
   spy_expect_state(SPY_PLAYING, "group played");
 
   for (int i = 0; i < 8; i++) recal_played[8*group+i] = 1'b1;
-  recal_run(link_cal, RES_DONE, 1'b0, "while played");
+  recal_run(link_cal, RES_DONE, 1'b0, "while played", 4);
   reg_read(REG_CAL_LAST, data);
   if (data != last) tb_error($sformatf("CAL_LAST %08h while played, %08h without playback", data, last));
   reg_read(lnk_addr(link_cal, LNK_CFG), data);
