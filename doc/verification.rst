@@ -346,7 +346,9 @@ The tests ``test-top-e2e-large``, ``test-top-l1-large``,
 ``test-top-cal-corner-large``, ``test-top-cal-admit-large``,
 ``test-top-cal-wait-large``, ``test-top-cfg-meet-large``,
 ``test-top-meet-link-large``, ``test-top-prbs-large``,
-``test-top-recal-large``, ``test-top-l1-ecc-inj-large``, ``test-top-l1-meet-large``, ``test-top-prbs-reset-large``, ``test-top-xchg-flags-large``, ``test-top-iso-large``, ``test-top-first-access-large``, ``sweep-cal-large``,
+``test-top-recal-large``, ``test-top-l1-ecc-inj-large``, ``test-top-l1-meet-large``, ``test-top-prbs-reset-large``, ``test-top-xchg-flags-large``, ``test-top-iso-large``, ``test-top-first-access-large``,
+``test-top-spy-snap-large``, ``test-top-spy-play-large``,
+``test-top-spy-play-links-large``, ``test-top-spy-reset-large``, ``sweep-cal-large``,
 ``sweep-cal-large-phyreset`` and ``sweep-recal-large`` use the large build,
 and all others the small
 build.
@@ -2704,6 +2706,342 @@ were not run for them. Every required cover point was hit.
    * - ``test-top-xchg-large``
      - pass
      - 200 crossings checked
+
+Snapshot and playback memory
+----------------------------
+
+The snapshot and playback unit is checked at the top level by verifiers who
+did not read the RTL bodies. The played bit of the exchange word, the
+playback bit of TX1 word 0 and the ``PLAYBACK`` flag of the event header are
+taken from ``doc/interface.rst``. The registers at ``0x7000`` and the memory
+window at ``0x8000`` are taken from ``sw/smp_regs.h``, because the
+specification has no section for them yet (see Open points). The model
+records snapshots from the frames that the link models sent and runs played
+patterns through its own trigger path. Every TX frame, exchange word,
+level-1 record and header of a run is compared with it, and so is every read
+of the new registers and of the window.
+
+Model
+~~~~~
+
+- ``dv/model/smp_spy_model.py`` holds the registers, the staging register,
+  the memory and the mode of the unit. A write acts at the edge that ends its
+  first access cycle, and a crossing sees it when its cycle 0 starts at or
+  after that edge. A register read samples the state of its first access
+  cycle, and a window read that of its second, so a window read has two wait
+  states, also in the first cycle after a release of ``rst_sys_n``.
+- Recording fills entry ``k mod 32`` with the ``k``-th crossing after
+  ``ARM``. Per group link the entry holds the candidate words of the frame
+  that the link model wrote for the crossing's BCID, with ``FRAME_GOOD`` and
+  ``ADMITTED``, and the bunch counter. A barrel word has bits 63:32 zero.
+  Where the logs leave a value open (a link reset, a stopped clock or an
+  alignment in the crossing, a calibration run, a damaged or missing frame,
+  or a slot that the next frame overwrites too early) those bits are not
+  checked.
+- The error trigger is decided from the same values. A crossing in which it
+  is open, before the first certain trigger of a recording with
+  ``TRIG_ERR`` set, is taken as the trigger when the first ``SPY_STATUS``
+  read with ``TRIGGERED`` names its entry. Both outcomes are legal there,
+  and every other entry and field is still checked. This is the case of a
+  group link held in reset, because the crossing in which its admission
+  falls is not known from the logs.
+- A played crossing substitutes the entry's words for the group's links in
+  the model's trigger path. A played link is used exactly when its
+  ``VALID`` bit is set, whatever the real link does. Links outside the group
+  keep the normal rules.
+- ``dv/model/smp_xchg_model.py`` adds ``PLAYED`` (bit 54) to group A of the
+  word sent at an end whose edge links include a link of the played group,
+  with the CRC over seven bytes and group B at 62:55. A good received word
+  with ``PLAYED`` sets the chip's playback bit.
+- The playback bit goes to TX1 word 0 bit 47 and to beat 8 of each record,
+  and the header's ``PLAYBACK`` (bit 52) is the OR over the window's
+  records. Unwritten records count as 0, and a record with an uncorrectable
+  word 0 leaves the header bit unchecked.
+- The cycle of a crossing in which ``STATE``, ``DONE`` and the status fields
+  change is not given, so each field of a ``SPY_STATUS`` read, ``DONE``, and
+  the refusal of a window access may show either side of a change within two
+  crossings. The fields are taken one by one, because a read in the trigger
+  crossing can show the new ``TRIG_ENTRY`` with the old ``LAST_ENTRY``. The
+  last crossing of a pass counts as ``PLAYING``, also for ``LEN`` 1. All
+  other reads are exact.
+- ``test_smp_spy_model.py`` (run by ``test-top-model``) checks the staging
+  rules, the refusals, each trigger source with ``POST`` 0, 2 and 31 and the
+  wrap, a single pass from an orbit boundary, a loop from a BCID and
+  ``STOP``, and ``PLAYED`` at each end of both builds, each against a case
+  worked by hand.
+
+Testbench
+~~~~~~~~~
+
+- ``dv/top/smp_tb_spy.svh`` holds the tests. Commands are written with their
+  first access cycle in cycle 4, away from the edge that decides which
+  crossing sees them.
+- Patterns draw RoIs 0 to 3, which the random overlap, isolation and
+  cross-chip tables use, so played candidates meet their neighbours often.
+  Every fourth entry has ``VALID`` clear. Entry 0 also places an equal-pT
+  pair on a barrel-endcap boundary between a played link and a real link
+  outside the group.
+- The neighbour model of a single chip can mark its words ``PLAYED``
+  (``nbr_played``).
+- The recalibration tasks leave the map checks out for the links of a played
+  group (``recal_played``), whose use the pattern sets.
+- A link held in reset is logged as don't-care from before the reset until
+  four crossings after it is up again.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``test-top-spy-snap``, ``test-top-spy-snap-large``
+     - a snapshot of every group of the build, the trigger source taken in
+       turn from ``SPY_CMD.TRIG``, ``SPY_BCID`` and one damaged frame on a
+       group link, ``POST`` 0, 31 or random, armed 2 or 35 crossings before
+       the trigger so that half of them wrap. Then an error trigger from a
+       group link held in reset, a wrapped snapshot with ``POST`` 31, and a
+       ``STOP`` while recording after the window, ``SPY_CFG``, ``SPY_LEN``,
+       ``ARM`` and ``PLAY`` were refused. The stopped recording and entry 7,
+       which the refused writes aimed at, are read back, and the unit is
+       armed again. Every recorded entry is read back and compared with the
+       frames sent. ``irq`` is checked high with ``DONE`` set and
+       unmasked, and low after its W1C
+   * - ``test-top-spy-play``, ``test-top-spy-play-large``
+     - a barrel and an endcap group, each played once from an orbit boundary
+       and in a loop from a BCID, with the equal-pT pair in entry 0, window
+       and register accesses refused while waiting and while playing, a
+       single entry played once from a BCID, then group 0 in a loop while the
+       exchange runs against a neighbour model that marks some words
+       ``PLAYED``. TX frames and readout, drained at the end
+   * - ``test-top-spy-play-links``, ``test-top-spy-play-links-large``
+     - the last group played in a loop with every link valid while one of
+       its links is recalibrated, one is held in reset and one runs PRBS-7.
+       The calibration must give the ``CAL_LAST`` and ``LNK_CFG`` of a run
+       of the same link without playback. The PRBS link must lock, and after
+       a PRBS clear its count must equal the errored words that its sender
+       made (none), as without playback. The group's other links must end
+       without a flag or a count
+   * - ``test-top-spy-ring``
+     - two chips as a ring with the exchange on RoIs 0 to 3, each chip in
+       turn playing group 0, whose links include edge links of both ends,
+       while the other runs live edge traffic. Both chips, TX frames and
+       readout
+   * - ``test-top-spy-reset``, ``test-top-spy-reset-large``
+     - a loop played and stopped, then nine system resets, three each during
+       a recording, a playback waiting for its start and a playback running.
+       Each is followed by an access in the first cycle after the release: a
+       read of ``SPY_CFG``, ``SPY_BCID``, ``SPY_LEN``, ``SPY_STATUS``,
+       ``SPY_STICKY`` and of the window, and a write of ``SPY_CMD``, of a
+       high word of the window (which commits the cleared staging register)
+       and of ``SPY_CFG``. ``SPY_STATUS`` must read 0 after each reset
+
+Every top-level test checks that each TX frame starts ``TX_START`` cycles
+after its strobe, 18 in the small build and 22 in the large one, so the
+trigger-path latency of played crossings is checked in the play targets of
+both builds.
+
+Cover points
+~~~~~~~~~~~~
+
+A target fails when a point it requires stays at zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counted when
+     - Required by
+   * - ``spy_done_cmd``, ``spy_done_bcid``, ``spy_done_err``
+     - a recording ends after a trigger of that source
+     - ``test-top-spy-snap``, ``test-top-spy-snap-large``
+   * - ``spy_err_bad_frame``
+     - an error trigger falls in a crossing in which an admitted group link
+       certainly has a bad frame
+     - ``test-top-spy-snap``, ``test-top-spy-snap-large``
+   * - ``spy_err_link_left``, ``spy_err_open``
+     - an error trigger falls in a crossing in which a group link certainly
+       left the trigger, or in which the logs leave the trigger open
+     -
+   * - ``spy_trigger_from_status``
+     - an error trigger that the logs leave open was placed by the status
+     - ``test-top-spy-snap``, ``test-top-spy-snap-large``
+   * - ``spy_post_0``, ``spy_post_31``, ``spy_wrapped``
+     - a recording ends with that ``POST``, or after 32 or more crossings
+     - ``test-top-spy-snap``, ``test-top-spy-snap-large``
+   * - ``spy_snapshot_group_<g>``
+     - a recording of group ``g`` wrote at least one entry
+     - ``test-top-spy-snap`` (groups 0 to 2), ``test-top-spy-snap-large``
+       (groups 0 to 12)
+   * - ``spy_rearm``
+     - ``ARM`` is accepted after an earlier recording since the last reset
+     - ``test-top-spy-snap``, ``test-top-spy-snap-large``
+   * - ``spy_window_read_exact``, ``spy_window_read_refused``
+     - a window read matched the model on every bit, or was refused
+     - the snapshot and playback targets
+   * - ``spy_window_read_recording_refused``,
+       ``spy_window_write_recording_refused``
+     - a window read or write was refused while recording
+     - ``test-top-spy-snap``, ``test-top-spy-snap-large``
+   * - ``spy_window_read_waiting_refused``,
+       ``spy_window_write_waiting_refused``,
+       ``spy_window_read_playing_refused``,
+       ``spy_window_write_playing_refused``
+     - a window read or write was refused while a playback waited for its
+       start, or while it played
+     - ``test-top-spy-play``, ``test-top-spy-play-large``
+   * - ``spy_cmd_stop_recording``, ``spy_cmd_trig_idle``
+     - ``STOP`` was accepted while recording, ``TRIG`` while idle
+     - ``test-top-spy-snap``, ``test-top-spy-snap-large``
+   * - ``spy_cmd_stop_playing``
+     - ``STOP`` was accepted while playing
+     - the playback, links and ring targets
+   * - ``spy_cfg_refused``, ``spy_len_refused``, ``spy_cmd_refused``
+     - a write of that register was refused
+     - ``test-top-spy-snap``, ``test-top-spy-snap-large``
+   * - ``spy_played_link_valid``, ``spy_played_link_invalid``
+     - a played link was checked with ``VALID`` set or clear
+     - ``test-top-spy-play`` and ``-large`` (both), ``test-top-spy-play-links``
+       and ``-large`` (``valid``)
+   * - ``spy_played_link_calibrating``, ``spy_played_link_dontcare``,
+       ``spy_played_link_prbs``
+     - a played link with ``VALID`` set was checked while its real link was
+       under calibration, logged as don't-care (held in reset) or in PRBS
+       mode
+     - ``test-top-spy-play-links``, ``test-top-spy-play-links-large``
+   * - ``spy_tx1_playback``, ``header_playback``
+     - a checked TX1 frame carried the playback bit, or a checked event
+       header had ``PLAYBACK`` set
+     - the playback, links and ring targets
+   * - ``spy_outside_group_used``
+     - a played crossing used links outside the group
+     - ``test-top-spy-play``, ``test-top-spy-play-large``
+   * - ``spy_played_overlap``, ``spy_played_equal_pt_across_group``,
+       ``spy_played_iso``
+     - a played candidate met an overlap entry, an equal-pT pair met across
+       the group edge, or an isolation partner counted
+     - ``test-top-spy-play``, ``test-top-spy-play-large``
+   * - ``spy_played_sent``, ``spy_playback_from_neighbour``
+     - a word left with ``PLAYED``, or a used word with ``PLAYED`` set the
+       playback bit
+     - ``test-top-spy-play`` and ``-large``, ``test-top-spy-ring`` (each
+       chip)
+   * - ``spy_neighbour_played_veto``, ``spy_neighbour_played_mark``,
+       ``spy_neighbour_played_veto_or_mark``
+     - a used ``PLAYED`` word vetoed or marked a valid edge candidate of the
+       chip, or a cross-chip veto or mark fell in a crossing with such a word
+     - ``test-top-spy-ring`` (each chip)
+   * - ``spy_play_once``, ``spy_play_loop``, ``spy_start_orbit``,
+       ``spy_start_bcid``
+     - a playback was started with that setting
+     - ``test-top-spy-play``, ``test-top-spy-play-large``
+   * - ``spy_reset_recording``, ``spy_reset_waiting``, ``spy_reset_playing``
+     - ``rst_sys_n`` was asserted in that mode
+     - ``test-top-spy-reset``, ``test-top-spy-reset-large``
+   * - ``spy_first_cycle_cfg``, ``spy_first_cycle_bcid``,
+       ``spy_first_cycle_len``, ``spy_first_cycle_cmd``,
+       ``spy_first_cycle_status``, ``spy_first_cycle_sticky``,
+       ``spy_first_cycle_window``, ``spy_first_cycle_window_write``
+     - an access to that register, a window read or a window write had its
+       setup phase in the first cycle after a release
+     - ``test-top-spy-reset``, ``test-top-spy-reset-large``
+
+The playback, links and ring targets also require ``record_compared`` and
+``event_checked``, and ``test-top-spy-play-links`` requires
+``calibrated_link_used``.
+
+Runs
+~~~~
+
+We ran the targets below one at a time or a few together on this tree, each
+on its fixed seed, on a shared machine with a load of about 20. ``make test``
+and ``make ci`` were not run. Every required cover point was hit and none of
+these targets is on the known-issues list. The wall time is that of the
+target (simulation and model check), the CPU time that of the simulation as
+Verilator reports it. The testbench builds are not included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Figures
+     - CPU, wall (s)
+   * - ``test-top-model``
+     - pass
+     - model self-tests, with the spy model cases
+     - -, 4
+   * - ``test-top-spy-snap``
+     - pass
+     - 970 crossings checked, 1,958 window reads exact
+     - 6, 44
+   * - ``test-top-spy-snap-large``
+     - pass
+     - 2,843 crossings checked, 5,889 window reads exact
+     - 73, 280
+   * - ``test-top-spy-play``
+     - pass
+     - 750 crossings checked, 168 played, 291 events
+     - 5, 39
+   * - ``test-top-spy-play-large``
+     - pass
+     - 748 crossings checked, 171 played, 493 events
+     - 39, 193
+   * - ``test-top-spy-play-links``
+     - pass
+     - 1,005 crossings checked, 362 played, 495 events
+     - 6, 51
+   * - ``test-top-spy-play-links-large``
+     - pass
+     - 1,083 crossings checked, 390 played, 935 events
+     - 72, 271
+   * - ``test-top-spy-reset``
+     - pass
+     - 54 crossings checked, 74 played
+     - 5, 38
+   * - ``test-top-spy-reset-large``
+     - pass
+     - 53 crossings checked, 70 played
+     - 51, 215
+   * - ``test-top-spy-ring``
+     - pass, both chips
+     - 128 crossings checked per chip, 28 and 44 played
+     - 11, 41
+
+With both modes off the release 1.2 and rate targets ``test-top-e2e``,
+``test-top-e2e-large``, ``test-top-xchg-ring``, ``test-top-xchg-cases``,
+``test-top-xchg-flags``, ``test-top-rate`` and ``test-top-rate-ring`` passed
+on the same tree. ``test-top-rate`` needed the checker change for counter
+reads that span two publishes.
+
+The large snapshot and played-links targets are the longest. About 43 of the
+114 us simulated by ``test-top-spy-snap-large`` are the bring-up that every
+large test has, and most of the rest is the read-back of every recorded
+entry of 13 groups, which is the check itself. We did not shorten them.
+
+Open points
+~~~~~~~~~~~
+
+- ``doc/interface.rst`` has no section for the registers, the window, the
+  triggers and the playback control of the unit. The model and the tests
+  follow ``sw/smp_regs.h`` and the statements of the register file, and
+  where these are silent the model allows both outcomes (the cycle of a
+  status change, the crossing of an error trigger from a link reset).
+- The wait states of a window access are not given. The model takes two for
+  a read and one for a write, in the first cycle after a release as at any
+  other time.
+- The write-cycle rule (a crossing sees a write when its cycle 0 starts at or
+  after the edge that applies it) is our reading. The tests write every
+  command in cycle 4, so the reading does not decide any outcome.
+- Whether ``SPY_CMD.STOP`` sets ``DONE`` is not stated. The model expects it
+  clear.
+- The playback tests do not compare the exchange-used counters of the rate
+  unit.
+- A group link held in reset while played is not compared with a run
+  without playback. Its flags and counts are left out of the end check of
+  ``test-top-spy-play-links``, and only its use, which ``VALID`` sets, is
+  checked.
 
 Results
 -------
