@@ -159,7 +159,7 @@ module smp_regs #(
   localparam [3:0] REGION_L1 = SMP_L1_BASE[15:12];
   localparam [3:0] REGION_RATE = SMP_RATE_BASE[15:12];
   localparam [3:0] REGION_SPY = SMP_SPY_BASE[15:12];
-  localparam [3:0] REGION_SPY_MEM = SMP_SPY_MEM[15:12];
+  localparam [3:0] REGION_SPY_MEM = SMP_SPY_MEM_BASE[15:12];
 
   // Fields of a calibration result write
   localparam integer CAL_EN_MASK = 0;

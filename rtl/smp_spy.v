@@ -57,7 +57,7 @@ module smp_spy #(
   localparam [9:0] REG_CMD = OFS_CMD[11:2];
   localparam [9:0] REG_STATUS = OFS_STATUS[11:2];
   localparam [9:0] REG_STICKY = OFS_STICKY[11:2];
-  localparam [4:0] WIN_FLAGS = SMP_SPY_MEM_FLAGS[6:2];  // word of the flags inside an entry
+  localparam [4:0] WIN_FLAGS = SMP_SPY_MEM_FLAGS_OFFSET[6:2];  // word of the flags inside an entry
 
   // Window read kinds
   localparam [1:0] KIND_NONE = 2'd0;
@@ -111,9 +111,9 @@ module smp_spy #(
   reg spy_rd_on_q;  // the next entry is being read ahead
   reg spy_stop_q;  // STOP taken, the mode ends at the end of its crossing
   wire spy_idle = spy_state_q == SMP_SPY_STATE_IDLE;
-  wire spy_recording = spy_state_q == SMP_SPY_STATE_REC;
-  wire spy_waiting = spy_state_q == SMP_SPY_STATE_WAIT;
-  wire spy_playing = spy_state_q == SMP_SPY_STATE_PLAY;
+  wire spy_recording = spy_state_q == SMP_SPY_STATE_RECORDING;
+  wire spy_waiting = spy_state_q == SMP_SPY_STATE_WAITING;
+  wire spy_playing = spy_state_q == SMP_SPY_STATE_PLAYING;
 
   // CONFIGURATION
   reg [3:0] spy_group_q;
@@ -435,12 +435,12 @@ module smp_spy #(
 
       // Commands
       if (spy_arm) begin
-        spy_state_q <= SMP_SPY_STATE_REC;
+        spy_state_q <= SMP_SPY_STATE_RECORDING;
         spy_entry_q <= {ENTRY_W{1'b0}};
         spy_stop_q  <= 1'b0;
       end
       if (spy_play) begin
-        spy_state_q <= SMP_SPY_STATE_WAIT;
+        spy_state_q <= SMP_SPY_STATE_WAITING;
         spy_entry_q <= {ENTRY_W{1'b0}};
         spy_more_q  <= 1'b1;
         spy_stop_q  <= 1'b0;
@@ -465,7 +465,7 @@ module smp_spy #(
       end
       if (spy_rd_go) begin
         spy_rd_on_q <= 1'b1;
-        spy_state_q <= SMP_SPY_STATE_PLAY;
+        spy_state_q <= SMP_SPY_STATE_PLAYING;
       end
       if (spy_rd_end) begin
         spy_rd_on_q <= 1'b0;

@@ -447,11 +447,12 @@
 #define SMP_XCH_RESET 0x00000000u
 
 /* RATE COUNTERS */
-#define SMP_REG_RATE_CFG 0x6000u
-#define SMP_REG_RATE_CMD 0x6004u
-#define SMP_REG_RATE_STATUS 0x6008u
-#define SMP_REG_RATE_XINGS 0x600Cu  /* crossings of the published snapshot */
-#define SMP_REG_RATE_STICKY 0x6010u /* W1C */
+#define SMP_RATE_BASE 0x6000u
+#define SMP_RATE_CFG 0x6000u
+#define SMP_RATE_CMD 0x6004u
+#define SMP_RATE_STATUS 0x6008u
+#define SMP_RATE_XINGS 0x600Cu  /* crossings of the published snapshot */
+#define SMP_RATE_STICKY 0x6010u /* W1C */
 #define SMP_RATE_CNT_BASE 0x6400u   /* counter i of the snapshot at SMP_RATE_CNT_BASE + 4 * i */
 #define SMP_RATE_CNT(i) (SMP_RATE_CNT_BASE + 4u * (unsigned)(i))
 
@@ -502,12 +503,13 @@
 
 /* SNAPSHOT AND PLAYBACK. SPY_CFG, SPY_BCID and SPY_LEN are refused while STATE is not idle,
    and so is every access to the memory window (reads return 0). */
-#define SMP_REG_SPY_CFG 0x7000u
-#define SMP_REG_SPY_BCID 0x7004u
-#define SMP_REG_SPY_LEN 0x7008u
-#define SMP_REG_SPY_CMD 0x700Cu
-#define SMP_REG_SPY_STATUS 0x7010u
-#define SMP_REG_SPY_STICKY 0x7014u
+#define SMP_SPY_BASE 0x7000u
+#define SMP_SPY_CFG 0x7000u
+#define SMP_SPY_BCID 0x7004u
+#define SMP_SPY_LEN 0x7008u
+#define SMP_SPY_CMD 0x700Cu
+#define SMP_SPY_STATUS 0x7010u
+#define SMP_SPY_STICKY 0x7014u
 #define SMP_SPY_DEPTH 32u
 #define SMP_SPY_GROUP_LINKS 8u
 
@@ -576,9 +578,11 @@
    and a write to the flags word commits staging bits 27:0. */
 #define SMP_SPY_MEM_BASE 0x8000u
 #define SMP_SPY_MEM_ENTRY_STRIDE 0x80u
-#define SMP_SPY_MEM_LOW(e, i) (SMP_SPY_MEM_BASE + 0x80u * (unsigned)(e) + 8u * (unsigned)(i))
+#define SMP_SPY_MEM_FLAGS_OFFSET 0x40u
+#define SMP_SPY_MEM_LOW(e, i) (SMP_SPY_MEM_BASE + SMP_SPY_MEM_ENTRY_STRIDE * (unsigned)(e) + 8u * (unsigned)(i))
 #define SMP_SPY_MEM_HIGH(e, i) (SMP_SPY_MEM_LOW(e, i) + 4u)
-#define SMP_SPY_MEM_FLAGS(e) (SMP_SPY_MEM_BASE + 0x80u * (unsigned)(e) + 0x40u)
+#define SMP_SPY_MEM_FLAGS(e) (SMP_SPY_MEM_BASE + SMP_SPY_MEM_ENTRY_STRIDE * (unsigned)(e) + SMP_SPY_MEM_FLAGS_OFFSET)
+#define SMP_SPY_FLAGS_W 28
 #define SMP_SPY_FLAGS_GOOD_SHIFT 0 /* FRAME_GOOD in a snapshot, VALID in playback */
 #define SMP_SPY_FLAGS_GOOD_MASK 0x000000FFu
 #define SMP_SPY_FLAGS_ADMITTED_SHIFT 8

@@ -1,7 +1,7 @@
 """Snapshot and playback memory, from doc/interface.rst (Snapshot and playback memory)."""
 
 from smp_regs import (REG_SPY_BCID, merge, REG_SPY_CFG, REG_SPY_CMD, REG_SPY_LEN, REG_SPY_STATUS,
-                      REG_SPY_STICKY, SPY_BASE, SPY_CFG_MASK, SPY_ENTRY_STRIDE, SPY_FLAGS_OFFSET, SPY_LEN_RESET,
+                      REG_SPY_STICKY, SPY_BASE, SPY_CFG_MASK, SPY_MEM_ENTRY_STRIDE, SPY_MEM_FLAGS_OFFSET, SPY_LEN_RESET,
                       SPY_MEM_BASE, SPY_MEM_END)
 
 # SPY_CFG FIELDS
@@ -51,11 +51,11 @@ def group_links(group):
 def window_decode(addr):
     """('low' | 'high', entry, link), ('flags', entry, None) or ('none', None, None)."""
     offset = (addr & 0xFFFC) - SPY_MEM_BASE
-    entry, inner = divmod(offset, SPY_ENTRY_STRIDE)
-    if inner < SPY_FLAGS_OFFSET:
+    entry, inner = divmod(offset, SPY_MEM_ENTRY_STRIDE)
+    if inner < SPY_MEM_FLAGS_OFFSET:
         link, half = divmod(inner, 8)
         return ("high" if half else "low"), entry, link
-    if inner == SPY_FLAGS_OFFSET:
+    if inner == SPY_MEM_FLAGS_OFFSET:
         return "flags", entry, None
     return "none", None, None
 

@@ -81,17 +81,17 @@ localparam [15:0] SMP_ISO_SELF_BASE = 16'h5800;
 localparam [15:0] SMP_XCH_OVL_BASE = 16'h5C00;
 localparam [15:0] SMP_XCH_ISO_BASE = 16'h5C80;
 
-// RATE COUNTERS, counter i of the snapshot at SMP_RATE_CNT + 4 * i
+// RATE COUNTERS, counter i of the snapshot at SMP_RATE_CNT_BASE + 4 * i
 localparam [15:0] SMP_RATE_BASE = 16'h6000;
 localparam [15:0] SMP_RATE_CFG = 16'h6000;
 localparam [15:0] SMP_RATE_CMD = 16'h6004;
 localparam [15:0] SMP_RATE_STATUS = 16'h6008;
 localparam [15:0] SMP_RATE_XINGS = 16'h600C;
 localparam [15:0] SMP_RATE_STICKY = 16'h6010;
-localparam [15:0] SMP_RATE_CNT = 16'h6400;
+localparam [15:0] SMP_RATE_CNT_BASE = 16'h6400;
 
 // SNAPSHOT AND PLAYBACK MEMORY, word w of entry e of the memory window at
-// SMP_SPY_MEM + SMP_SPY_ENTRY_STRIDE * e + 4 * w
+// SMP_SPY_MEM_BASE + SMP_SPY_MEM_ENTRY_STRIDE * e + 4 * w
 localparam [15:0] SMP_SPY_BASE = 16'h7000;
 localparam [15:0] SMP_SPY_CFG = 16'h7000;
 localparam [15:0] SMP_SPY_BCID = 16'h7004;
@@ -99,9 +99,9 @@ localparam [15:0] SMP_SPY_LEN = 16'h7008;
 localparam [15:0] SMP_SPY_CMD = 16'h700C;
 localparam [15:0] SMP_SPY_STATUS = 16'h7010;
 localparam [15:0] SMP_SPY_STICKY = 16'h7014;
-localparam [15:0] SMP_SPY_MEM = 16'h8000;
-localparam [15:0] SMP_SPY_ENTRY_STRIDE = 16'h0080;
-localparam [15:0] SMP_SPY_MEM_FLAGS = 16'h0040;  // flags word inside an entry
+localparam [15:0] SMP_SPY_MEM_BASE = 16'h8000;
+localparam [15:0] SMP_SPY_MEM_ENTRY_STRIDE = 16'h0080;
+localparam [15:0] SMP_SPY_MEM_FLAGS_OFFSET = 16'h0040;  // flags word inside an entry
 
 // TIM_CFG
 localparam integer SMP_TIM_CFG_PHASE_LSB = 0;
@@ -271,18 +271,6 @@ localparam integer SMP_RATE_STATUS_SNAP_PEND = 18;
 // RATE_STICKY
 localparam integer SMP_RATE_STICKY_READY = 0;
 localparam integer SMP_RATE_STICKY_SKIPPED = 1;
-// RATE_CNT index, with NL links: USED l, REMOVED NL + l, then the global
-// counters from SMP_RATE_IDX_MULT1 up, each offset by 2 * NL
-localparam integer SMP_RATE_IDX_MULT1 = 0;  // threshold k at k - 1
-localparam integer SMP_RATE_IDX_MULT2 = 15;
-localparam integer SMP_RATE_IDX_PT = 30;  // pT code p at 30 + p - 1
-localparam integer SMP_RATE_IDX_XINGS = 45;
-localparam integer SMP_RATE_IDX_REMOVED_ONE = 46;
-localparam integer SMP_RATE_IDX_REMOVED_MANY = 47;
-localparam integer SMP_RATE_IDX_NOT_ISO = 48;
-localparam integer SMP_RATE_IDX_XL_USED = 49;
-localparam integer SMP_RATE_IDX_XU_USED = 50;
-localparam integer SMP_RATE_GLOBALS = 51;
 // SPY_CFG
 localparam integer SMP_SPY_CFG_GROUP_LSB = 0;
 localparam integer SMP_SPY_CFG_TRIG_BCID = 8;
@@ -305,9 +293,9 @@ localparam integer SMP_SPY_STATUS_TRIG_ENTRY_LSB = 8;
 localparam integer SMP_SPY_STATUS_LAST_ENTRY_LSB = 16;
 localparam integer SMP_SPY_STATUS_TRIG_SRC_LSB = 24;
 localparam [1:0] SMP_SPY_STATE_IDLE = 2'd0;
-localparam [1:0] SMP_SPY_STATE_REC = 2'd1;
-localparam [1:0] SMP_SPY_STATE_WAIT = 2'd2;
-localparam [1:0] SMP_SPY_STATE_PLAY = 2'd3;
+localparam [1:0] SMP_SPY_STATE_RECORDING = 2'd1;
+localparam [1:0] SMP_SPY_STATE_WAITING = 2'd2;
+localparam [1:0] SMP_SPY_STATE_PLAYING = 2'd3;
 localparam [1:0] SMP_SPY_SRC_CMD = 2'd1;
 localparam [1:0] SMP_SPY_SRC_BCID = 2'd2;
 localparam [1:0] SMP_SPY_SRC_ERR = 2'd3;
@@ -315,6 +303,6 @@ localparam [1:0] SMP_SPY_SRC_ERR = 2'd3;
 localparam integer SMP_SPY_STICKY_DONE = 0;
 // Flags word of an entry
 localparam integer SMP_SPY_FLAGS_GOOD_LSB = 0;
-localparam integer SMP_SPY_FLAGS_ADMIT_LSB = 8;
+localparam integer SMP_SPY_FLAGS_ADMITTED_LSB = 8;
 localparam integer SMP_SPY_FLAGS_BC_LSB = 16;
 localparam integer SMP_SPY_FLAGS_W = 28;

@@ -697,11 +697,11 @@ module tb_smp_spy #(
   endtask
 
   function automatic logic [15:0] cand_addr(input int e, input int i, input bit high);
-    return 16'(int'(SMP_SPY_MEM_BASE) + int'(SMP_SPY_MEM_ENTRY) * e + 8 * i + (high ? 4 : 0));
+    return 16'(int'(SMP_SPY_MEM_BASE) + int'(SMP_SPY_MEM_ENTRY_STRIDE) * e + 8 * i + (high ? 4 : 0));
   endfunction
 
   function automatic logic [15:0] flags_addr(input int e);
-    return 16'(int'(SMP_SPY_MEM_BASE) + int'(SMP_SPY_MEM_ENTRY) * e + int'(SMP_SPY_MEM_FLAGS));
+    return 16'(int'(SMP_SPY_MEM_BASE) + int'(SMP_SPY_MEM_ENTRY_STRIDE) * e + int'(SMP_SPY_MEM_FLAGS_OFFSET));
   endfunction
 
   task automatic config_spy(input int group, input bit trig_bcid, input bit trig_err,
@@ -747,7 +747,7 @@ module tb_smp_spy #(
     end
     // Unused window words read 0 and ignore writes
     for (int k = 0; k < 8; k++) begin
-      logic [15:0] unused = 16'(int'(SMP_SPY_MEM_BASE) + int'(SMP_SPY_MEM_ENTRY) * $urandom_range(31) + 68 +
+      logic [15:0] unused = 16'(int'(SMP_SPY_MEM_BASE) + int'(SMP_SPY_MEM_ENTRY_STRIDE) * $urandom_range(31) + 68 +
                                4 * $urandom_range(14));
       wr(unused, $urandom);
       rd(unused);
