@@ -54,7 +54,7 @@ task spy_wait_idle(input int xings, input string where);
   logic [31:0] status;
   for (int i = 0; i < xings; i++) begin
     spy_status(status);
-    if (status[1:0] == SPY_IDLE) return;
+    if (int'(status[1:0]) == SPY_IDLE) return;
     wait_xings(1);
   end
   tb_error($sformatf("%s: SPY_STATUS.STATE %0d after %0d crossings", where, status[1:0], xings));
@@ -142,7 +142,7 @@ task spy_write_pattern(input int group, input int len, input bit all_valid = 1'b
       spy_write_word(e, i, word);
     end
     spy_valid[e] = all_valid ? 8'hFF : (e % 4 == 3) ? 8'h00 : 8'(hash3(64'(e), 64'(group), 64'h56) | 64'h1);
-    reg_write(spy_flags_addr(e), {20'(hash3(64'(e), 64'd0, 64'h46)), spy_valid[e]});
+    reg_write(spy_flags_addr(e), 32'({20'(hash3(64'(e), 64'd0, 64'h46)), spy_valid[e]}));
   end
   reg_write(REG_SPY_LEN, 32'(len));
 endtask
