@@ -1157,10 +1157,10 @@ words 0 to 9, bits 7:0 of word 0 first.
 
 The *playback bit* of a crossing marks a crossing that carried played data,
 so that test data is never taken for collisions downstream. It is set when
-the crossing was played on this chip (see Snapshot and playback), or when
-the word of either end was used in the crossing (exchange used) and carries
-``PLAYED``, because the neighbour's played candidates can then have vetoed
-or marked our real ones. The level-1 record and the event header carry it
+the crossing was played on this chip (see Snapshot and playback memory), or
+when the word of either end was used in the crossing (exchange used) and
+carries ``PLAYED``, because the neighbour's played candidates can then have
+vetoed or marked our real ones. The level-1 record and the event header carry it
 as well. It is 0 in every crossing while playback is not used.
 
 Candidate exchange
@@ -1519,6 +1519,132 @@ Snapshot
    read came from that snapshot. A held interval publishes nothing until it
    ends.
 
+Snapshot and playback memory
+----------------------------
+
+One memory of 32 entries records or plays the candidate words of one group
+of eight consecutive links, group ``g`` holding links ``8g`` to ``8g + 7``.
+``SPY_CFG.GROUP`` chooses the group (0 to 12 in the large build, 0 to 2 in
+the small one). Barrel links come first and their count is a multiple of
+eight, so a group holds links of one type only. The memory serves snapshot
+or playback, never both at once, and ``SPY_STATUS.STATE`` shows which mode
+runs (0 idle, 1 recording, 2 waiting for the playback start, 3 playing).
+
+An entry holds one crossing:
+
+- the 64-bit candidate word of each link ``i`` of the group, with candidate
+  word ``s`` in bits ``16s + 15 : 16s`` as the frame carries it. A barrel
+  link uses bits 31:0, and a snapshot writes 0 into bits 63:32.
+- a flags word with ``GOOD`` 7:0, ``ADMITTED`` 15:8 and ``BC`` 27:16.
+
+The memory holds no code and no parity, because it carries test data only.
+Its contents after power-up are undefined, and neither reset clears them.
+
+Snapshot
+~~~~~~~~
+
+``SPY_CMD.ARM`` starts a recording at entry 0. From the next crossing whose
+cycle 0 sees the mode, every crossing is written to the next entry, in a
+circle of 32 entries. The entry holds the slot reads of the group's links as
+the monitors check them in cycle 0, before any playback. ``GOOD`` bit ``i``
+is the frame check of link ``i`` (``frame_good``), ``ADMITTED`` bit ``i`` its
+admission for the crossing, and ``BC`` the bunch counter of the crossing.
+
+A recorded crossing triggers the snapshot when one of these holds:
+
+- A ``SPY_CMD.TRIG`` write was applied at or before the edge that starts its
+  cycle 0. A ``TRIG`` applied at the edge that ends cycle 0 belongs to the
+  next crossing.
+- ``SPY_CFG.TRIG_BCID`` is set and ``BC`` equals ``SPY_BCID``.
+- ``SPY_CFG.TRIG_ERR`` is set and a link of the group is admitted without a
+  good frame, or was admitted in the crossing before and is not in this one
+  (a link leaving the trigger, for example by a reset or a calibration).
+
+When several meet in one crossing, ``TRIG_SRC`` takes the command first,
+then the BCID, then the error. The trigger sets ``TRIGGERED``, ``TRIG_SRC``
+and ``TRIG_ENTRY``, the entry of the trigger crossing. The memory then
+records ``POST`` more crossings (0 to 31) and stops at the end of cycle 8 of
+the last one. ``DONE`` is set at that edge, and ``STATE`` reads 0 from the
+next cycle. ``LAST_ENTRY`` is the entry of the last crossing written.
+``WRAPPED`` is set once entry 31 has been written, and the oldest crossing
+held is then at entry ``LAST_ENTRY + 1`` modulo 32, otherwise at entry 0.
+
+``SPY_CMD.STOP`` ends a recording after the crossing being written, without
+``DONE``. A new ``ARM`` clears ``TRIGGERED``, ``WRAPPED`` and ``TRIG_SRC``
+and starts again at entry 0.
+
+Playback
+~~~~~~~~
+
+Software writes ``SPY_LEN`` entries (1 to 32) through the memory window. Bits
+7:0 of an entry's flags word are the *valid* bits of the group's links in
+playback, and bits 27:8 are not used. ``SPY_CMD.PLAY`` sets ``STATE`` to 2.
+The *start crossing* is the first crossing whose cycle 0 sees the mode and a
+bunch counter equal to ``BC_LOAD`` (an orbit boundary, ``SPY_CFG.START`` = 0)
+or to ``SPY_BCID`` (``START`` = 1). Entry 0 is played in the crossing after
+the start crossing, entry ``k`` in the ``k``-th crossing after that, and
+with ``SPY_CFG.LOOP`` set entry 0 follows entry ``LEN - 1``. ``STATE`` is 3
+from the start crossing on.
+
+In a played crossing every link of the group presents the entry's candidate
+word instead of its slot read to the overlap removal, the isolation, the
+exchange and the candidate decoder. A link whose valid bit is set is taken as
+admitted with a good frame, and one whose valid bit is clear as not used.
+From there the crossing goes through the trigger path as live data does. The
+links outside the group are not touched. The monitors, event counters, PRBS
+checkers and the calibration engine keep seeing the real links, so a link of
+the group can be calibrated, reset or put into PRBS mode while it is played.
+The crossing carries the playback bit (see Output frames), and the exchange
+words of an end whose edge link is in the group carry ``PLAYED``.
+
+A single pass ends at the end of cycle 10 of the crossing that plays entry
+``LEN - 1``. ``DONE`` is set at that edge and ``STATE`` reads 0 from the next
+cycle. ``SPY_CMD.STOP`` while waiting ends the mode at once. While playing,
+a ``STOP`` applied at or before the edge that ends cycle 9 of a crossing
+keeps the next crossing from being played. One applied later comes after the
+next crossing has been admitted, so that crossing is played whole. The mode
+then ends at the end of the last played crossing. A ``STOP`` does not set
+``DONE``, except that the crossing that plays entry ``LEN - 1`` of a single
+pass sets it in any case.
+
+Memory window
+~~~~~~~~~~~~~
+
+The window at ``0x8000`` to ``0x8FFF`` gives entry ``e`` at ``0x8000 + 0x80 e``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset in the entry
+     - Word
+   * - ``8i``
+     - bits 31:0 of the candidate word of link ``i``
+   * - ``8i + 4``
+     - bits 63:32 of the candidate word of link ``i``
+   * - ``0x40``
+     - flags word, bits 27:0
+   * - other
+     - read zero, writes ignored
+
+The macro has no write mask, so software writes go through a 64-bit staging
+register:
+
+- A write of a low word stores it in staging bits 31:0.
+- A write of a high word stores it in staging bits 63:32 and writes all 64
+  staging bits to the candidate word. Software therefore writes the low word
+  first.
+- A write of a flags word stores it in staging bits 31:0 and writes staging
+  bits 27:0 to the flags word.
+
+``PSTRB`` applies to the staging register. Staging is cleared by a system
+reset.
+
+A window read has two wait states and a window write one. While ``STATE`` is
+not 0 every window access is refused with ``PSLVERR``. A refused read returns
+zero, also with two wait states, and a refused write changes nothing, the
+staging register included. Window accesses and the unit's own accesses to
+the memory therefore never meet.
+
 Register file
 -------------
 
@@ -1526,20 +1652,23 @@ APB4 slave on ``clk_sys`` with 32-bit registers at byte addresses;
 ``PADDR[1:0]`` is ignored.
 
 - Every transfer has exactly one wait state, except a read of the rate
-  counter window (``0x6400`` to ``0x6FFF``), which has two. ``PREADY`` is
+  counter window (``0x6400`` to ``0x6FFF``) or of the spy memory window
+  (``0x8000`` to ``0x8FFF``), which has two. ``PREADY`` is
   low in the first access cycle and high in the second, which completes the
   transfer. A write is applied, and read data is sampled, at the clock edge
   that ends the first access cycle, so the completing cycle already sees the
-  written value. A counter read is sampled at the edge that ends its second
-  access cycle and completes in the third. An
+  written value. A counter or spy window read is sampled at the edge that
+  ends its second access cycle and completes in the third. An
   accepted ``LNK_CFG`` write reaches the link configuration one cycle later,
   at the edge that ends the completing cycle.
 - ``PRDATA``, ``PREADY`` and ``PSLVERR`` are driven straight from registers.
 - ``PSTRB`` selects the bytes written. A byte with its strobe low keeps its
   value, and is not cleared in a W1C register or taken as a command. A write
   with every strobe low changes nothing, so it does not clear ``LNK_COUNT``.
-- ``PSLVERR`` is high only in the completing cycle of a refused write,
-  together with ``PREADY``. A refused write changes nothing. Reads never fail.
+- ``PSLVERR`` is high only in the completing cycle of a refused transfer,
+  together with ``PREADY``. A refused write changes nothing. The only reads
+  that are refused are those of the spy memory window while a mode runs,
+  and they return zero.
 - Addresses not listed, and link or table entries beyond the build's size,
   read zero and ignore writes without error. Writes to read-only fields are
   ignored.
@@ -1627,7 +1756,7 @@ Global registers
      - ``IRQ_MASK``
      - RW
      - 0
-     - 14:0, as ``IRQ_STATUS``
+     - 15:0, as ``IRQ_STATUS``
    * - ``0x0038``
      - ``IRQ_STATUS``
      - RO
@@ -1637,7 +1766,8 @@ Global registers
        ``CAL_STICKY`` not zero 6, ``L1_STICKY.OVERFLOW`` 7,
        ``L1_STICKY.CORRECTED`` 8, ``L1_STICKY.UNCORRECTABLE`` 9,
        ``L1_STICKY.PARITY`` 10, ``STICKY.XL_ERR`` 11, ``STICKY.XU_ERR`` 12,
-       ``RATE_STICKY.READY`` 13, ``RATE_STICKY.SKIPPED`` 14
+       ``RATE_STICKY.READY`` 13, ``RATE_STICKY.SKIPPED`` 14,
+       ``SPY_STICKY.DONE`` 15
    * - ``0x0040`` to ``0x004C``
      - ``LINK_UP[0..3]``
      - RO
@@ -1957,6 +2087,62 @@ Rate counter registers
      - counter ``i`` of the snapshot for ``i < NCNT``, zero above. Reads
        have two wait states.
 
+Snapshot and playback registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x7000``
+     - ``SPY_CFG``
+     - RW
+     - 0
+     - ``GROUP`` 3:0, ``TRIG_BCID`` 8, ``TRIG_ERR`` 9, ``START`` 12 (0 at an
+       orbit boundary, 1 at ``SPY_BCID``), ``LOOP`` 13, ``POST`` 20:16.
+       Refused while ``STATE`` is not 0 and when ``GROUP`` is ``NL / 8`` or
+       above.
+   * - ``0x7004``
+     - ``SPY_BCID``
+     - RW
+     - 0
+     - ``BCID`` 11:0, for the BCID trigger and the playback start. Refused
+       while ``STATE`` is not 0.
+   * - ``0x7008``
+     - ``SPY_LEN``
+     - RW
+     - 32
+     - ``LEN`` 5:0, entries of a playback pass. Refused while ``STATE`` is
+       not 0 and when ``LEN`` is 0 or above 32.
+   * - ``0x700C``
+     - ``SPY_CMD``
+     - WO
+     - 0
+     - ``ARM`` 0, ``TRIG`` 1, ``PLAY`` 2, ``STOP`` 3, reads zero. ``ARM`` or
+       ``PLAY`` while ``STATE`` is not 0, or both in one write, is refused.
+       ``TRIG`` outside a recording or after its trigger, and ``STOP`` while
+       ``STATE`` is 0, are ignored.
+   * - ``0x7010``
+     - ``SPY_STATUS``
+     - RO
+     - 0
+     - ``STATE`` 1:0, ``TRIGGERED`` 2, ``WRAPPED`` 3, ``TRIG_ENTRY`` 12:8,
+       ``LAST_ENTRY`` 20:16, ``TRIG_SRC`` 25:24 (1 command, 2 BCID, 3 error)
+   * - ``0x7014``
+     - ``SPY_STICKY``
+     - W1C
+     - 0
+     - ``DONE`` 0 (a snapshot or a single pass of playback ended)
+   * - ``0x8000`` to ``0x8FFF``
+     - memory window
+     - RW
+     - undefined
+     - see Snapshot and playback memory
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -2170,6 +2356,20 @@ Requests that meet
      - The checker loses lock after ``LOCK_LOSS`` errored words and
        synchronizes to the line again. Every word up to the new lock
        counts.
+   * - ``SPY_CMD.STOP`` and the end of a recording or of a single pass in
+       the same cycle
+     - The mode ends as it would without the ``STOP``, and ``DONE`` is set.
+   * - ``SPY_CMD.TRIG`` and ``ARM`` in one write
+     - ``ARM`` is applied and ``TRIG`` is ignored, because the recording is
+       not armed before that write.
+   * - ``SPY_STICKY`` write of 1 to ``DONE`` at the edge that sets it
+     - ``DONE`` stays set.
+   * - Memory window access while ``STATE`` is not 0
+     - Refused with ``PSLVERR`` (see Snapshot and playback memory).
+   * - ``rst_sys_n`` asserted while a mode runs
+     - The mode ends without ``DONE``, and every spy register and the
+       staging register read their reset values after the release. The
+       memory keeps its contents, undefined where a write was cut.
 
 Calibration
 -----------
