@@ -1001,6 +1001,29 @@ module tb_smp_spy #(
       wait_idle(4);
     end
 
+    // TRIG and STOP in every cycle of a recorded crossing
+    for (int c = 0; c < 22; c++) begin
+      automatic bit stop = c >= 11;
+      config_spy(c % NG, 1'b0, 1'b0, 1'b0, 1'b0, stop ? 5 : 2);
+      wr(A_CMD, CMD_ARM);
+      wait_xings(stop ? 3 : 2);
+      wait_phase(c % 11);
+      wr(A_CMD, stop ? CMD_STOP : CMD_TRIG);
+      wait_idle(6);
+      rd(A_STATUS);
+      read_memory();
+      wr(A_STICKY, 32'd1);
+    end
+
+    // TRIG in the ARM write is ignored
+    config_spy(0, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+    wr(A_CMD, CMD_ARM | CMD_TRIG);
+    wait_xings(3);
+    rd(A_STATUS);
+    wr(A_CMD, CMD_STOP);
+    wait_idle(3);
+    rd(A_STICKY);
+
     // Reset in each mode, with an access in the first cycle after it
     reset_in(S_IDLE);
     reset_in(S_REC);
