@@ -29,7 +29,8 @@ module tb_smp_ram_sp;
 
   // PORTS
   // Instance a is two full macro columns, b is two columns with pad bits,
-  // c stays in flops, d is two columns of the 64-word macro.
+  // c stays in flops, d is two columns of the 64-word macro, and e and f are
+  // the shapes with a macro of their own.
   logic ce = 1'b0;
   logic we = 1'b0;
   logic [7:0] addr = '0;
@@ -38,6 +39,8 @@ module tb_smp_ram_sp;
   logic [299:0] rdata_b;
   logic [31:0] rdata_c;
   logic [319:0] rdata_d;
+  logic [63:0] rdata_e;
+  logic [27:0] rdata_f;
 
   smp_ram_sp #(
       .DEPTH(128),
@@ -91,12 +94,40 @@ module tb_smp_ram_sp;
       .rdata(rdata_d)
   );
 
+  smp_ram_sp #(
+      .DEPTH(256),
+      .WIDTH(64),
+      .AW   (8)
+  ) u_ram_e (
+      .clk  (clk),
+      .ce   (ce),
+      .we   (we),
+      .addr (addr),
+      .wdata(wdata[63:0]),
+      .rdata(rdata_e)
+  );
+
+  smp_ram_sp #(
+      .DEPTH(64),
+      .WIDTH(28),
+      .AW   (6)
+  ) u_ram_f (
+      .clk  (clk),
+      .ce   (ce),
+      .we   (we),
+      .addr (addr[5:0]),
+      .wdata(wdata[27:0]),
+      .rdata(rdata_f)
+  );
+
   // Hierarchical references fail the build if the expected structure is missing.
   /* verilator lint_off UNUSEDSIGNAL */
   wire macro_a_last = u_ram_a.g_macro.g_col[1].g_256.u_macro.clk;
   wire macro_b_last = u_ram_b.g_macro.g_col[1].g_256.u_macro.clk;
   wire flops_c = u_ram_c.g_flop.ram_rdata_r[0];
   wire macro_d_last = u_ram_d.g_macro.g_col[1].g_64.u_macro.clk;
+  wire macro_e = u_ram_e.g_shape.g_256x64.u_macro.clk;
+  wire macro_f = u_ram_f.g_shape.g_64x28.u_macro.clk;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SHADOW MEMORIES
@@ -106,6 +137,10 @@ module tb_smp_ram_sp;
   logic [319:0] shadow_d[64];
   logic [255:0] known_b = '0;
   logic [63:0] known_d = '0;
+  logic [63:0] shadow_e[256];
+  logic [27:0] shadow_f[64];
+  logic [255:0] known_e = '0;
+  logic [63:0] known_f = '0;
 
   function automatic logic [511:0] random_word();
     logic [511:0] word;
@@ -125,6 +160,14 @@ module tb_smp_ram_sp;
     if (known_d[read_addr[5:0]] && rdata_d !== shadow_d[read_addr[5:0]]) begin
       errors++;
       if (errors < 5) $display("d[%0d]: read %h", read_addr[5:0], rdata_d);
+    end
+    if (known_e[read_addr] && rdata_e !== shadow_e[read_addr]) begin
+      errors++;
+      if (errors < 5) $display("e[%0d]: read %h", read_addr, rdata_e);
+    end
+    if (known_f[read_addr[5:0]] && rdata_f !== shadow_f[read_addr[5:0]]) begin
+      errors++;
+      if (errors < 5) $display("f[%0d]: read %h", read_addr[5:0], rdata_f);
     end
     if (rdata_c !== shadow_c[read_addr[3:0]]) begin
       errors++;
@@ -153,6 +196,10 @@ module tb_smp_ram_sp;
       shadow_c[i%16] = wdata[31:0];
       shadow_d[i%64] = wdata[319:0];
       known_d[i%64] = 1'b1;
+      shadow_e[i] = wdata[63:0];
+      known_e[i] = 1'b1;
+      shadow_f[i%64] = wdata[27:0];
+      known_f[i%64] = 1'b1;
     end
 
     // RANDOM TRAFFIC
@@ -176,6 +223,10 @@ module tb_smp_ram_sp;
         shadow_c[addr[3:0]] = wdata[31:0];
         shadow_d[addr[5:0]] = wdata[319:0];
         known_d[addr[5:0]] = 1'b1;
+        shadow_e[addr] = wdata[63:0];
+        known_e[addr] = 1'b1;
+        shadow_f[addr[5:0]] = wdata[27:0];
+        known_f[addr[5:0]] = 1'b1;
       end
     end
     @(negedge clk);
