@@ -2296,9 +2296,10 @@ Requests that meet
        cycle of the write.
    * - APB setup phase or ``ttc_*`` pulse in the first cycle after the
        release of ``rst_sys_n``
-     - The setup phase is served with one wait state, and the pulse is
-       sampled. The release is the second ``clk_sys`` edge that samples
-       ``rst_sys_n`` high (see Clocks and resets).
+     - The setup phase is served with the wait states of its address (one,
+       or two for a read of the rate counter or spy memory window), and the
+       pulse is sampled. The release is the second ``clk_sys`` edge that
+       samples ``rst_sys_n`` high (see Clocks and resets).
    * - ``rst_sys_n`` and ``lnk_rst_n[l]`` asserted or released together or in
        either order
      - The order is free. Link ``l`` rejoins after a pulse issued once its
