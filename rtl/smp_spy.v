@@ -148,10 +148,14 @@ module smp_spy #(
   wire spy_len_bad = (spy_len_new == 6'd0) || (spy_len_new > 6'd32);
 
   // BUS DECODE
-  wire spy_reg_cfg = !rbus_spy_win && (rbus_addr == REG_CFG);
-  wire spy_reg_bcid = !rbus_spy_win && (rbus_addr == REG_BCID);
-  wire spy_reg_len = !rbus_spy_win && (rbus_addr == REG_LEN);
-  wire spy_reg_cmd = !rbus_spy_win && (rbus_addr == REG_CMD);
+  wire spy_at_cfg = rbus_addr == REG_CFG;
+  wire spy_at_bcid = rbus_addr == REG_BCID;
+  wire spy_at_len = rbus_addr == REG_LEN;
+  wire spy_at_cmd = rbus_addr == REG_CMD;
+  wire spy_reg_cfg = !rbus_spy_win && spy_at_cfg;
+  wire spy_reg_bcid = !rbus_spy_win && spy_at_bcid;
+  wire spy_reg_len = !rbus_spy_win && spy_at_len;
+  wire spy_reg_cmd = !rbus_spy_win && spy_at_cmd;
   wire spy_reg_sticky = !rbus_spy_win && (rbus_addr == REG_STICKY);
 
   wire [3:0] spy_cmd = rbus_wdata[3:0] & rbus_wmask[3:0];
@@ -176,10 +180,13 @@ module smp_spy #(
   reg [1:0] spy_wrd_kind_q;
 
   wire spy_wrd_start = rbus_spy_req && rbus_spy_win && !rbus_write && !spy_wrd_pend_q;
-  wire spy_reg_refuse = rbus_write && ((spy_reg_cfg && (!spy_idle || spy_cfg_bad)) ||
-                                       (spy_reg_bcid && !spy_idle) ||
-                                       (spy_reg_len && (!spy_idle || spy_len_bad)) ||
-                                       (spy_reg_cmd && spy_cmd_bad));
+
+  // The window select arrives late, so it only chooses between the two
+  // refusals, and the register refusal decodes the address without it.
+  wire spy_reg_refuse = rbus_write && ((spy_at_cfg && (!spy_idle || spy_cfg_bad)) ||
+                                       (spy_at_bcid && !spy_idle) ||
+                                       (spy_at_len && (!spy_idle || spy_len_bad)) ||
+                                       (spy_at_cmd && spy_cmd_bad));
   wire spy_win_refuse = rbus_write ? !spy_idle : spy_wrd_refuse_q;
   wire spy_refuse = rbus_spy_win ? spy_win_refuse : spy_reg_refuse;
 
