@@ -57,7 +57,7 @@ module smp_spy #(
   localparam [9:0] REG_CMD = OFS_CMD[11:2];
   localparam [9:0] REG_STATUS = OFS_STATUS[11:2];
   localparam [9:0] REG_STICKY = OFS_STICKY[11:2];
-  localparam [4:0] WIN_FLAGS = SMP_SPY_MEM_FLAGS[6:2];  // word of the flags inside an entry
+  localparam [4:0] WIN_FLAGS = SMP_SPY_MEM_FLAGS_OFFSET[6:2];  // word of the flags inside an entry
 
   // Window read kinds
   localparam [1:0] KIND_NONE = 2'd0;
@@ -111,9 +111,9 @@ module smp_spy #(
   reg spy_rd_on_q;  // the next entry is being read ahead
   reg spy_stop_q;  // STOP taken, the mode ends at the end of its crossing
   wire spy_idle = spy_state_q == SMP_SPY_STATE_IDLE;
-  wire spy_recording = spy_state_q == SMP_SPY_STATE_REC;
-  wire spy_waiting = spy_state_q == SMP_SPY_STATE_WAIT;
-  wire spy_playing = spy_state_q == SMP_SPY_STATE_PLAY;
+  wire spy_recording = spy_state_q == SMP_SPY_STATE_RECORDING;
+  wire spy_waiting = spy_state_q == SMP_SPY_STATE_WAITING;
+  wire spy_playing = spy_state_q == SMP_SPY_STATE_PLAYING;
 
   // CONFIGURATION
   reg [3:0] spy_group_q;
@@ -148,10 +148,14 @@ module smp_spy #(
   wire spy_len_bad = (spy_len_new == 6'd0) || (spy_len_new > 6'd32);
 
   // BUS DECODE
-  wire spy_reg_cfg = !rbus_spy_win && (rbus_addr == REG_CFG);
-  wire spy_reg_bcid = !rbus_spy_win && (rbus_addr == REG_BCID);
-  wire spy_reg_len = !rbus_spy_win && (rbus_addr == REG_LEN);
-  wire spy_reg_cmd = !rbus_spy_win && (rbus_addr == REG_CMD);
+  wire spy_at_cfg = rbus_addr == REG_CFG;
+  wire spy_at_bcid = rbus_addr == REG_BCID;
+  wire spy_at_len = rbus_addr == REG_LEN;
+  wire spy_at_cmd = rbus_addr == REG_CMD;
+  wire spy_reg_cfg = !rbus_spy_win && spy_at_cfg;
+  wire spy_reg_bcid = !rbus_spy_win && spy_at_bcid;
+  wire spy_reg_len = !rbus_spy_win && spy_at_len;
+  wire spy_reg_cmd = !rbus_spy_win && spy_at_cmd;
   wire spy_reg_sticky = !rbus_spy_win && (rbus_addr == REG_STICKY);
 
   wire [3:0] spy_cmd = rbus_wdata[3:0] & rbus_wmask[3:0];
@@ -176,10 +180,13 @@ module smp_spy #(
   reg [1:0] spy_wrd_kind_q;
 
   wire spy_wrd_start = rbus_spy_req && rbus_spy_win && !rbus_write && !spy_wrd_pend_q;
-  wire spy_reg_refuse = rbus_write && ((spy_reg_cfg && (!spy_idle || spy_cfg_bad)) ||
-                                       (spy_reg_bcid && !spy_idle) ||
-                                       (spy_reg_len && (!spy_idle || spy_len_bad)) ||
-                                       (spy_reg_cmd && spy_cmd_bad));
+
+  // The window select arrives late, so it only chooses between the two
+  // refusals, and the register refusal decodes the address without it.
+  wire spy_reg_refuse = rbus_write && ((spy_at_cfg && (!spy_idle || spy_cfg_bad)) ||
+                                       (spy_at_bcid && !spy_idle) ||
+                                       (spy_at_len && (!spy_idle || spy_len_bad)) ||
+                                       (spy_at_cmd && spy_cmd_bad));
   wire spy_win_refuse = rbus_write ? !spy_idle : spy_wrd_refuse_q;
   wire spy_refuse = rbus_spy_win ? spy_win_refuse : spy_reg_refuse;
 
@@ -435,12 +442,12 @@ module smp_spy #(
 
       // Commands
       if (spy_arm) begin
-        spy_state_q <= SMP_SPY_STATE_REC;
+        spy_state_q <= SMP_SPY_STATE_RECORDING;
         spy_entry_q <= {ENTRY_W{1'b0}};
         spy_stop_q  <= 1'b0;
       end
       if (spy_play) begin
-        spy_state_q <= SMP_SPY_STATE_WAIT;
+        spy_state_q <= SMP_SPY_STATE_WAITING;
         spy_entry_q <= {ENTRY_W{1'b0}};
         spy_more_q  <= 1'b1;
         spy_stop_q  <= 1'b0;
@@ -465,7 +472,7 @@ module smp_spy #(
       end
       if (spy_rd_go) begin
         spy_rd_on_q <= 1'b1;
-        spy_state_q <= SMP_SPY_STATE_PLAY;
+        spy_state_q <= SMP_SPY_STATE_PLAYING;
       end
       if (spy_rd_end) begin
         spy_rd_on_q <= 1'b0;

@@ -697,11 +697,11 @@ module tb_smp_spy #(
   endtask
 
   function automatic logic [15:0] cand_addr(input int e, input int i, input bit high);
-    return 16'(int'(SMP_SPY_MEM_BASE) + int'(SMP_SPY_MEM_ENTRY) * e + 8 * i + (high ? 4 : 0));
+    return 16'(int'(SMP_SPY_MEM_BASE) + int'(SMP_SPY_MEM_ENTRY_STRIDE) * e + 8 * i + (high ? 4 : 0));
   endfunction
 
   function automatic logic [15:0] flags_addr(input int e);
-    return 16'(int'(SMP_SPY_MEM_BASE) + int'(SMP_SPY_MEM_ENTRY) * e + int'(SMP_SPY_MEM_FLAGS));
+    return 16'(int'(SMP_SPY_MEM_BASE) + int'(SMP_SPY_MEM_ENTRY_STRIDE) * e + int'(SMP_SPY_MEM_FLAGS_OFFSET));
   endfunction
 
   task automatic config_spy(input int group, input bit trig_bcid, input bit trig_err,
@@ -747,7 +747,7 @@ module tb_smp_spy #(
     end
     // Unused window words read 0 and ignore writes
     for (int k = 0; k < 8; k++) begin
-      logic [15:0] unused = 16'(int'(SMP_SPY_MEM_BASE) + int'(SMP_SPY_MEM_ENTRY) * $urandom_range(31) + 68 +
+      logic [15:0] unused = 16'(int'(SMP_SPY_MEM_BASE) + int'(SMP_SPY_MEM_ENTRY_STRIDE) * $urandom_range(31) + 68 +
                                4 * $urandom_range(14));
       wr(unused, $urandom);
       rd(unused);
@@ -1000,6 +1000,29 @@ module tb_smp_spy #(
       wr(A_CMD, CMD_STOP);
       wait_idle(4);
     end
+
+    // TRIG and STOP in every cycle of a recorded crossing
+    for (int c = 0; c < 22; c++) begin
+      automatic bit stop = c >= 11;
+      config_spy(c % NG, 1'b0, 1'b0, 1'b0, 1'b0, stop ? 5 : 2);
+      wr(A_CMD, CMD_ARM);
+      wait_xings(stop ? 3 : 2);
+      wait_phase(c % 11);
+      wr(A_CMD, stop ? CMD_STOP : CMD_TRIG);
+      wait_idle(6);
+      rd(A_STATUS);
+      read_memory();
+      wr(A_STICKY, 32'd1);
+    end
+
+    // TRIG in the ARM write is ignored
+    config_spy(0, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+    wr(A_CMD, CMD_ARM | CMD_TRIG);
+    wait_xings(3);
+    rd(A_STATUS);
+    wr(A_CMD, CMD_STOP);
+    wait_idle(3);
+    rd(A_STICKY);
 
     // Reset in each mode, with an access in the first cycle after it
     reset_in(S_IDLE);
