@@ -4,17 +4,19 @@ its memory window and the refusals of both."""
 import bisect
 
 from smp_model import CYC_PER_XING, sys_edge_fs
-from smp_spy_model import (CFG_LOOP, CFG_START, CFG_TRIG_ERR, CMD_ARM, CMD_PLAY, CMD_STOP, CMD_TRIG, DEPTH, IDLE,
-                           PLAYING, RECORDING, REG_SPY_BCID, REG_SPY_CFG, REG_SPY_CMD, REG_SPY_LEN, REG_SPY_STATUS,
-                           REG_SPY_STICKY, SRC_BCID, SRC_CMD, SRC_ERR, SpyUnit, group_links, pattern_cands,
-                           window_address, window_decode)
+from smp_spy_model import (CFG_LOOP, CFG_START, CFG_TRIG_ERR, CMD_ARM, CMD_PLAY, CMD_STOP, CMD_TRIG, DEPTH,
+                           GROUP_LINKS, IDLE, PLAYING, RECORDING, REG_SPY_BCID, REG_SPY_CFG, REG_SPY_CMD,
+                           REG_SPY_LEN, REG_SPY_STATUS, REG_SPY_STICKY, SRC_BCID, SRC_CMD, SRC_ERR, Cell, SpyUnit,
+                           group_links, pattern_cands, window_address, window_decode)
 
 # A register read samples in its first access cycle, two edges before its log edge, and a window
 # read in its second. A write is applied at the edge before its log edge.
 READ_EDGES = 2
 WRITE_EDGES = 1
-# The cycle of a crossing in which the unit changes STATE, DONE and the status fields is not
-# specified, so a read within this many cycles of a change may show either side of it.
+# The model places every change of STATE, DONE and the status fields at the strobe of its crossing,
+# while the unit makes them in later cycles (a mode ends at the end of cycle 8 or 10) and the
+# specification leaves the cycle of the other fields open, so a read within this many cycles of a
+# change may show either side of it.
 CHANGE_MARGIN = 2 * CYC_PER_XING
 # Log edge of a transfer whose setup phase is the first cycle after the release, counted from the
 # edge before the release: two edges to the release, one setup cycle, the wait states and the
@@ -148,9 +150,15 @@ class SpyRun:
         previous = {}
         arm_edge = None
         open_trigger = False
+        last_written = None
         for edge, _, kind, payload in self.events():
             if kind == "reset":
                 checker.cover[f"spy_reset_{MODE_NAMES[unit.state]}"] += 1
+                if unit.state == RECORDING and last_written is not None and edge < last_written[0] + CYC_PER_XING:
+                    # The reset can cut the write of this entry, which then holds any mix of old and new.
+                    unit.mem[last_written[1]] = [Cell() for _ in range(GROUP_LINKS)]
+                    unit.flags[last_written[1]] = Cell()
+                    checker.cover["spy_reset_cut_entry"] += 1
                 self.runs_since_reset = 0
                 unit.reset()
                 previous = {}
@@ -200,6 +208,7 @@ class SpyRun:
                         self.history.append((edge, (unit.status() & ~3) | PLAYING, done_before, PLAYING))
                 if written is not None:
                     self.runs[-1][2].append(payload)
+                    last_written = (payload, written)
                 if was_recording and not was_triggered and unit.trig_src == SRC_ERR:
                     for cause in causes if fire is True and causes else ("open",):
                         checker.cover[f"spy_err_{cause}"] += 1
