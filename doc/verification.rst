@@ -2710,14 +2710,12 @@ were not run for them. Every required cover point was hit.
 Snapshot and playback memory
 ----------------------------
 
-The snapshot and playback unit is checked at the top level by verifiers who
-did not read the RTL bodies. The played bit of the exchange word, the
-playback bit of TX1 word 0 and the ``PLAYBACK`` flag of the event header are
-taken from ``doc/interface.rst``. The registers at ``0x7000`` and the memory
-window at ``0x8000`` are taken from ``sw/smp_regs.h``, because the
-specification has no section for them yet (see Open points). The model
-records snapshots from the frames that the link models sent and runs played
-patterns through its own trigger path. Every TX frame, exchange word,
+The snapshot and playback unit is checked at the top level against the
+section Snapshot and playback memory of ``doc/interface.rst``, with its
+registers, the played bit of the exchange word, the playback bit of TX1 word
+0 and the ``PLAYBACK`` flag of the event header, by verifiers who did not read
+the RTL bodies. The model records snapshots from the frames that the link
+models sent and runs played patterns through its own trigger path. Every TX frame, exchange word,
 level-1 record and header of a run is compared with it, and so is every read
 of the new registers and of the window.
 
@@ -2728,10 +2726,10 @@ Model
   the memory and the mode of the unit. A write acts at the edge that ends its
   first access cycle, and a crossing sees it when its cycle 0 starts at or
   after that edge. A register read samples the state of its first access
-  cycle, and a window read that of its second, so a window read has two wait
-  states, also in the first cycle after a release of ``rst_sys_n``.
+  cycle, and a window read that of its second.
 - Recording fills entry ``k mod 32`` with the ``k``-th crossing after
-  ``ARM``. Per group link the entry holds the candidate words of the frame
+  ``ARM``. A system reset during a recording leaves the entry being written
+  unknown. Per group link the entry holds the candidate words of the frame
   that the link model wrote for the crossing's BCID, with ``FRAME_GOOD`` and
   ``ADMITTED``, and the bunch counter. A barrel word has bits 63:32 zero.
   Where the logs leave a value open (a link reset, a stopped clock or an
@@ -2757,13 +2755,15 @@ Model
   and the header's ``PLAYBACK`` (bit 52) is the OR over the window's
   records. Unwritten records count as 0, and a record with an uncorrectable
   word 0 leaves the header bit unchecked.
-- The cycle of a crossing in which ``STATE``, ``DONE`` and the status fields
-  change is not given, so each field of a ``SPY_STATUS`` read, ``DONE``, and
-  the refusal of a window access may show either side of a change within two
-  crossings. The fields are taken one by one, because a read in the trigger
-  crossing can show the new ``TRIG_ENTRY`` with the old ``LAST_ENTRY``. The
-  last crossing of a pass counts as ``PLAYING``, also for ``LEN`` 1. All
-  other reads are exact.
+- The model makes every change of ``STATE``, ``DONE`` and the status fields
+  at the strobe of its crossing, while the unit makes them later in the
+  crossing, and the cycle of ``TRIG_ENTRY`` and ``LAST_ENTRY`` is not given.
+  Each field of a ``SPY_STATUS`` read, ``DONE``, and the refusal of a window
+  access may therefore show either side of a change within two crossings.
+  The fields are taken one by one, because a read in the trigger crossing
+  can show the new ``TRIG_ENTRY`` with the old ``LAST_ENTRY``. The last
+  crossing of a pass counts as ``PLAYING``, also for ``LEN`` 1. All other
+  reads are exact.
 - ``test_smp_spy_model.py`` (run by ``test-top-model``) checks the staging
   rules, the refusals, each trigger source with ``POST`` 0, 2 and 31 and the
   wrap, a single pass from an orbit boundary, a loop from a BCID and
@@ -2954,9 +2954,9 @@ The playback, links and ring targets also require ``record_compared`` and
 Runs
 ~~~~
 
-We ran the targets below one at a time or a few together on this tree, each
-on its fixed seed, on a shared machine with a load of about 20. ``make test``
-and ``make ci`` were not run. Every required cover point was hit and none of
+We ran the targets below on this tree, up to ten at a time, each on its fixed
+seed, on a shared machine with a load of 10 to 20. ``make test`` and
+``make ci`` were not run. Every required cover point was hit and none of
 these targets is on the known-issues list. The wall time is that of the
 target (simulation and model check), the CPU time that of the simulation as
 Verilator reports it. The testbench builds are not included.
@@ -2975,39 +2975,39 @@ Verilator reports it. The testbench builds are not included.
    * - ``test-top-spy-snap``
      - pass
      - 970 crossings checked, 1,958 window reads exact
-     - 6, 44
+     - 5, 16
    * - ``test-top-spy-snap-large``
      - pass
      - 2,843 crossings checked, 5,889 window reads exact
-     - 73, 280
+     - 64, 209
    * - ``test-top-spy-play``
      - pass
      - 750 crossings checked, 168 played, 291 events
-     - 5, 39
+     - 4, 14
    * - ``test-top-spy-play-large``
      - pass
      - 748 crossings checked, 171 played, 493 events
-     - 39, 193
+     - 37, 164
    * - ``test-top-spy-play-links``
      - pass
      - 1,005 crossings checked, 362 played, 495 events
-     - 6, 51
+     - 6, 18
    * - ``test-top-spy-play-links-large``
      - pass
      - 1,083 crossings checked, 390 played, 935 events
-     - 72, 271
+     - 62, 207
    * - ``test-top-spy-reset``
      - pass
      - 54 crossings checked, 74 played
-     - 5, 38
+     - 4, 15
    * - ``test-top-spy-reset-large``
      - pass
      - 53 crossings checked, 70 played
-     - 51, 215
+     - 49, 185
    * - ``test-top-spy-ring``
      - pass, both chips
      - 128 crossings checked per chip, 28 and 44 played
-     - 11, 41
+     - 8, 48
 
 With both modes off the release 1.2 and rate targets ``test-top-e2e``,
 ``test-top-e2e-large``, ``test-top-xchg-ring``, ``test-top-xchg-cases``,
@@ -3015,27 +3015,21 @@ With both modes off the release 1.2 and rate targets ``test-top-e2e``,
 on the same tree. ``test-top-rate`` needed the checker change for counter
 reads that span two publishes.
 
-The large snapshot and played-links targets are the longest. About 43 of the
-114 us simulated by ``test-top-spy-snap-large`` are the bring-up that every
-large test has, and most of the rest is the read-back of every recorded
-entry of 13 groups, which is the check itself. We did not shorten them.
+The large snapshot and played-links targets are the longest, about a minute
+of CPU each. About 43 of the 114 us simulated by ``test-top-spy-snap-large``
+are the bring-up that every large test has, and most of the rest is the
+read-back of every recorded entry of 13 groups, which is the check itself.
+We did not shorten them.
 
 Open points
 ~~~~~~~~~~~
 
-- ``doc/interface.rst`` has no section for the registers, the window, the
-  triggers and the playback control of the unit. The model and the tests
-  follow ``sw/smp_regs.h`` and the statements of the register file, and
-  where these are silent the model allows both outcomes (the cycle of a
-  status change, the crossing of an error trigger from a link reset).
-- The wait states of a window access are not given. The model takes two for
-  a read and one for a write, in the first cycle after a release as at any
-  other time.
-- The write-cycle rule (a crossing sees a write when its cycle 0 starts at or
-  after the edge that applies it) is our reading. The tests write every
-  command in cycle 4, so the reading does not decide any outcome.
-- Whether ``SPY_CMD.STOP`` sets ``DONE`` is not stated. The model expects it
-  clear.
+- The tests were written before the specification section of the unit and
+  we read the model against it afterwards. The edges at which a mode ends
+  (cycle 8 or 10) and at which ``STATE`` reads 3 (the start crossing) are
+  checked only to within two crossings, as above.
+- The tests write every command in cycle 4, so the rules for a ``TRIG`` or
+  ``STOP`` at the edges of cycles 0 and 9 are not tested at the top level.
 - The playback tests do not compare the exchange-used counters of the rate
   unit.
 - A group link held in reset while played is not compared with a run
