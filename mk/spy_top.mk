@@ -50,4 +50,4 @@ TOP_RING_LATE_RULES += SPY_RING_RULES
 TEST_TARGETS += test-top-spy-snap test-top-spy-snap-large test-top-spy-play test-top-spy-play-large \
                 test-top-spy-play-links test-top-spy-play-links-large test-top-spy-reset test-top-spy-reset-large \
                 test-top-spy-ring
-TEST_FIRST += test-top-spy-snap-large
+TEST_FIRST += test-top-spy-snap-large test-top-spy-play-links-large test-top-spy-reset-large test-top-spy-play-large
