@@ -213,13 +213,13 @@ Multi-link ports are flattened vectors with link ``l`` at bits
      - derandomizer busy
    * - ``xl_tx_data``, ``xu_tx_data``
      - out
-     - 62
+     - 63
      - clk_sys
      - exchange word sent at the lower and the upper end (see Candidate
        exchange)
    * - ``xl_rx_data``, ``xu_rx_data``
      - in
-     - 62
+     - 63
      - clk_sys
      - exchange word received at the lower and the upper end
 
@@ -271,9 +271,9 @@ edge starts is the first cycle after the release. A ``ttc_*`` pulse is sampled
 from that cycle on (an L1A before crossing 0 is still ignored), and one in an
 earlier cycle is ignored. An APB setup phase in that cycle is served as in
 normal operation, with one wait state (two for a read of the rate counter
-window), and one in an earlier cycle has one wait state more (see Register
-file). ``ro_tvalid`` is low
-until an event is stored after the release, so ``ro_tready`` has no effect
+or spy memory window), and one in an earlier cycle has one wait state more
+(see Register file). ``ro_tvalid`` is low until an event is stored after the
+release, so ``ro_tready`` has no effect
 before then. In the same way, the third ``lnk_clk[l]`` edge that samples
 ``lnk_rst_n[l]`` high is the first to take a word from ``lnk_data``. A port
 edge close to a clock edge can be seen one edge later.
@@ -1140,9 +1140,10 @@ in 31:26. An empty position is all zero.
    * - Word
      - Content
    * - 0
-     - frame BCID in 63:52, exchange used at the upper end in 46 and at the
-       lower end in 45 (see Candidate exchange), multiplicity of threshold
-       ``k`` in bits ``3k-1 : 3k-3`` (44:0), zero elsewhere
+     - frame BCID in 63:52, playback bit in 47, exchange used at the upper
+       end in 46 and at the lower end in 45 (see Candidate exchange),
+       multiplicity of threshold ``k`` in bits ``3k-1 : 3k-3`` (44:0), zero
+       elsewhere
    * - 1
      - used-link map of links 0 to 63, bit ``l`` set when link ``l`` was up,
        admitted and its frame good
@@ -1155,6 +1156,14 @@ in 31:26. An empty position is all zero.
 
 The CRC of an output frame uses the link CRC algorithm over the 80 bytes of
 words 0 to 9, bits 7:0 of word 0 first.
+
+The *playback bit* of a crossing marks a crossing that carried played data,
+so that test data is never taken for collisions downstream. It is set when
+the crossing was played on this chip (see Snapshot and playback memory), or
+when the word of either end was used in the crossing (exchange used) and
+carries ``PLAYED``, because the neighbour's played candidates can then have
+vetoed or marked our real ones. The level-1 record and the event header carry it
+as well. It is 0 in every crossing while playback is not used.
 
 Candidate exchange
 ------------------
@@ -1252,8 +1261,8 @@ Both hold only in a crossing in which the word of that end is good.
 Exchange word
 ~~~~~~~~~~~~~
 
-Each end sends one word and receives one word of 62 bits per crossing.
-Group A, bits 53:0, carries what the receiver compares. Group B, bits 61:54,
+Each end sends one word and receives one word of 63 bits per crossing.
+Group A, bits 54:0, carries what the receiver compares. Group B, bits 62:55,
 is the CRC of group A.
 
 .. list-table::
@@ -1279,13 +1288,21 @@ is the CRC of group A.
    * - 53
      - ``END``
      - the sending end, 0 lower and 1 upper
-   * - 61:54
+   * - 54
+     - ``PLAYED``
+     - 1 when the crossing is played on the sending chip and the played
+       group holds at least one of the four edge links of the sending end
+   * - 62:55
      - ``CRC``
-     - CRC-8 of bits 53:0
+     - CRC-8 of bits 54:0
 
 The CRC uses the link CRC algorithm (polynomial ``0x07``, initial value 0,
 each byte most significant bit first) over seven bytes, byte ``i`` being bits
-``8i+7 : 8i`` of group A with bits 55:54 taken as zero, byte 0 first.
+``8i+7 : 8i`` of group A with bit 55 taken as zero, byte 0 first.
+
+The played group holds edge links of the lower end when it is group 0, 2, 4
+or 8 and of the upper end when it is group 1, 3, 8 or 12 in the large build.
+In the small build every group holds edge links of both ends.
 
 A candidate is valid here as in the trigger path: ``pt`` not zero, the link
 admitted by the sample of cycle 10 before the crossing, and the frame good
@@ -1351,6 +1368,9 @@ Each end reports its state:
 
 - *Exchange used*, set when the word is good, in TX1 word 0 (bit 45 lower
   end, bit 46 upper end) and in the level-1 record of the crossing.
+- *Played*, the ``PLAYED`` bit of a word that is used, which sets the
+  playback bit of the crossing (see Output frames). ``PLAYED`` is not
+  checked itself, and the bit of a word that is not used is ignored.
 - ``STICKY.XL_ERR`` or ``XU_ERR``, set in every crossing in which ``XCH_EN``
   is set and the word is not good, except the first crossing after the
   release of ``rst_sys_n``. The flags are in ``IRQ_STATUS`` bits 11 and 12.
@@ -1512,6 +1532,132 @@ Snapshot
    read came from that snapshot. A held interval publishes nothing until it
    ends.
 
+Snapshot and playback memory
+----------------------------
+
+One memory of 32 entries records or plays the candidate words of one group
+of eight consecutive links, group ``g`` holding links ``8g`` to ``8g + 7``.
+``SPY_CFG.GROUP`` chooses the group (0 to 12 in the large build, 0 to 2 in
+the small one). Barrel links come first and their count is a multiple of
+eight, so a group holds links of one type only. The memory serves snapshot
+or playback, never both at once, and ``SPY_STATUS.STATE`` shows which mode
+runs (0 idle, 1 recording, 2 waiting for the playback start, 3 playing).
+
+An entry holds one crossing:
+
+- the 64-bit candidate word of each link ``i`` of the group, with candidate
+  word ``s`` in bits ``16s + 15 : 16s`` as the frame carries it. A barrel
+  link uses bits 31:0, and a snapshot writes 0 into bits 63:32.
+- a flags word with ``GOOD`` 7:0, ``ADMITTED`` 15:8 and ``BC`` 27:16.
+
+The memory holds no code and no parity, because it carries test data only.
+Its contents after power-up are undefined, and neither reset clears them.
+
+Snapshot
+~~~~~~~~
+
+``SPY_CMD.ARM`` starts a recording at entry 0. From the next crossing whose
+cycle 0 sees the mode, every crossing is written to the next entry, in a
+circle of 32 entries. The entry holds the slot reads of the group's links as
+the monitors check them in cycle 0, before any playback. ``GOOD`` bit ``i``
+is the frame check of link ``i`` (``frame_good``), ``ADMITTED`` bit ``i`` its
+admission for the crossing, and ``BC`` the bunch counter of the crossing.
+
+A recorded crossing triggers the snapshot when one of these holds:
+
+- A ``SPY_CMD.TRIG`` write was applied at or before the edge that starts its
+  cycle 0. A ``TRIG`` applied at the edge that ends cycle 0 belongs to the
+  next crossing.
+- ``SPY_CFG.TRIG_BCID`` is set and ``BC`` equals ``SPY_BCID``.
+- ``SPY_CFG.TRIG_ERR`` is set and a link of the group is admitted without a
+  good frame, or was admitted in the crossing before and is not in this one
+  (a link leaving the trigger, for example by a reset or a calibration).
+
+When several meet in one crossing, ``TRIG_SRC`` takes the command first,
+then the BCID, then the error. The trigger sets ``TRIGGERED``, ``TRIG_SRC``
+and ``TRIG_ENTRY``, the entry of the trigger crossing. The memory then
+records ``POST`` more crossings (0 to 31) and stops at the end of cycle 8 of
+the last one. ``DONE`` is set at that edge, and ``STATE`` reads 0 from the
+next cycle. ``LAST_ENTRY`` is the entry of the last crossing written.
+``WRAPPED`` is set once entry 31 has been written, and the oldest crossing
+held is then at entry ``LAST_ENTRY + 1`` modulo 32, otherwise at entry 0.
+
+``SPY_CMD.STOP`` ends a recording after the crossing being written, without
+``DONE``. A new ``ARM`` clears ``TRIGGERED``, ``WRAPPED`` and ``TRIG_SRC``
+and starts again at entry 0.
+
+Playback
+~~~~~~~~
+
+Software writes ``SPY_LEN`` entries (1 to 32) through the memory window. Bits
+7:0 of an entry's flags word are the *valid* bits of the group's links in
+playback, and bits 27:8 are not used. ``SPY_CMD.PLAY`` sets ``STATE`` to 2.
+The *start crossing* is the first crossing whose cycle 0 sees the mode and a
+bunch counter equal to ``BC_LOAD`` (an orbit boundary, ``SPY_CFG.START`` = 0)
+or to ``SPY_BCID`` (``START`` = 1). Entry 0 is played in the crossing after
+the start crossing, entry ``k`` in the ``k``-th crossing after that, and
+with ``SPY_CFG.LOOP`` set entry 0 follows entry ``LEN - 1``. ``STATE`` is 3
+from the start crossing on.
+
+In a played crossing every link of the group presents the entry's candidate
+word instead of its slot read to the overlap removal, the isolation, the
+exchange and the candidate decoder. A link whose valid bit is set is taken as
+admitted with a good frame, and one whose valid bit is clear as not used.
+From there the crossing goes through the trigger path as live data does. The
+links outside the group are not touched. The monitors, event counters, PRBS
+checkers and the calibration engine keep seeing the real links, so a link of
+the group can be calibrated, reset or put into PRBS mode while it is played.
+The crossing carries the playback bit (see Output frames), and the exchange
+words of an end whose edge link is in the group carry ``PLAYED``.
+
+A single pass ends at the end of cycle 10 of the crossing that plays entry
+``LEN - 1``. ``DONE`` is set at that edge and ``STATE`` reads 0 from the next
+cycle. ``SPY_CMD.STOP`` while waiting ends the mode at once. While playing,
+a ``STOP`` applied at or before the edge that ends cycle 9 of a crossing
+keeps the next crossing from being played. One applied later comes after the
+next crossing has been admitted, so that crossing is played whole. The mode
+then ends at the end of the last played crossing. A ``STOP`` does not set
+``DONE``, except that the crossing that plays entry ``LEN - 1`` of a single
+pass sets it in any case.
+
+Memory window
+~~~~~~~~~~~~~
+
+The window at ``0x8000`` to ``0x8FFF`` gives entry ``e`` at ``0x8000 + 0x80 e``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset in the entry
+     - Word
+   * - ``8i``
+     - bits 31:0 of the candidate word of link ``i``
+   * - ``8i + 4``
+     - bits 63:32 of the candidate word of link ``i``
+   * - ``0x40``
+     - flags word, bits 27:0
+   * - other
+     - read zero, writes ignored
+
+The macro has no write mask, so software writes go through a 64-bit staging
+register:
+
+- A write of a low word stores it in staging bits 31:0.
+- A write of a high word stores it in staging bits 63:32 and writes all 64
+  staging bits to the candidate word. Software therefore writes the low word
+  first.
+- A write of a flags word stores it in staging bits 31:0 and writes staging
+  bits 27:0 to the flags word.
+
+``PSTRB`` applies to the staging register. Staging is cleared by a system
+reset.
+
+A window read has two wait states and a window write one. While ``STATE`` is
+not 0 every window access is refused with ``PSLVERR``. A refused read returns
+zero, also with two wait states, and a refused write changes nothing, the
+staging register included. Window accesses and the unit's own accesses to
+the memory therefore never meet.
+
 Register file
 -------------
 
@@ -1519,29 +1665,32 @@ APB4 slave on ``clk_sys`` with 32-bit registers at byte addresses;
 ``PADDR[1:0]`` is ignored.
 
 - Every transfer has exactly one wait state, except a read of the rate
-  counter window (``0x6400`` to ``0x6FFF``), which has two. ``PREADY`` is
+  counter window (``0x6400`` to ``0x6FFF``) or of the spy memory window
+  (``0x8000`` to ``0x8FFF``), which has two. ``PREADY`` is
   low in the first access cycle and high in the second, which completes the
   transfer. A write is applied, and read data is sampled, at the clock edge
   that ends the first access cycle, so the completing cycle already sees the
-  written value. A counter read is sampled at the edge that ends its second
-  access cycle and completes in the third. An
+  written value. A counter or spy window read is sampled at the edge that
+  ends its second access cycle and completes in the third. An
   accepted ``LNK_CFG`` write reaches the link configuration one cycle later,
   at the edge that ends the completing cycle.
 - ``PRDATA``, ``PREADY`` and ``PSLVERR`` are driven straight from registers.
 - ``PSTRB`` selects the bytes written. A byte with its strobe low keeps its
   value, and is not cleared in a W1C register or taken as a command. A write
   with every strobe low changes nothing, so it does not clear ``LNK_COUNT``.
-- ``PSLVERR`` is high only in the completing cycle of a refused write,
-  together with ``PREADY``. A refused write changes nothing. Reads never fail.
+- ``PSLVERR`` is high only in the completing cycle of a refused transfer,
+  together with ``PREADY``. A refused write changes nothing. The only reads
+  that are refused are those of the spy memory window while a mode runs,
+  and they return zero.
 - Addresses not listed, and link or table entries beyond the build's size,
   read zero and ignore writes without error. Writes to read-only fields are
   ignored.
 - ``PPROT`` is ignored. ``PRDATA`` keeps the last read value between reads.
 - A transfer whose setup phase fell into reset takes its address in its
   first access cycle after the release and then has two wait states, or
-  three for a read of the rate counter window. It is applied or sampled at
-  the end of its second access cycle after the release (its third for a
-  counter read) and completes in the next cycle.
+  three for a read of the rate counter or spy memory window. It is applied
+  or sampled at the end of its second access cycle after the release (its
+  third for a read of either window) and completes in the next cycle.
 - ``irq`` is the registered OR of ``IRQ_STATUS & IRQ_MASK``.
 
 Global registers
@@ -1621,7 +1770,7 @@ Global registers
      - ``IRQ_MASK``
      - RW
      - 0
-     - 14:0, as ``IRQ_STATUS``
+     - 15:0, as ``IRQ_STATUS``
    * - ``0x0038``
      - ``IRQ_STATUS``
      - RO
@@ -1631,7 +1780,8 @@ Global registers
        ``CAL_STICKY`` not zero 6, ``L1_STICKY.OVERFLOW`` 7,
        ``L1_STICKY.CORRECTED`` 8, ``L1_STICKY.UNCORRECTABLE`` 9,
        ``L1_STICKY.PARITY`` 10, ``STICKY.XL_ERR`` 11, ``STICKY.XU_ERR`` 12,
-       ``RATE_STICKY.READY`` 13, ``RATE_STICKY.SKIPPED`` 14
+       ``RATE_STICKY.READY`` 13, ``RATE_STICKY.SKIPPED`` 14,
+       ``SPY_STICKY.DONE`` 15
    * - ``0x0040`` to ``0x004C``
      - ``LINK_UP[0..3]``
      - RO
@@ -1951,6 +2101,62 @@ Rate counter registers
      - counter ``i`` of the snapshot for ``i < NCNT``, zero above. Reads
        have two wait states.
 
+Snapshot and playback registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x7000``
+     - ``SPY_CFG``
+     - RW
+     - 0
+     - ``GROUP`` 3:0, ``TRIG_BCID`` 8, ``TRIG_ERR`` 9, ``START`` 12 (0 at an
+       orbit boundary, 1 at ``SPY_BCID``), ``LOOP`` 13, ``POST`` 20:16.
+       Refused while ``STATE`` is not 0 and when ``GROUP`` is ``NL / 8`` or
+       above.
+   * - ``0x7004``
+     - ``SPY_BCID``
+     - RW
+     - 0
+     - ``BCID`` 11:0, for the BCID trigger and the playback start. Refused
+       while ``STATE`` is not 0.
+   * - ``0x7008``
+     - ``SPY_LEN``
+     - RW
+     - 32
+     - ``LEN`` 5:0, entries of a playback pass. Refused while ``STATE`` is
+       not 0 and when ``LEN`` is 0 or above 32.
+   * - ``0x700C``
+     - ``SPY_CMD``
+     - WO
+     - 0
+     - ``ARM`` 0, ``TRIG`` 1, ``PLAY`` 2, ``STOP`` 3, reads zero. ``ARM`` or
+       ``PLAY`` while ``STATE`` is not 0, or both in one write, is refused.
+       ``TRIG`` outside a recording or after its trigger, and ``STOP`` while
+       ``STATE`` is 0, are ignored.
+   * - ``0x7010``
+     - ``SPY_STATUS``
+     - RO
+     - 0
+     - ``STATE`` 1:0, ``TRIGGERED`` 2, ``WRAPPED`` 3, ``TRIG_ENTRY`` 12:8,
+       ``LAST_ENTRY`` 20:16, ``TRIG_SRC`` 25:24 (1 command, 2 BCID, 3 error)
+   * - ``0x7014``
+     - ``SPY_STICKY``
+     - W1C
+     - 0
+     - ``DONE`` 0 (a snapshot or a single pass of playback ended)
+   * - ``0x8000`` to ``0x8FFF``
+     - memory window
+     - RW
+     - undefined
+     - see Snapshot and playback memory
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -2105,9 +2311,9 @@ Requests that meet
    * - APB setup phase or ``ttc_*`` pulse in the first cycle after the
        release of ``rst_sys_n``
      - The setup phase is served as in normal operation (one wait state,
-       two for a read of the rate counter window), and the pulse is
-       sampled. The release is the second ``clk_sys`` edge that samples
-       ``rst_sys_n`` high (see Clocks and resets).
+       two for a read of the rate counter or spy memory window), and the
+       pulse is sampled. The release is the second ``clk_sys`` edge that
+       samples ``rst_sys_n`` high (see Clocks and resets).
    * - ``rst_sys_n`` and ``lnk_rst_n[l]`` asserted or released together or in
        either order
      - The order is free. Link ``l`` rejoins after a pulse issued once its
@@ -2165,6 +2371,20 @@ Requests that meet
      - The checker loses lock after ``LOCK_LOSS`` errored words and
        synchronizes to the line again. Every word up to the new lock
        counts.
+   * - ``SPY_CMD.STOP`` and the end of a recording or of a single pass in
+       the same cycle
+     - The mode ends as it would without the ``STOP``, and ``DONE`` is set.
+   * - ``SPY_CMD.TRIG`` and ``ARM`` in one write
+     - ``ARM`` is applied and ``TRIG`` is ignored, because the recording is
+       not armed before that write.
+   * - ``SPY_STICKY`` write of 1 to ``DONE`` at the edge that sets it
+     - ``DONE`` stays set.
+   * - Memory window access while ``STATE`` is not 0
+     - Refused with ``PSLVERR`` (see Snapshot and playback memory).
+   * - ``rst_sys_n`` asserted while a mode runs
+     - The mode ends without ``DONE``, and every spy register and the
+       staging register read their reset values after the release. The
+       memory keeps its contents, undefined where a write was cut.
 
 Calibration
 -----------
@@ -2573,10 +2793,10 @@ The data bits of a record word are packed from bit 0 up as follows.
      - candidate pairs 0 to ``PAIRS0 - 1``, the multiplicities (45 bits, laid
        out as TX1 word 0 bits 44:0), the frame BCID (12 bits), in the small
        build the used-link map (``NL`` bits, link ``l`` at bit ``l`` of the
-       map), and the exchange-used bits of the lower and the upper end (2
-       bits, lower end first)
-     - 475
-     - 227
+       map), the exchange-used bits of the lower and the upper end (2
+       bits, lower end first) and the playback bit
+     - 476
+     - 228
    * - 1
      - candidate pairs ``PAIRS0`` to 7, in the large build the used-link map
      - 104
@@ -2590,7 +2810,7 @@ all zero.
 
 Data bits 0 to 246 of a word are placed in column 0 bits 0 to 246, and data
 bits 247 and up in column 1 from bit 0 up. Only word 0 of the large build
-has such bits (228 of them). Column bits 0 to 246 beyond the data of the word
+has such bits (229 of them). Column bits 0 to 246 beyond the data of the word
 are written zero. Column bits 247 to 255 hold the check bits of the code.
 
 Window
@@ -2721,6 +2941,9 @@ cycles large.
    * - 51
      - ``UNCORRECTABLE``, a codeword read by the copy of this event had an
        uncorrectable error
+   * - 52
+     - ``PLAYBACK``, a written record of the window has its playback bit set
+       as the copy read it
    * - other
      - zero
 
@@ -2732,7 +2955,8 @@ cycles large.
    * - 0 to 7
      - TX0 words 0 to 7 of the crossing
    * - 8
-     - TX1 word 0 (frame BCID, exchange-used bits and multiplicities)
+     - TX1 word 0 (frame BCID, playback bit, exchange-used bits and
+       multiplicities)
    * - 9
      - TX1 word 1 (used-link map, links 0 to 63)
    * - 10 (large only)

@@ -131,8 +131,10 @@
 #define SMP_IRQ_RATE_READY_MASK 0x00002000u
 #define SMP_IRQ_RATE_SKIPPED_SHIFT 14 /* RATE_STICKY.SKIPPED */
 #define SMP_IRQ_RATE_SKIPPED_MASK 0x00004000u
-#define SMP_IRQ_W 15
-#define SMP_IRQ_ALL_MASK 0x00007FFFu
+#define SMP_IRQ_SPY_DONE_SHIFT 15 /* SPY_STICKY.DONE */
+#define SMP_IRQ_SPY_DONE_MASK 0x00008000u
+#define SMP_IRQ_W 16
+#define SMP_IRQ_ALL_MASK 0x0000FFFFu
 #define SMP_IRQ_MASK_RESET 0x00000000u
 
 /* STICKY bits of the exchange (W1C), a bad exchange word at the lower and the upper end */
@@ -445,11 +447,12 @@
 #define SMP_XCH_RESET 0x00000000u
 
 /* RATE COUNTERS */
-#define SMP_REG_RATE_CFG 0x6000u
-#define SMP_REG_RATE_CMD 0x6004u
-#define SMP_REG_RATE_STATUS 0x6008u
-#define SMP_REG_RATE_XINGS 0x600Cu  /* crossings of the published snapshot */
-#define SMP_REG_RATE_STICKY 0x6010u /* W1C */
+#define SMP_RATE_BASE 0x6000u
+#define SMP_RATE_CFG 0x6000u
+#define SMP_RATE_CMD 0x6004u
+#define SMP_RATE_STATUS 0x6008u
+#define SMP_RATE_XINGS 0x600Cu  /* crossings of the published snapshot */
+#define SMP_RATE_STICKY 0x6010u /* W1C */
 #define SMP_RATE_CNT_BASE 0x6400u   /* counter i of the snapshot at SMP_RATE_CNT_BASE + 4 * i */
 #define SMP_RATE_CNT(i) (SMP_RATE_CNT_BASE + 4u * (unsigned)(i))
 
@@ -497,5 +500,94 @@
 #define SMP_RATE_IDX_NOT_ISO(nl) (2u * (unsigned)(nl) + 48u)
 #define SMP_RATE_IDX_XL_USED(nl) (2u * (unsigned)(nl) + 49u)
 #define SMP_RATE_IDX_XU_USED(nl) (2u * (unsigned)(nl) + 50u)
+
+/* SNAPSHOT AND PLAYBACK. SPY_CFG, SPY_BCID and SPY_LEN are refused while STATE is not idle,
+   and so is every access to the memory window (reads return 0). */
+#define SMP_SPY_BASE 0x7000u
+#define SMP_SPY_CFG 0x7000u
+#define SMP_SPY_BCID 0x7004u
+#define SMP_SPY_LEN 0x7008u
+#define SMP_SPY_CMD 0x700Cu
+#define SMP_SPY_STATUS 0x7010u
+#define SMP_SPY_STICKY 0x7014u
+#define SMP_SPY_DEPTH 32u
+#define SMP_SPY_GROUP_LINKS 8u
+
+/* SPY_CFG, GROUP at or above the number of groups is refused */
+#define SMP_SPY_CFG_GROUP_SHIFT 0
+#define SMP_SPY_CFG_GROUP_MASK 0x0000000Fu
+#define SMP_SPY_CFG_TRIG_BCID_SHIFT 8
+#define SMP_SPY_CFG_TRIG_BCID_MASK 0x00000100u
+#define SMP_SPY_CFG_TRIG_ERR_SHIFT 9
+#define SMP_SPY_CFG_TRIG_ERR_MASK 0x00000200u
+#define SMP_SPY_CFG_START_SHIFT 12 /* 0 at an orbit boundary, 1 at SPY_BCID */
+#define SMP_SPY_CFG_START_MASK 0x00001000u
+#define SMP_SPY_CFG_LOOP_SHIFT 13
+#define SMP_SPY_CFG_LOOP_MASK 0x00002000u
+#define SMP_SPY_CFG_POST_SHIFT 16
+#define SMP_SPY_CFG_POST_MASK 0x001F0000u
+#define SMP_SPY_CFG_RESET 0x00000000u
+
+/* SPY_BCID */
+#define SMP_SPY_BCID_SHIFT 0
+#define SMP_SPY_BCID_MASK 0x00000FFFu
+#define SMP_SPY_BCID_RESET 0x00000000u
+
+/* SPY_LEN, 1 to 32 */
+#define SMP_SPY_LEN_SHIFT 0
+#define SMP_SPY_LEN_MASK 0x0000003Fu
+#define SMP_SPY_LEN_RESET 0x00000020u
+
+/* SPY_CMD, write only, reads 0. ARM or PLAY while a mode runs, or both together, is refused. */
+#define SMP_SPY_CMD_ARM_SHIFT 0
+#define SMP_SPY_CMD_ARM_MASK 0x00000001u
+#define SMP_SPY_CMD_TRIG_SHIFT 1
+#define SMP_SPY_CMD_TRIG_MASK 0x00000002u
+#define SMP_SPY_CMD_PLAY_SHIFT 2
+#define SMP_SPY_CMD_PLAY_MASK 0x00000004u
+#define SMP_SPY_CMD_STOP_SHIFT 3
+#define SMP_SPY_CMD_STOP_MASK 0x00000008u
+
+/* SPY_STATUS */
+#define SMP_SPY_STATUS_STATE_SHIFT 0
+#define SMP_SPY_STATUS_STATE_MASK 0x00000003u
+#define SMP_SPY_STATE_IDLE 0u
+#define SMP_SPY_STATE_RECORDING 1u
+#define SMP_SPY_STATE_WAITING 2u
+#define SMP_SPY_STATE_PLAYING 3u
+#define SMP_SPY_STATUS_TRIGGERED_SHIFT 2
+#define SMP_SPY_STATUS_TRIGGERED_MASK 0x00000004u
+#define SMP_SPY_STATUS_WRAPPED_SHIFT 3
+#define SMP_SPY_STATUS_WRAPPED_MASK 0x00000008u
+#define SMP_SPY_STATUS_TRIG_ENTRY_SHIFT 8
+#define SMP_SPY_STATUS_TRIG_ENTRY_MASK 0x00001F00u
+#define SMP_SPY_STATUS_LAST_ENTRY_SHIFT 16
+#define SMP_SPY_STATUS_LAST_ENTRY_MASK 0x001F0000u
+#define SMP_SPY_STATUS_TRIG_SRC_SHIFT 24
+#define SMP_SPY_STATUS_TRIG_SRC_MASK 0x03000000u
+#define SMP_SPY_SRC_CMD 1u
+#define SMP_SPY_SRC_BCID 2u
+#define SMP_SPY_SRC_ERR 3u
+
+/* SPY_STICKY, W1C */
+#define SMP_SPY_STICKY_DONE_SHIFT 0
+#define SMP_SPY_STICKY_DONE_MASK 0x00000001u
+
+/* MEMORY WINDOW, entry e (0 to 31) and link i of the group (0 to 7). A write to the low word
+   only fills the staging register, a write to the high word commits staging to the memory,
+   and a write to the flags word commits staging bits 27:0. */
+#define SMP_SPY_MEM_BASE 0x8000u
+#define SMP_SPY_MEM_ENTRY_STRIDE 0x80u
+#define SMP_SPY_MEM_FLAGS_OFFSET 0x40u
+#define SMP_SPY_MEM_LOW(e, i) (SMP_SPY_MEM_BASE + SMP_SPY_MEM_ENTRY_STRIDE * (unsigned)(e) + 8u * (unsigned)(i))
+#define SMP_SPY_MEM_HIGH(e, i) (SMP_SPY_MEM_LOW(e, i) + 4u)
+#define SMP_SPY_MEM_FLAGS(e) (SMP_SPY_MEM_BASE + SMP_SPY_MEM_ENTRY_STRIDE * (unsigned)(e) + SMP_SPY_MEM_FLAGS_OFFSET)
+#define SMP_SPY_FLAGS_W 28
+#define SMP_SPY_FLAGS_GOOD_SHIFT 0 /* FRAME_GOOD in a snapshot, VALID in playback */
+#define SMP_SPY_FLAGS_GOOD_MASK 0x000000FFu
+#define SMP_SPY_FLAGS_ADMITTED_SHIFT 8
+#define SMP_SPY_FLAGS_ADMITTED_MASK 0x0000FF00u
+#define SMP_SPY_FLAGS_BC_SHIFT 16
+#define SMP_SPY_FLAGS_BC_MASK 0x0FFF0000u
 
 #endif

@@ -22,9 +22,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # MACROS
 # The pipeline SRAM is fakeram7_256x256, the derandomizer data memory
-# fakeram7_64x256, and the rate counter banks fakeregfile_128x64 (large) or
-# fakeregfile_64x64 (small). None has GDS in the platform.
-SMP_MACROS := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+# fakeram7_64x256, the rate counter banks fakeregfile_128x64 (large) or
+# fakeregfile_64x64 (small), and the spy memory fakeram_256x64 for its
+# candidate words and fakeram7_64x28 for its flags. None has GDS in the
+# platform.
+SMP_MACROS := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeram_256x64 \
+              fakeram7_64x28
 export ADDITIONAL_LEFS = $(foreach m,$(SMP_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(SMP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2

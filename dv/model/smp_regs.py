@@ -21,7 +21,10 @@ REG_IRQ_MASK = 0x0034
 REG_IRQ_STATUS = 0x0038
 REG_LINK_UP = 0x0040
 REG_LINK_FLAGGED = 0x0050
-IRQ_MASK_BITS = 0x7FFF  # bits 8 to 10 are the level-1 error flags, 11 and 12 the exchange, 13 and 14 the rate counters
+IRQ_SPY_DONE = 15  # SPY_STICKY.DONE
+# bits 8 to 10 are the level-1 error flags, 11 and 12 the exchange, 13 and 14 the rate counters, 15 the
+# snapshot and playback unit
+IRQ_MASK_BITS = 0xFFFF
 
 # LEVEL-1 ERROR PROTECTION
 REG_L1_ECC_CNT = 0x3014
@@ -63,6 +66,21 @@ XCH_ISO_BASE = 0x5C80
 XCH_TABLE_END = 0x5D00
 
 # RATE COUNTERS: RATE_CFG here, the status, flags and counters in smp_rate_check.py
+
+# SNAPSHOT AND PLAYBACK, checked by smp_spy_check.py
+REG_SPY_CFG = 0x7000
+REG_SPY_BCID = 0x7004
+REG_SPY_LEN = 0x7008
+REG_SPY_CMD = 0x700C
+REG_SPY_STATUS = 0x7010
+REG_SPY_STICKY = 0x7014
+SPY_BASE = 0x7000
+SPY_MEM_BASE = 0x8000
+SPY_MEM_END = 0x9000
+SPY_MEM_ENTRY_STRIDE = 0x80
+SPY_MEM_FLAGS_OFFSET = 0x40
+SPY_CFG_MASK = 0x001F330F
+SPY_LEN_RESET = 0x20
 
 # CALIBRATION ENGINE, whose state the model does not hold
 CAL_BASE = 0x2000
