@@ -13,7 +13,7 @@ from smp_regs import (LNK_CFG, LNK_CFG_MASK, LNK_CMD, LNK_STATUS, REG_CAL_AGES, 
                       REG_CAL_STATUS, REG_CMD, REG_LINK_UP, REG_TRIG_AGE, RegModel)
 from smp_l1_model import check_readout, l1_register
 from smp_rate_check import check_rate
-from smp_rate_model import Layout as RateLayout, counts_from_trigger
+from smp_rate_model import RATE_CNT_BASE, RATE_END, Layout as RateLayout, counts_from_trigger
 from smp_xchg_check import (PORT_KINDS, XCH_REGISTERS, check_ports, check_registers, exchange_cover,
                             exchange_of, parse_port_line, place_exchange)
 
@@ -40,6 +40,7 @@ FIRST_ACCESS_REGIONS = (
     (0x4000, 0x5000, "overlap"),
     (0x5000, 0x5C00, "isolation"),
     (0x5C00, 0x6000, "cross_chip"),
+    (0x6000, 0x7000, "rate"),
 )
 # A CAL_STATUS read samples the register at the edge before its log edge. Neither the lag of that
 # register behind the engine nor that of the admission sample behind it is specified, so a read
@@ -275,6 +276,7 @@ class Checker:
         self.notes = []
         self.readout = False
         self.rate = None
+        self.first_cycle_transfers = set()  # log edges of transfers set up in the first cycle after a release
 
     # REPORTING
     def error(self, kind, text):
@@ -387,7 +389,7 @@ class Checker:
         release_edge = None
         next_strobe = None
         bc = 0
-        bcr_load_edge = None
+        bcr_loads = []  # load edges of BCRs whose strobe has not come
         check = False
         dontcare = frozenset()
         label = ""
@@ -397,11 +399,11 @@ class Checker:
         cal_ages = None
 
         def emit_until(limit_fs):
-            nonlocal next_strobe, bc, bcr_load_edge
+            nonlocal next_strobe, bc, bcr_loads
             while running and sys_edge_fs(next_strobe) <= limit_fs:
-                if bcr_load_edge is not None and next_strobe >= bcr_load_edge:
+                if bcr_loads and next_strobe >= bcr_loads[0]:
                     bc = snap.bc_load
-                    bcr_load_edge = None
+                    bcr_loads = [load for load in bcr_loads if load > next_strobe]
                 else:
                     bc = 0 if bc + 1 == snap.orbit else (bc + 1) & 0xFFF
                 # Alignment is busy until the read pointer advances onto slot 0 in crossing
@@ -548,13 +550,14 @@ class Checker:
                     next_strobe = edge + 1 + snap.phase_adj
                     epoch = {"start": next_strobe, "end_fs": None, "strobes": []}
                     self.epochs.append(epoch)
-                if bcr_load_edge is None:
-                    bcr_load_edge = edge + 1
+                # A BCR logged at the strobe edge that takes the load of the BCR before it loads
+                # again at the next strobe, so every pending load is kept.
+                bcr_loads.append(edge + 1)
             elif kind == "rsys":
                 if fields[2] == "0":
                     in_reset = True
                     running = False
-                    bcr_load_edge = None
+                    bcr_loads = []
                     if epoch is not None and epoch["end_fs"] is None:
                         epoch["end_fs"] = fs
                     regs.reset()
@@ -994,8 +997,8 @@ class Checker:
 
     def first_access_cover(self):
         """Transfers whose setup phase is the first cycle after a release of rst_sys_n, which the
-        specification serves with one wait state. The log names the edge that starts the setup
-        phase."""
+        specification serves as in normal operation: one wait state, two for a rate counter read.
+        The log names the edge that starts the setup phase."""
         first_cycle = None
         for _, _, kind, fields in self.events:
             if kind == "rsys":
@@ -1003,9 +1006,11 @@ class Checker:
                 continue
             if kind != "apb" or first_cycle is None or len(fields) < 9 or int(fields[8]) != first_cycle:
                 continue
+            self.first_cycle_transfers.add(int(fields[2]))
             addr = int(fields[4], 16) & 0xFFFC
             waits = int(fields[2]) - first_cycle - 2
-            if waits != 1:
+            want = 2 if fields[3] == "r" and RATE_CNT_BASE <= addr < RATE_END else 1
+            if waits != want:
                 self.error("first_access", f"transfer to {addr:04x} with its setup phase at edge {first_cycle}, "
                                            f"the first cycle after the release, took {waits} wait states")
                 continue
@@ -1056,6 +1061,7 @@ class Checker:
                 if enable and ((link_a in idle and roi_a == 0) or (link_b in idle and roi_b == 0)):
                     partner = link_b if link_a in idle and roi_a == 0 else link_a
                     self.cover["rate_idle_entry_matched"] += 1
+                    self.cover[f"rate_idle_entry_side_{'a' if partner == link_b else 'b'}"] += 1
                     if partner in used and partner not in idle:
                         self.cover["rate_idle_entry_beside_traffic"] += 1
 

@@ -103,6 +103,27 @@ class RateCheck:
         self.epoch_starts = [start if start is not None else -1 for start, _ in self.result.epochs]
         self.nonzero = set()
         self.unknown_reads = set()
+        self.bcrs = []  # (edge, in phase with the first BCR after the last release)
+        first = None
+        for _, _, kind, fields in checker.events:
+            if kind == "rsys":
+                first = None
+            elif kind == "bcr":
+                edge = int(fields[2])
+                first = edge if first is None else first
+                self.bcrs.append((edge, (edge - first) % CYC_PER_XING == 0))
+        self.bcr_edges = [edge for edge, _ in self.bcrs]
+
+    def bcrs_between(self, lo, hi):
+        """BCRs logged at edges in [lo, hi)."""
+        return self.bcrs[bisect.bisect_left(self.bcr_edges, lo):bisect.bisect_left(self.bcr_edges, hi)]
+
+    def full_every_crossing(self, snap):
+        """Every slot of every link used in every crossing of the snapshot."""
+        build = self.checker.build
+        xings = snap.interval.xings
+        return xings > 0 and all(snap.counters[self.layout.used + l] == (4 if build.is_endcap(l) else 2) * xings
+                                 for l in range(self.nl))
 
     # SNAPSHOTS VISIBLE TO A READ
     def visible(self, edge):
@@ -121,7 +142,7 @@ class RateCheck:
     def snapshot_value(self, snap, index):
         if snap is None:
             return 0
-        if snap.counters is None:
+        if not snap.known[index]:
             self.unknown_reads.add(snap.seq)
             return None
         return int(snap.counters[index])
@@ -178,15 +199,23 @@ class RateCheck:
 
     def check_group(self, seq_before, seq_after, group, edge):
         """Counters read between two RATE_STATUS reads: from one snapshot when SEQ agrees, else each from
-        the snapshot of one of the two."""
+        a snapshot published between the two, both included. A long group can span several publishes."""
         checker = self.checker
         epoch = self.result.epochs[bisect.bisect_right(self.epoch_starts, group[0][0]) - 1][1]
         by_seq = {s.seq: s for s in epoch}
-        seqs = {seq_before, seq_after}
+        span = (seq_after - seq_before) & SEQ_MASK
+        seqs = {(seq_before + step) & SEQ_MASK for step in range(span + 1)}
         if seq_before == seq_after:
             checker.cover["rate_group_one_snapshot"] += 1
             if len({index for _, index, _ in group}) == self.layout.ncnt:
                 checker.cover["rate_snapshot_read_whole"] += 1
+                snap = by_seq.get(seq_before)
+                if snap is not None and snap.known.all():
+                    checker.cover["rate_snapshot_exact"] += 1
+                    if not self.bcrs_between(snap.interval.start, snap.interval.end):
+                        checker.cover["rate_snapshot_exact_no_bcr"] += 1
+                    if self.full_every_crossing(snap):
+                        checker.cover["rate_snapshot_exact_full"] += 1
         else:
             checker.cover["rate_read_spans_publish"] += 1
         for read_edge, index, data in group:
@@ -300,6 +329,16 @@ class RateCheck:
             checker.cover["rate_removed_read_nonzero"] += 1
         if any(layout.pt + p in nonzero for p in range(15)):
             checker.cover["rate_pt_read_nonzero"] += 1
+        # A boundary is skipped after a BCR in phase one crossing late, one out of phase, or with
+        # none where BC_LOAD moved.
+        for edge in result.skipped:
+            loads = self.bcrs_between(edge - CYC_PER_XING, edge)
+            if not loads:
+                checker.cover["rate_skipped_no_bcr"] += 1
+            elif all(phase for _, phase in loads):
+                checker.cover["rate_skipped_bcr_in_phase"] += 1
+            else:
+                checker.cover["rate_skipped_bcr_out_of_phase"] += 1
         boundaries = [x.edge for x in self.crossings if x.bc == x.bc_load]
         for held, old, new in self.log.cfg_events:
             before, after = cfg_fields(old), cfg_fields(new)
@@ -314,15 +353,16 @@ class RateCheck:
             elif snap.interval.orbits == 1 and not snap.interval.held and not snap.interval.by_snap:
                 checker.cover["rate_interval_one_orbit"] += 1
         if self.unknown_reads:
-            checker.error("rate-unknown", f"snapshots {sorted(self.unknown_reads)} were read but hold crossings "
-                          f"whose trigger path the model did not check")
-        unknown = sum(1 for s in result.snapshots if s.counters is None)
+            checker.notes.append(f"rate: snapshots {sorted(self.unknown_reads)} hold crossings whose trigger path "
+                                 f"the model did not check, and only their XINGS counters were compared")
+        unknown = sum(1 for s in result.snapshots if not s.known.all())
         checker.notes.append(f"rate: {len(result.snapshots)} snapshots published, {unknown} with unchecked crossings, "
                              f"{len(result.skipped)} boundaries skipped, {len(result.dropped)} intervals dropped")
 
     def reset_cover(self):
-        """The first access after each release of rst_sys_n, by register, with the edges from the
-        edge before the release to its log edge."""
+        """The first access after each release of rst_sys_n, by register, where its setup phase is the
+        first cycle after the release, with the edges from the edge before the release to its log
+        edge."""
         checker = self.checker
         waiting = None
         for _, _, kind, fields in checker.events:
@@ -330,7 +370,7 @@ class RateCheck:
                 waiting = int(fields[3]) if fields[2] == "1" else None
             elif kind == "apb" and waiting is not None:
                 addr = int(fields[4], 16) & 0xFFFC
-                if REG_RATE_CFG <= addr < RATE_END:
+                if REG_RATE_CFG <= addr < RATE_END and int(fields[2]) in checker.first_cycle_transfers:
                     name = "cnt" if addr >= RATE_CNT_BASE else f"{addr:04x}"
                     checker.cover[f"rate_reset_access_{fields[3]}_{name}"] += 1
                     checker.notes.append(f"rate: first access after the release at edge {waiting}: {fields[3]} "

@@ -164,14 +164,17 @@ class Interval:
 
 
 class Snapshot:
-    """A published snapshot. The publish comes at an edge in (lo, hi]."""
+    """A published snapshot. The publish comes at an edge in (lo, hi]. known marks the counters the
+    model knows: all of them, or XINGS alone where the interval holds a crossing whose trigger path
+    the model did not check."""
 
-    __slots__ = ("seq", "interval", "counters", "lo", "hi")
+    __slots__ = ("seq", "interval", "counters", "known", "lo", "hi")
 
-    def __init__(self, seq, interval, counters, lo, hi):
+    def __init__(self, seq, interval, counters, known, lo, hi):
         self.seq = seq
         self.interval = interval
         self.counters = counters
+        self.known = known
         self.lo = lo
         self.hi = hi
 
@@ -302,9 +305,14 @@ class RateModel:
                         if interval.orbits == 0:
                             result.bump("rate_orbits_zero")
                         seq = (seq + 1) & SEQ_MASK
-                        counters = None if interval.unknown else np.minimum(interval.sums, self.cnt_max)
+                        counters = np.minimum(interval.sums, self.cnt_max)
+                        known = np.ones(layout.ncnt, dtype=bool)
+                        if interval.unknown:
+                            known[:] = False
+                            known[layout.xings] = True
+                            counters[layout.xings] = min(interval.xings, self.cnt_max)
                         hi = xing.edge + self.drain_xings * CYC_PER_XING
-                        snap = Snapshot(seq, interval, counters, xing.edge, hi)
+                        snap = Snapshot(seq, interval, counters, known, xing.edge, hi)
                         if result.snapshots and result.snapshots[-1].interval.link != interval.link:
                             result.bump("rate_link_change")
                         result.snapshots.append(snap)

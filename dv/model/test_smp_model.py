@@ -361,6 +361,25 @@ def test_bcr_timeline():
                    f"PHASE_ADJ {phase_adj}: bunch counts {counts}")
 
 
+def test_bcr_consecutive():
+    """With PHASE_ADJ 10 a BCR one crossing after another is logged at the strobe edge that takes the
+    load of the first. It loads again at the next strobe, so the bunch counter shows BC_LOAD in two
+    crossings in a row."""
+    orbit = 16
+    first_bcr = CYC_PER_XING * 10
+    regular = first_bcr + CYC_PER_XING * orbit
+    extra = regular + CYC_PER_XING
+    end = extra + CYC_PER_XING * 3
+    stim = [f"apb {sys_edge_fs(2)} 2 w 0014 {orbit:08x} f 0", f"apb {sys_edge_fs(4)} 4 w 0018 00000005 f 0",
+            f"apb {sys_edge_fs(6)} 6 w 0010 0000000a f 0"]
+    stim += [f"bcr {sys_edge_fs(edge)} {edge}" for edge in (first_bcr, regular, extra)]
+    stim.append(f"end {sys_edge_fs(end)} {end}")
+    checker = timeline_of(stim)
+    counts = [checker.strobes[edge].bc for edge in sorted(checker.strobes)]
+    want = [(5 + k) % orbit for k in range(orbit)] + [5, 5, 6, 7]
+    expect(counts == want[:len(counts)] and len(counts) == len(want), f"bunch counts {counts}, expected {want}")
+
+
 def timeline_of(stim):
     with tempfile.TemporaryDirectory() as directory:
         with open(os.path.join(directory, "stim.log"), "w") as f:
@@ -387,20 +406,22 @@ def test_bcr_after_release():
 
 def test_first_access():
     """A transfer counts for its region only with its setup phase at the second edge after the
-    release edge, and must then take one wait state."""
+    release edge, and must then take one wait state, or two for a rate counter read."""
     release = 50
     first = release + 2
-    for setup, waits, counted, error in ((first, 1, 1, False), (first, 2, 0, True), (first - 1, 2, 0, False),
-                                         (first + 1, 1, 0, False)):
+    cases = [("w 5c1c 00010033 f 0", "cross_chip", setup, waits, counted, error)
+             for setup, waits, counted, error in ((first, 1, 1, False), (first, 2, 0, True), (first - 1, 2, 0, False),
+                                                  (first + 1, 1, 0, False))]
+    cases += [("r 6400 00000000 0 0", "rate", first, 2, 1, False), ("r 6400 00000000 0 0", "rate", first, 1, 0, True)]
+    for transfer, region, setup, waits, counted, error in cases:
         done = setup + 2 + waits
         stim = ["rsys 100 0 0", f"rsys {sys_edge_fs(release) + 700_000} 1 {release}",
-                f"apb {sys_edge_fs(done)} {done} w 5c1c 00010033 f 0 {setup}",
-                f"end {sys_edge_fs(done + 40)} {done + 40}"]
+                f"apb {sys_edge_fs(done)} {done} {transfer} {setup}", f"end {sys_edge_fs(done + 40)} {done + 40}"]
         checker = timeline_of(stim)
         checker.first_access_cover()
-        got = checker.cover["first_access_after_reset_cross_chip"]
+        got = checker.cover[f"first_access_after_reset_{region}"]
         expect(got == counted and bool(checker.error_count.get("first_access")) == error,
-               f"setup at edge {setup} with {waits} wait states: counted {got}, "
+               f"{transfer} set up at edge {setup} with {waits} wait states: counted {got}, "
                f"errors {dict(checker.error_count)}")
 
 
@@ -655,7 +676,7 @@ def test_engine_run():
 def main():
     for test in (test_crc, test_boundaries, test_select, test_overlap, test_isolation, test_tx_frames,
                  test_link_frame,
-                 test_regs, test_iso_write_timing, test_bcr_timeline, test_bcr_after_release, test_first_access, test_bc_load_write,
+                 test_regs, test_iso_write_timing, test_bcr_timeline, test_bcr_consecutive, test_bcr_after_release, test_first_access, test_bc_load_write,
                  test_checker,
                  test_engine_run):
         test()
