@@ -9,7 +9,7 @@ RATE_CYCLES := 0 1 2 3 4 5 6 7 8 9 10
 RATE_LATE := 1 2 3 4 5 6 7 8 9 10
 
 RATE_COVER_COUNT := rate_boundary_taken rate_interval_one_orbit rate_interval_two_orbits rate_hold_extension \
-                    rate_snapshot_read_whole rate_group_one_snapshot rate_cnt_compared rate_thresholds_all \
+                    rate_snapshot_exact rate_group_one_snapshot rate_cnt_compared rate_thresholds_all \
                     rate_removed_read_nonzero rate_removed_one_read_nonzero rate_removed_many_read_nonzero \
                     rate_not_iso_read_nonzero rate_pt_read_nonzero rate_xings_read rate_sticky_ready_read_set \
                     rate_irq_high rate_irq_low
@@ -22,16 +22,18 @@ RATE_COVER_MEET := $(call RATE_LIST,$(foreach f,orbits link hold en,$(foreach c,
                      $(foreach c,$(RATE_CYCLES),rate_meet_snap_cycle_$(c)) $(foreach c,$(RATE_LATE),rate_meet_snap_late_cycle_$(c)) \
                      rate_hold_kept rate_hold_extension rate_disable_drop rate_snap_end rate_link_change rate_pt_read_nonzero)
 RATE_COVER_SNAP := $(call RATE_LIST,rate_snap_ignored rate_snap_merged rate_orbits_zero rate_snap_end \
-                     rate_group_one_snapshot rate_snapshot_read_whole rate_hold_extension)
-RATE_COVER_BCR := $(call RATE_LIST,rate_boundary_skipped rate_sticky_skipped_read_set rate_snapshot_read_whole \
-                    rate_irq_high)
-RATE_COVER_IDLE := $(call RATE_LIST,rate_idle_entry_matched rate_idle_entry_beside_traffic rate_snapshot_read_whole \
-                     rate_removed_read_nonzero)
+                     rate_group_one_snapshot rate_snapshot_exact rate_hold_extension)
+RATE_COVER_BCR := $(call RATE_LIST,rate_boundary_skipped rate_sticky_skipped_read_set rate_snapshot_exact \
+                    rate_skipped_bcr_in_phase rate_skipped_bcr_out_of_phase rate_skipped_no_bcr \
+                    rate_snapshot_exact_no_bcr rate_irq_high)
+RATE_COVER_IDLE := $(call RATE_LIST,rate_idle_entry_matched rate_idle_entry_side_a rate_idle_entry_side_b \
+                     rate_idle_entry_beside_traffic rate_snapshot_exact rate_removed_read_nonzero)
 RATE_COVER_RESET := $(call RATE_LIST,rate_reset_access_r_6000 rate_reset_access_r_6008 rate_reset_access_r_600c \
                       rate_reset_access_r_6010 rate_reset_access_r_6004 rate_reset_access_r_cnt \
                       rate_reset_access_w_6010 rate_reset_access_w_6004 rate_reset_access_w_6000 \
-                      rate_snapshot_read_whole)
-RATE_COVER_FULL := $(call RATE_LIST,rate_interval_two_orbits rate_snapshot_read_whole rate_thresholds_all)
+                      rate_snapshot_exact)
+RATE_COVER_FULL := $(call RATE_LIST,rate_interval_two_orbits rate_snapshot_exact rate_snapshot_exact_full \
+                     rate_thresholds_all)
 
 define RATE_TOP_RULES
 $(eval $(call TOP_TEST,test-top-rate,small,91,rate,400000,--constant-age --readout --require $(RATE_COVER)))
@@ -47,6 +49,9 @@ $(eval $(call TOP_TEST,test-top-rate-full,small,100,rate_full,400000,--constant-
 $(eval $(call TOP_TEST,test-top-rate-full-large,large,101,rate_full,400000,--constant-age --readout --require $(RATE_COVER_FULL)))
 endef
 TOP_LATE_RULES += RATE_TOP_RULES
+
+# The large write sweep runs for about two minutes, so make test starts it early.
+TEST_FIRST += test-top-rate-meet-large
 
 TEST_TARGETS += test-top-rate test-top-rate-large test-top-rate-ring test-top-rate-meet test-top-rate-meet-large \
                 test-top-rate-snap test-top-rate-bcr test-top-rate-idle test-top-rate-reset test-top-rate-full \

@@ -8,10 +8,10 @@ localparam logic [15:0] RATE_CNT_BASE = 16'h6400;
 localparam logic [31:0] RATE_CFG_RESET = 32'h0001_0000;
 localparam logic [31:0] RATE_IRQ_BITS = 32'h6000;  // READY 13, SKIPPED 14
 localparam int RATE_ORBIT = 24;  // short orbit, so that several intervals fit a run
+localparam int RATE_MEET_ORBIT = 16;  // the shortest ORBIT_LEN, for the write sweep
 
 int rate_cnt_reads;  // counter reads with exactly two wait states
 int rate_reg_reads;  // register reads of the region with one wait state
-bit rate_waits_free;  // a transfer after a release may take one more wait state
 logic [31:0] rate_cfg_shadow = RATE_CFG_RESET;
 
 function int rate_counters();
@@ -35,7 +35,6 @@ task rate_access(input bit write, input logic [15:0] addr, input logic [31:0] wd
   apb_xfer(write, addr, wdata, 4'hF, rdata, slverr);
   waits = int'(sys_edge - start) - 2;
   want = (!write && addr >= RATE_CNT_BASE) ? 2 : 1;
-  if (rate_waits_free) return;
   if (waits != want)
     tb_error($sformatf("%s %04h took %0d wait states, expected %0d", write ? "write" : "read", addr, waits, want));
   else if (!write && addr >= RATE_CNT_BASE) rate_cnt_reads++;
@@ -137,7 +136,10 @@ task rate_next_boundary(input longint min_cycles, output longint at_edge);
   longint crossing;
   int distance;
   reg_read(REG_TIM_STATUS, data);
-  crossing = grid_crossing(sys_edge - 2);
+
+  // grid_crossing counts from 1100 crossings before the grid origin, to keep its division off
+  // negative cycles
+  crossing = grid_crossing(sys_edge - 2) - 1100;
   distance = pos_mod(reg_bc_load - int'(data[27:16]), orbit_len);
   at_edge = rate_crossing_edge(crossing + longint'(distance));
   while (at_edge < sys_edge + min_cycles) at_edge += longint'(orbit_len) * CYC;
@@ -180,7 +182,7 @@ endtask
 
 task rate_finish();
   rate_read_edges();
-  wait_xings(2);
+  l1_drain(40);
   log_check(1'b0);
   wait_xings(3);
   $display("rate: %0d counter reads with two wait states, %0d register reads with one", rate_cnt_reads,
@@ -192,6 +194,7 @@ endtask
 task test_rate();
   logic [15:0] seq_first;
   logic [15:0] seq_last;
+  int keep;
   rate_setup(RATE_ORBIT);
   rate_start();
   for (int round = 0; round < 2; round++) begin
@@ -210,6 +213,28 @@ task test_rate();
   rate_wait_ready(4 * RATE_ORBIT);
   rate_read_all(seq_first, seq_last);
   rate_read_all(seq_first, seq_last);
+
+  // One overlap entry left, so that crossings with exactly one removal come often also in the
+  // large build. The table is written with the check off, and the interval that holds those
+  // crossings is compared by XINGS alone.
+  log_point("rate with one overlap entry");
+  log_check(1'b0);
+  wait_xings(3);
+  keep = tb_rand(num_bounds());
+  for (int b = 0; b < num_bounds(); b++) begin
+    if (b != keep && ovl_shadow[2*b] != 0) begin
+      ovl_shadow[2*b] = 0;
+      reg_write(OVL_BASE + 16'(8 * b), 32'h0);
+    end
+  end
+  wait_xings(2);
+  log_check(1'b1);
+
+  // The first READY after the clear can come from a drain under way, and the second from the
+  // interval in which the check came on.
+  rate_write(REG_RATE_STICKY, 32'h1);
+  for (int n = 0; n < 3; n++) rate_wait_ready(4 * RATE_ORBIT);
+  rate_read_held();
 
   // a LINK beyond the build is refused
   reg_write_refused(REG_RATE_CFG, rate_cfg_value(1'b1, 1'b0, nl, 1));
@@ -244,6 +269,8 @@ task test_rate_ring();
     rate_wait_ready(4 * orbit_len);
     rate_wait_ready(4 * orbit_len);
     rate_read_held();
+    rate_wait_ready(4 * orbit_len);
+    rate_read_held();
   end
   ring_meet();
   rate_finish();
@@ -263,10 +290,18 @@ task rate_meet_probe();
   rate_read(REG_RATE_STATUS, data);
 endtask
 
+// Picks a boundary at least four crossings ahead and clears READY three crossings before it. Every
+// earlier drain has ended by then, so the next READY comes from this boundary or a later one.
+task rate_meet_boundary(output longint boundary);
+  rate_next_boundary(4 * CYC, boundary);
+  while (sys_edge < boundary - 3 * CYC) @(posedge vif.clk_sys);
+  rate_write(REG_RATE_STICKY, 32'h1);
+endtask
+
 task test_rate_meet();
   longint boundary;
   int link;
-  rate_setup(RATE_ORBIT);
+  rate_setup(RATE_MEET_ORBIT);
   rate_start();
   rate_set(1'b1, 1'b0, 0, 1);
   rate_wait_ready(4 * RATE_ORBIT);
@@ -274,7 +309,7 @@ task test_rate_meet();
     log_point($sformatf("rate writes at offset %0d", offset));
 
     // ORBITS 2 for one interval
-    rate_next_boundary(16, boundary);
+    rate_meet_boundary(boundary);
     rate_cfg_shadow[31:16] = 16'd2;
     rate_write_at(REG_RATE_CFG, rate_cfg_shadow, boundary + longint'(offset));
     rate_cfg_shadow[31:16] = 16'd1;
@@ -283,14 +318,14 @@ task test_rate_meet();
     rate_meet_probe();
 
     // LINK
-    rate_next_boundary(16, boundary);
-    link = tb_rand(nl);
+    rate_meet_boundary(boundary);
+    link = (int'(rate_cfg_shadow[14:8]) + 1 + tb_rand(nl - 1)) % nl;
     rate_cfg_shadow[14:8] = 7'(link);
     rate_write_at(REG_RATE_CFG, rate_cfg_shadow, boundary + longint'(offset));
     rate_meet_probe();
 
     // HOLD for one crossing
-    rate_next_boundary(16, boundary);
+    rate_meet_boundary(boundary);
     rate_cfg_shadow[1] = 1'b1;
     rate_write_at(REG_RATE_CFG, rate_cfg_shadow, boundary + longint'(offset));
     rate_cfg_shadow[1] = 1'b0;
@@ -298,7 +333,7 @@ task test_rate_meet();
     rate_meet_probe();
 
     // EN clear for one crossing
-    rate_next_boundary(16, boundary);
+    rate_meet_boundary(boundary);
     rate_cfg_shadow[0] = 1'b0;
     rate_write_at(REG_RATE_CFG, rate_cfg_shadow, boundary + longint'(offset));
     rate_cfg_shadow[0] = 1'b1;
@@ -307,7 +342,7 @@ task test_rate_meet();
 
     // SNAP with a two-orbit interval
     rate_set(1'b1, 1'b0, link, 2);
-    rate_next_boundary(16, boundary);
+    rate_meet_boundary(boundary);
     rate_write_at(REG_RATE_CMD, 32'h1, boundary + longint'(offset));
     rate_meet_probe();
     rate_set(1'b1, 1'b0, link, 1);
@@ -319,6 +354,7 @@ endtask
 // SOFTWARE SNAPSHOTS
 task test_rate_snap();
   longint boundary;
+  logic [31:0] data;
   logic [15:0] seq_first;
   logic [15:0] seq_last;
   rate_setup(RATE_ORBIT);
@@ -360,13 +396,25 @@ task test_rate_snap();
   rate_snap();
   rate_wait_ready(3 * RATE_ORBIT);
   rate_read_held();
+
+  // the pending SNAP outlives the boundaries that HOLD keeps
+  log_point("rate SNAP with HOLD set");
+  rate_set_hold(1'b1);
+  rate_snap();
+  wait_xings(4 * RATE_ORBIT);
+  rate_read(REG_RATE_STICKY, data);
+  if (data[0]) tb_error("RATE_STICKY.READY set with HOLD set");
+  rate_set_hold(1'b0);
+  rate_wait_ready(2 * RATE_ORBIT);
+  rate_read_held();
   rate_finish();
 endtask
 
 // BUNCH COUNTER RESETS
-// A BCR one crossing late makes two boundaries a crossing apart. Frames of that orbit carry
-// BCIDs one off the bunch counter and are dropped, so AUTO is cleared to keep the links from
-// realigning.
+// A BCR in the boundary crossing loads BC_LOAD again one crossing after the bunch counter reached
+// it, so two boundaries come a crossing apart. Frames then carry BCIDs one off the bunch counter
+// until the next BCR, so AUTO is cleared to keep the links from realigning, and the frame check is
+// off for that orbit, whose interval the model then checks by XINGS alone.
 function longint rate_next_bcr_edge();
   longint at_edge;
   at_edge = sys_edge + 1;
@@ -374,6 +422,28 @@ function longint rate_next_bcr_edge();
            (((at_edge - longint'(ttc_shift)) / CYC) % longint'(orbit_len) == longint'(orbit_len) - 1)))
     at_edge++;
   return at_edge;
+endfunction
+
+// The regular BCR is dropped unless keep_regular is set, which gives two BCRs in consecutive
+// crossings.
+task rate_late_bcr(input longint delay, input bit keep_regular);
+  longint regular;
+  regular = rate_next_bcr_edge();
+  log_check(1'b0);
+  ttc_force_bcr = regular + delay;
+  if (!keep_regular) begin
+    while (sys_edge < regular - 2) @(posedge vif.clk_sys);
+    ttc_bcr_enable = 1'b0;
+    while (sys_edge < regular + 2) @(posedge vif.clk_sys);
+    ttc_bcr_enable = 1'b1;
+  end
+  while (sys_edge < regular + (longint'(orbit_len) + 3) * CYC) @(posedge vif.clk_sys);
+  log_check(1'b1);
+endtask
+
+// Cycles from the regular BCR to one three cycles out of phase in the next crossing.
+function longint rate_out_of_phase_delay();
+  return (10 - ttc_phase + 3 <= 10) ? CYC + 3 : CYC - 3;
 endfunction
 
 task test_rate_bcr();
@@ -388,19 +458,21 @@ task test_rate_bcr();
   rate_set(1'b1, 1'b0, tb_rand(nl), 1);
   rate_wait_ready(4 * RATE_ORBIT);
 
-  log_point("rate BCR one crossing late");
-  ttc_force_bcr = rate_next_bcr_edge() + CYC;
+  log_point("rate extra BCR one crossing late");
+  rate_late_bcr(CYC, 1'b1);
   rate_wait_ready(4 * RATE_ORBIT);
   rate_wait_ready(4 * RATE_ORBIT);
   rate_read(REG_RATE_STICKY, data);
-  if (!data[1]) tb_error("RATE_STICKY.SKIPPED clear after a late BCR");
+  if (!data[1]) tb_error("RATE_STICKY.SKIPPED clear after an extra BCR");
   rate_read_held();
   rate_write(REG_RATE_STICKY, 32'h2);
 
-  log_point("rate BCR out of phase");
-  ttc_force_bcr = rate_next_bcr_edge() + 3;
+  log_point("rate BCR out of phase in the boundary crossing");
+  rate_late_bcr(rate_out_of_phase_delay(), 1'b0);
   rate_wait_ready(4 * RATE_ORBIT);
   rate_wait_ready(4 * RATE_ORBIT);
+  rate_read(REG_RATE_STICKY, data);
+  if (!data[1]) tb_error("RATE_STICKY.SKIPPED clear after a BCR out of phase");
   rate_read_held();
   rate_write(REG_RATE_STICKY, 32'h2);
 
@@ -464,20 +536,24 @@ task test_rate_idle();
 endtask
 
 // SYSTEM RESET IN AN INTERVAL
-// Each access is issued as soon as the release task returns. That task returns one cycle before
-// the first cycle after the release, so today the setup phase falls in the last cycle of reset
-// and the transfer takes one more wait state, which is not checked here.
+// Each access has its setup phase in the first cycle after the release, where it takes the wait
+// states of normal operation.
 task rate_reset_access(input bit write, input logic [15:0] addr, input logic [31:0] value);
   logic [31:0] data;
+  longint setup;
+  int want;
   bit slverr;
   @(posedge vif.clk_sys);
   wait_until_fs(now_fs() + T_SYS_FS / 4);
   sys_reset_assert();
   wait_xings(3);
   sys_reset_release();
-  rate_waits_free = 1'b1;
-  rate_access(write, addr, value, data, slverr);
-  rate_waits_free = 1'b0;
+  setup = sys_edge;
+  apb_xfer(write, addr, value, 4'hF, data, slverr);
+  want = (!write && addr >= RATE_CNT_BASE) ? 2 : 1;
+  if (sys_edge - setup - 2 != longint'(want))
+    tb_error($sformatf("%s %04h in the first cycle after the release took %0d wait states, expected %0d",
+                       write ? "write" : "read", addr, sys_edge - setup - 2, want));
   if (slverr) tb_error($sformatf("access to %04h after the release has PSLVERR", addr));
 endtask
 

@@ -1599,6 +1599,7 @@ task test_first_access();
   first_access("isolation", ISO_BASE + 16'd4, 32'h0001_0A0B, 32'h0);
   first_access("isolation", ISO_SELF_BASE + 16'd4, 32'h0001_0C0D, 32'h0);
   first_access("cross-chip", xch_addr(1'b1, 1, 3, 1), 32'(xch_entry('h33, 1'b1)), 32'h0);
+  first_access("rate", REG_RATE_CFG, 32'h0003_0500, RATE_CFG_RESET);
 endtask
 
 // DISPATCH
