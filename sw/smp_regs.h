@@ -445,13 +445,14 @@
 #define SMP_XCH_RESET 0x00000000u
 
 /* RATE COUNTERS */
-#define SMP_REG_RATE_CFG 0x6000u
-#define SMP_REG_RATE_CMD 0x6004u
-#define SMP_REG_RATE_STATUS 0x6008u
-#define SMP_REG_RATE_XINGS 0x600Cu  /* crossings of the published snapshot */
-#define SMP_REG_RATE_STICKY 0x6010u /* W1C */
-#define SMP_RATE_CNT_BASE 0x6400u   /* counter i of the snapshot at SMP_RATE_CNT_BASE + 4 * i */
-#define SMP_RATE_CNT(i) (SMP_RATE_CNT_BASE + 4u * (unsigned)(i))
+#define SMP_RATE_BASE 0x6000u
+#define SMP_RATE_CFG 0x6000u
+#define SMP_RATE_CMD 0x6004u
+#define SMP_RATE_STATUS 0x6008u
+#define SMP_RATE_XINGS 0x600Cu  /* crossings of the published snapshot */
+#define SMP_RATE_STICKY 0x6010u /* W1C */
+#define SMP_RATE_CNT 0x6400u    /* counter i of the snapshot at SMP_RATE_CNT + 4 * i */
+#define SMP_RATE_CNT_ADDR(i) (SMP_RATE_CNT + 4u * (unsigned)(i))
 
 /* RATE_CFG, a LINK at or above NL is refused */
 #define SMP_RATE_CFG_EN_SHIFT 0
