@@ -86,6 +86,13 @@ Environment
      - Verilator stand-ins for the two flop cells of the netlist
    * - ``mk/gls.mk``
      - gate-level make targets
+   * - ``dv/top/smp_tb_rate.svh``
+     - rate counter tests
+   * - ``dv/model/smp_rate_model.py``, ``dv/model/smp_rate_check.py``
+     - rate counter model and the checks of the rate registers, counters,
+       flags and ``irq``
+   * - ``mk/rate_top.mk``
+     - make targets of the rate counter tests
 
 The tests live in a class because Verilator inlines every task call of a
 module, which made the C++ of the test process too large to compile in
@@ -608,12 +615,20 @@ one it requires stays at zero.
    * - ``transition_crossing``
      - a crossing in which a link joins or leaves, checked exactly
      - reported only
-   * - ``first_access_after_reset_<region>``
+   * - ``first_access_after_reset_global``,
+       ``first_access_after_reset_link``,
+       ``first_access_after_reset_calib``,
+       ``first_access_after_reset_l1``,
+       ``first_access_after_reset_overlap``,
+       ``first_access_after_reset_isolation``,
+       ``first_access_after_reset_cross_chip``,
+       ``first_access_after_reset_rate``
      - a transfer whose logged setup edge is the second edge after a
-       ``rsys 1`` record, completed with one wait state (more or fewer is a
-       mismatch), to a register of ``global`` (below ``0x1000``), ``link``,
-       ``calib``, ``l1``, ``overlap``, ``isolation`` or ``cross_chip``
-       (``0x5C00`` up)
+       ``rsys 1`` record, completed with one wait state or, for a rate
+       counter read, two (more or fewer is a mismatch), to a register of
+       that region: global below ``0x1000``, then one region per ``0x1000``
+       up to the overlap table, isolation from ``0x5000``, cross-chip from
+       ``0x5C00`` and rate from ``0x6000``
      - ``test-top-first-access``, ``test-top-first-access-large`` (every
        region)
 
@@ -2704,6 +2719,352 @@ were not run for them. Every required cover point was hit.
    * - ``test-top-xchg-large``
      - pass
      - 200 crossings checked
+
+Rate counters
+-------------
+
+The rate counters are checked at the top level of both builds and on the
+two-chip ring against the Rate counters section and the rate registers of
+``doc/interface.rst``. The model and the tests were written from the
+specification, and the RTL bodies of the rate unit were not read.
+
+Model
+~~~~~
+
+- ``dv/model/smp_rate_model.py`` takes the increments of each crossing from
+  the model's own trigger path: the kept and the vetoed valid candidates of
+  every link (local and cross-chip vetoes), the multiplicities, ``NOT_ISO``
+  of the kept candidates and the exchange-used bits of the expected TX1
+  word. Only valid candidates are vetoed, so the empty slots of an idle link
+  never count as removed.
+- The bunch counter of a crossing is the checker's own, which the TX check
+  ties to the frame BCID. A crossing is a boundary when its bunch counter
+  equals the ``BC_LOAD`` held in its cycle 0. Every BCR loads ``BC_LOAD`` at
+  the first strobe edge after it is sampled, including a BCR logged at the
+  strobe edge that takes the load of the BCR before it.
+- Every decision is taken at cycle 0 of a crossing with the ``RATE_CFG`` and
+  the pending ``SNAP`` held there. A write is held from its completing cycle.
+- A boundary is skipped when it comes fewer than 12 crossings (large) or 5
+  crossings (small) after the boundary that started the last drain. The
+  drain is one pass of 128 or 50 words at one word a cycle, so a nearer
+  boundary always meets it and a later one never does.
+- The publish is placed anywhere from the ending boundary to that bound,
+  because the specification does not give its cycle. A counter read inside
+  the window may return the old or the new snapshot, and must equal one of
+  them exactly. Counters read between two ``RATE_STATUS`` reads with the
+  same ``SEQ`` must all come from that snapshot. With different values each
+  must come from a snapshot published between the two, and a read of every
+  counter takes long enough to span two publishes with one-orbit intervals.
+- ``ACTIVE``, ``SNAP_PEND`` and ``SKIPPED`` may show a change up to 3 cycles
+  after the cycle 0 that decides it. ``READY`` and ``DRAIN`` follow the
+  publish window. A W1C write acts at the edge that ends its first access
+  cycle, and a set in that cycle wins.
+- ``irq`` is compared at each logged change and once per crossing with the
+  registered OR of the rate flags and ``IRQ_MASK``, one cycle either way,
+  where ``IRQ_MASK`` holds no other bit.
+- A snapshot that holds a crossing whose frames the model did not check is
+  compared by ``XINGS`` and ``RATE_XINGS`` alone, and the report names it.
+  The tests keep the check on while counting, except around the overlap
+  table writes of ``test-top-rate`` and in the orbit after a BCR that moves
+  the bunch counter against the link senders in ``test-top-rate-bcr``.
+  Every target except the two meet targets requires
+  ``rate_snapshot_exact``, a read of every counter between two equal ``SEQ``
+  values of a snapshot that the model knows in full.
+- ``test_smp_rate_model.py`` (run by ``test-top-model``) checks the counter
+  layout, the ``LINK`` refusal, vetoes of empty slots, intervals of one and
+  two orbits against a sum over the crossings, a write at each offset from
+  -10 to 10 cycles around a boundary, a skipped boundary, ``SNAP`` merged
+  and ignored, ``HOLD``, a disable, a system reset, saturation at a small
+  counter width and the flag windows. ``test_smp_model.py`` checks two BCRs
+  in consecutive crossings and the wait states of a rate counter read in the
+  first cycle after a release.
+
+Testbench
+~~~~~~~~~
+
+- ``dv/top/smp_tb_rate.svh`` holds the tests. They run with ``ORBIT_LEN`` 24
+  (16 in the meet targets, 40 on the ring) so that several intervals fit a
+  run.
+- Every transfer to the rate region is timed. A counter read must take
+  exactly two wait states and any other access one, also with its setup
+  phase in the first cycle after a release of ``rst_sys_n``.
+- A whole snapshot is read with ``HOLD`` set, so that no publish meets the
+  reads. Clearing ``HOLD`` then ends the running interval at the next
+  boundary if it was due.
+- A write placed at a boundary finds the next boundary from a ``TIM_STATUS``
+  read and completes at a chosen edge, which the test checks. The meet tests
+  clear ``READY`` three crossings before that boundary, after every earlier
+  drain, so that the reads after the next ``READY`` show the interval that
+  the write could change.
+- A BCR that moves the bunch counter one crossing against the link senders
+  leaves the frames one BCID off until the next BCR. The BCR test clears
+  ``AUTO`` on every link so that no link realigns, and turns the frame check
+  off for that orbit.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``test-top-rate``, ``test-top-rate-large``
+     - intervals of one and then two orbits with dense candidates and
+       overlap and isolation entries on every boundary, two whole snapshots
+       read under ``HOLD`` for each length, two reads of every counter
+       without ``HOLD`` across publishes, a whole snapshot with one overlap
+       entry left (which gives crossings with exactly one removal in the
+       large build too), ``LINK`` refused at ``NL`` and 127,
+       counters beyond the build, unlisted addresses and writes to read-only
+       registers
+   * - ``test-top-rate-ring``
+     - two small-build chips with the exchange enabled at both ends and
+       cross-chip entries, intervals of one and two orbits with two whole
+       snapshots of each length read on each chip, including ``XL_USED``,
+       ``XU_USED`` and the cross-chip removals
+   * - ``test-top-rate-meet``, ``test-top-rate-meet-large``
+     - ``ORBITS``, ``LINK`` (always to another link), ``HOLD``, ``EN`` and
+       ``SNAP`` written with the write completing at every offset from -10
+       to 10 cycles around cycle 0 of a boundary. ``RATE_XINGS``, ``SEQ`` and
+       the ``PT`` counters are read after each publish
+   * - ``test-top-rate-snap``
+     - ``SNAP`` while disabled, ``ORBITS`` 0 ended by ``SNAP``, two ``SNAP``
+       writes in consecutive crossings, ``SNAP`` on both sides of a boundary,
+       a ``SNAP`` that ends a three-orbit interval early, and a ``SNAP``
+       with ``HOLD`` set that waits for ``HOLD`` to clear
+   * - ``test-top-rate-bcr``
+     - an extra BCR one crossing after the regular one, a BCR three cycles
+       out of phase in the boundary crossing in place of the regular one, no
+       BCR for two intervals, and ``BC_LOAD`` raised by one for one crossing.
+       Each of the three moves gives boundaries a crossing apart, and the
+       test reads ``SKIPPED`` set
+   * - ``test-top-rate-idle``
+     - admitted idle links on side B, and on both sides, of enabled overlap
+       entries with RoI 0 on the idle side, intervals of one and two orbits
+   * - ``test-top-rate-reset``
+     - ``rst_sys_n`` asserted in a running interval and then nine more
+       times, each release followed by one access in its first cycle (every
+       rate register read, the first and last counter read, ``RATE_STICKY``,
+       ``RATE_CMD`` and ``RATE_CFG`` written), then a restart and snapshots
+       from ``SEQ`` 1
+   * - ``test-top-rate-full``, ``test-top-rate-full-large``
+     - every slot of every link valid in every crossing with no overlap
+       entry, intervals of two and three orbits, the worst case of the
+       accumulators
+   * - ``test-top-first-access``, ``test-top-first-access-large``
+     - include a ``RATE_CFG`` write and read in the first cycle after a
+       release
+
+Every run also checks every TX frame and the level-1 readout against the
+model, so counting is seen to leave the trigger path unchanged.
+
+Cover points
+~~~~~~~~~~~~
+
+The model reports these, and ``mk/rate_top.mk`` holds the list that each
+target requires. It also reports ``rate_snapshot_read_whole`` (a read of every
+counter between equal ``SEQ`` values, known or not), which no target
+requires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counted when
+     - Required by
+   * - ``rate_boundary_taken``
+     - a boundary starts or ends an interval
+     - ``test-top-rate``, ``test-top-rate-large``, ``test-top-rate-ring``
+   * - ``rate_boundary_skipped``
+     - a boundary comes during a drain
+     - ``test-top-rate-bcr``
+   * - ``rate_skipped_bcr_in_phase``, ``rate_skipped_bcr_out_of_phase``,
+       ``rate_skipped_no_bcr``
+     - a skipped boundary was loaded by a BCR in phase, by one out of phase,
+       or by no BCR
+     - ``test-top-rate-bcr``
+   * - ``rate_interval_one_orbit``, ``rate_interval_two_orbits``
+     - an interval of that many orbits is published, ended neither by
+       ``HOLD`` nor by ``SNAP``
+     - ``test-top-rate``, ``test-top-rate-large``, ``test-top-rate-ring``
+       (both), ``test-top-rate-full``, ``test-top-rate-full-large`` (two)
+   * - ``rate_hold_kept``, ``rate_hold_extension``
+     - ``HOLD`` keeps an interval from ending, and that interval is
+       published
+     - ``test-top-rate-meet``, ``test-top-rate-meet-large`` (both), the
+       extension also ``test-top-rate``, ``test-top-rate-large``,
+       ``test-top-rate-ring``, ``test-top-rate-snap``
+   * - ``rate_snap_end``, ``rate_snap_merged``, ``rate_snap_ignored``
+     - ``SNAP`` ends an interval, meets a pending one, or comes while
+       disabled
+     - ``test-top-rate-snap`` (all), ``test-top-rate-meet``,
+       ``test-top-rate-meet-large`` (end)
+   * - ``rate_orbits_zero``
+     - an interval with ``ORBITS`` 0 is published
+     - ``test-top-rate-snap``
+   * - ``rate_link_change``
+     - a published interval has another ``LINK`` than the one before
+     - ``test-top-rate``, ``test-top-rate-large``, ``test-top-rate-meet``,
+       ``test-top-rate-meet-large``
+   * - ``rate_disable_drop``
+     - ``EN`` clear drops a running interval
+     - ``test-top-rate-meet``, ``test-top-rate-meet-large``
+   * - ``rate_meet_orbits_cycle_<k>``, ``rate_meet_link_cycle_<k>``,
+       ``rate_meet_hold_cycle_<k>``, ``rate_meet_en_cycle_<k>``,
+       ``rate_meet_snap_cycle_<k>``
+     - a write changing that field, or a ``SNAP``, completes in cycle ``k``
+       of the crossing before a boundary (``k`` 1 to 10) or in the
+       boundary's cycle 0 (``k`` 0)
+     - ``test-top-rate-meet``, ``test-top-rate-meet-large`` (every ``k``)
+   * - ``rate_meet_orbits_late_cycle_<k>``, ``rate_meet_link_late_cycle_<k>``,
+       ``rate_meet_hold_late_cycle_<k>``, ``rate_meet_en_late_cycle_<k>``,
+       ``rate_meet_snap_late_cycle_<k>``
+     - the same write completes in cycle ``k`` (1 to 10) of the boundary
+       crossing
+     - ``test-top-rate-meet``, ``test-top-rate-meet-large`` (every ``k``)
+   * - ``rate_read_spans_publish``
+     - ``SEQ`` differs around a set of counter reads
+     - ``test-top-rate``, ``test-top-rate-large``
+   * - ``rate_group_one_snapshot``
+     - ``SEQ`` agrees around a set of counter reads
+     - ``test-top-rate``, ``test-top-rate-large``, ``test-top-rate-ring``,
+       ``test-top-rate-snap``
+   * - ``rate_snapshot_exact``
+     - ``SEQ`` agrees around a read of every counter of a snapshot that the
+       model knows in full
+     - every rate target except the two meet targets
+   * - ``rate_snapshot_exact_no_bcr``
+     - the same for an interval without a BCR
+     - ``test-top-rate-bcr``
+   * - ``rate_snapshot_exact_full``
+     - the same for an interval in which every slot of every link was used
+       in every crossing
+     - ``test-top-rate-full``, ``test-top-rate-full-large``
+   * - ``rate_cnt_compared``, ``rate_xings_read``
+     - a counter read equals the model, a non-zero ``RATE_XINGS`` is read
+     - ``test-top-rate``, ``test-top-rate-large``, ``test-top-rate-ring``
+   * - ``rate_thresholds_all``
+     - every ``MULT1`` and ``MULT2`` counter read non-zero
+     - ``test-top-rate``, ``test-top-rate-large``, ``test-top-rate-ring``,
+       ``test-top-rate-full``, ``test-top-rate-full-large``
+   * - ``rate_removed_read_nonzero``, ``rate_removed_one_read_nonzero``,
+       ``rate_removed_many_read_nonzero``, ``rate_not_iso_read_nonzero``,
+       ``rate_pt_read_nonzero``
+     - that counter (any link or code for ``REMOVED`` and ``PT``) read
+       non-zero and equal to the model
+     - ``test-top-rate``, ``test-top-rate-large``, ``test-top-rate-ring``,
+       the removals also ``test-top-rate-idle``, ``PT`` also
+       ``test-top-rate-meet``, ``test-top-rate-meet-large``
+   * - ``rate_xl_used_read_nonzero``, ``rate_xu_used_read_nonzero``
+     - ``XL_USED`` or ``XU_USED`` read non-zero and equal to the model
+     - ``test-top-rate-ring``
+   * - ``rate_sticky_ready_read_set``, ``rate_sticky_skipped_read_set``
+     - ``RATE_STICKY`` read with the flag certainly set
+     - ``test-top-rate``, ``test-top-rate-large``, ``test-top-rate-ring``
+       (ready), ``test-top-rate-bcr`` (skipped)
+   * - ``rate_cfg_refused``
+     - a ``RATE_CFG`` write with ``LINK`` at ``NL`` or above is refused
+     - ``test-top-rate``, ``test-top-rate-large``
+   * - ``rate_idle_entry_matched``, ``rate_idle_entry_side_a``,
+       ``rate_idle_entry_side_b``, ``rate_idle_entry_beside_traffic``
+     - an enabled entry matches the empty slots of a used idle link, on side
+       A or B of its boundary, with candidates on the other side
+     - ``test-top-rate-idle``
+   * - ``rate_reset_access_r_<address>``, ``rate_reset_access_r_cnt``,
+       ``rate_reset_access_w_<address>``
+     - the first access after a release, with its setup phase in the first
+       cycle, reads or writes that register or a counter
+     - ``test-top-rate-reset`` (``RATE_CFG``, ``RATE_CMD``, ``RATE_STATUS``,
+       ``RATE_XINGS``, ``RATE_STICKY`` and a counter read, ``RATE_CFG``,
+       ``RATE_CMD`` and ``RATE_STICKY`` written)
+   * - ``rate_irq_high``, ``rate_irq_low``
+     - ``irq`` checked where the rate flags make it certain
+     - ``test-top-rate``, ``test-top-rate-large``, ``test-top-rate-ring``
+       (both), ``test-top-rate-bcr`` (high)
+
+Open points
+~~~~~~~~~~~
+
+- Saturation at 32 bits is not reached in simulation. The model saturates
+  at ``CNT_W`` and its self-test runs it at 3 bits.
+- The cycle of the publish, and the cycles in which ``ACTIVE``,
+  ``SNAP_PEND`` and ``SKIPPED`` change, are not specified, so the checks
+  accept either value inside the windows above.
+- A ``SNAP`` pending when ``EN`` is cleared is kept by the model, which is
+  one reading of the specification, and no test covers it.
+- Boundaries 2 to 11 (large) or 2 to 4 (small) crossings apart are not
+  produced. The out-of-phase BCR gives boundaries one crossing apart.
+- The specification gives one wait state to a setup phase in the first
+  cycle after a release, and two to every counter read. The tests take the
+  counter read in that cycle to have two, as the design gives.
+- The wait states of a counter read whose setup phase falls into reset are
+  not specified, and no test places one there.
+- Each cover point needs one hit. The tests read several whole snapshots of
+  each interval length, and the report gives their number.
+
+Runs
+~~~~
+
+We ran the targets below one at a time on this tree, each on its fixed seed,
+with the testbench already built. The large targets ran two at a time. The
+time is the wall time of the make target without the build. ``make test``
+and ``make ci`` were not run for them. Every required cover point was hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-top-model``
+     - pass
+     - self-tests of the model and checker, 5 s
+   * - ``test-top-rate``
+     - pass
+     - 644 crossings checked, 16 snapshots published, 5 read whole and
+       compared in full, 696 counter reads, 4 s
+   * - ``test-top-rate-large``
+     - pass
+     - 1,179 crossings checked, 24 snapshots, 5 compared in full, 1,816
+       counter reads, 46 s
+   * - ``test-top-rate-ring``
+     - pass, both chips
+     - 520 crossings checked per chip, 7 snapshots, 4 compared in full,
+       10 s
+   * - ``test-top-rate-meet``
+     - pass
+     - 5,298 crossings checked, 245 snapshots, 2,208 counter reads, 20 s
+   * - ``test-top-rate-meet-large``
+     - pass
+     - 4,996 crossings checked, 237 snapshots, 2,208 counter reads, 108 s
+   * - ``test-top-rate-snap``
+     - pass
+     - 658 crossings checked, 8 snapshots, 5 compared in full, 4 s
+   * - ``test-top-rate-bcr``
+     - pass
+     - 373 crossings checked, 11 snapshots (5 with unchecked crossings), 3
+       boundaries skipped, 2 compared in full, 4 s
+   * - ``test-top-rate-idle``
+     - pass
+     - 226 crossings checked, 4 snapshots, 2 compared in full, 3 s
+   * - ``test-top-rate-reset``
+     - pass
+     - 263 crossings checked, 10 first-cycle accesses with the expected
+       wait states, 7 snapshots, 1 compared in full, 3 s
+   * - ``test-top-rate-full``
+     - pass
+     - 359 crossings checked, 5 snapshots, 2 compared in full, 3 s
+   * - ``test-top-rate-full-large``
+     - pass
+     - 510 crossings checked, 5 snapshots, 2 compared in full, 35 s
+   * - ``test-top-first-access``, ``test-top-first-access-large``
+     - pass
+     - every region including ``rate``, 2 s and 24 s
+   * - ``test-regs-header``
+     - fail (known issue)
+     - the register map declares the counter indices as integers, which
+       the check reads as bit positions (20 differences)
 
 Results
 -------
