@@ -829,9 +829,7 @@ Later work, third round
 A reviewer who saw only the requirements and the plan, with the released RTL
 for facts, worked cases through the plan of the rate counters and of the
 snapshot and playback memory. Every finding changed the plan before design
-work on it started. The rows below are those of the rate counters. DR-25
-and DR-28 concern the snapshot memory alone, which is not built yet, and
-the part of DR-29 on its macros has no run until it is.
+work on it started. The table carries every row of that review.
 
 .. list-table::
    :header-rows: 1
@@ -842,6 +840,21 @@ the part of DR-29 on its macros has no run until it is.
      - Severity
      - Fix
      - Covered by
+   * - DR-25
+     - Two small-build chips form a ring, and chip A plays group 0, whose
+       link 0 is an edge link, with ``pt`` 15 at the RoI of its lower-end
+       entry. The word passes every check on chip B, B's real ``pt`` 9 muon
+       on its facing edge link is vetoed and B's multiplicities drop, and
+       neither B's TX1 nor its level-1 record shows playback.
+     - high
+     - Group A of the exchange word carries a ``PLAYED`` bit (55 bits, port
+       width 63). A chip that uses a played word sets its own playback bit
+       in TX1 word 0 and in the event header for that crossing.
+     - ``test-top-spy-ring`` (played edge-link candidates that veto and mark
+       the neighbour's real candidates, both chips' TX frames, exchange
+       words, playback bits and readout against the model),
+       ``test-top-spy-play`` and ``test-top-spy-play-large`` (the played bit
+       sent to a neighbour model), ``formal-xchg``
    * - DR-26
      - An enabled overlap entry pairs RoI 17 on link 40 with RoI 0 on link
        41, and link 41 is admitted and idle (words ``0x0000``). Matching on
@@ -876,6 +889,21 @@ the part of DR-29 on its macros has no run until it is.
        The proof that no increment is lost or counted twice across
        boundaries in consecutive crossings (``formal-rate``) is not yet in
        the project.
+   * - DR-28
+     - Played words substituted inside the slot read multiplexer of
+       ``smp_link`` also reach the frame monitor, which checks the CRC of the
+       played words against the real CRC byte, so a played link raises CRC
+       errors, ``irq`` and error events, and a calibration of a group link
+       during playback ends with link errors.
+     - medium
+     - The substitution sits in ``smp_top`` after the monitor's tap of the
+       slot read and replaces ``frame_good``, the exchange pass bit and the
+       admission of the group's links there. No flop is added to a link.
+     - ``test-top-spy-play-links`` and ``test-top-spy-play-links-large`` (a
+       group link under calibration, in PRBS mode and in reset while its
+       group is played, with the engine's result against a run without
+       playback, the PRBS count against the sender, and no flag or count on
+       the group's other links)
    * - DR-29
      - The planned memories do not fit or are not the smallest. 259
        counters of 32 bits need 8,288 bits, more than one
