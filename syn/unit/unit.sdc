@@ -64,12 +64,13 @@ proc smp_block_outputs { ports clock period } {
 #   70%  read-back data and the alignment request, which collects register
 #        requests
 #   80%  frame error events, write refusals and unit acks, which the
-#        receiver only selects and registers. A window read of the spy unit
-#        is acked one cycle later than a register, so its ack depends on the
-#        window select of the access phase.
+#        receiver only selects and registers
 #   85%  the frame check of cycle 0, which the exchange unit only gates into
 #        a register; it ends the slot path, so the link keeps most of the
 #        1,772 ps slot limit for the frame check itself
+# The window select of the spy unit (rbus_spy_win) is a register of the
+# register file, taken with the address in the setup phase, so it keeps the
+# 25% of a registered output like rbus_addr and rbus_write.
 # The playback substitution in smp_top (one AND-OR per bit of the slot
 # candidates, frame checks and admission, selected by registers of smp_spy)
 # is one of the gates between units that the 5% pays for, so no budget moves
@@ -89,7 +90,7 @@ set unit_fractions {
   rbus_xch_rdata 0.60
   reg_align_req 0.65 reg_snap_req 0.65 reg_cnt_clr 0.65 reg_sticky_clr 0.65 reg_prbs_clr 0.65
   rbus_cal_wr 0.65 rbus_l1_wr 0.65 rbus_ovl_wr 0.65 rbus_iso_wr 0.65 rbus_xch_wr 0.65
-  rbus_rate_req 0.65 rbus_spy_req 0.65 rbus_spy_win 0.65
+  rbus_rate_req 0.65 rbus_spy_req 0.65
   tim_align_req 0.70 rbus_cal_rdata 0.70 rbus_l1_rdata 0.70 rbus_rate_rdata 0.70 rbus_spy_rdata 0.70
   lnk_err_evt 0.80 rbus_cal_refuse 0.80 rbus_l1_refuse 0.80 rbus_rate_refuse 0.80 rate_ack 0.80 rbus_spy_refuse 0.80 spy_ack 0.80
   lnk_frame_pass 0.85
