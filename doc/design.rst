@@ -76,10 +76,11 @@ Units
      - sys
      - APB4 slave, configuration, status, interrupt, and the internal
        register bus to the overlap table, the calibration engine, the
-       level-1 unit and the rate counters, which keep their own registers
-       and write the registered data into them under the byte strobes (the
-       overlap table has an enable per byte of each entry). The rate
-       counters can hold a transfer until they acknowledge it
+       level-1 unit, the rate counters and the snapshot memory, which keep
+       their own registers and write the registered data into them under
+       the byte strobes (the overlap table has an enable per byte of each
+       entry). The rate counters and the snapshot memory can hold a
+       transfer until they acknowledge it
    * - Calibration engine
      - ``smp_calib``
      - sys
@@ -90,6 +91,12 @@ Units
      - sys
      - increments of each crossing, two accumulator sets, flush sequencer,
        two counter banks, intervals, snapshot and registers
+   * - Snapshot and playback
+     - ``smp_spy``
+     - sys
+     - capture and read-ahead register, pattern register, memory schedule,
+       triggers, window and registers. The substitution of the played
+       pattern sits in ``smp_top`` after the monitor's tap of the slot read
    * - Level-1 pipeline
      - ``smp_l1``, ``smp_l1_rec``, ``smp_l1_copy``, ``smp_l1_ro``,
        ``smp_secded_enc``, ``smp_secded_dec``
@@ -1182,6 +1189,186 @@ both banks come out about 130 um2 smaller in flops than in two
 ``fakeregfile_32x46``, before the read multiplexer of their three words and
 without the halo of the macro, so they are built in flops. Synthesis of the
 unit measures the structure that is built, not the alternatives.
+
+Snapshot and playback memory
+----------------------------
+
+``smp_spy`` records or plays the candidate words of one group of eight
+links. It holds two macros through ``smp_ram_sp``, which maps the shapes
+256x64 and 64x28 onto ``fakeram_256x64`` and ``fakeram7_64x28`` and leaves
+every other shape as before:
+
+- ``fakeram_256x64`` holds the candidate words, link ``i`` of entry ``e`` at
+  address ``{e, i}``.
+- ``fakeram7_64x28`` holds the flags word of entry ``e`` at address ``e``.
+  Addresses 32 to 63 are never used.
+
+Beside the macros the unit has two 512-bit registers, the 64-bit staging
+register of the window, the configuration and status registers and a small
+amount of control. Snapshot and playback share the first 512-bit register,
+because the modes never run together.
+
+- In snapshot it is the capture register. It loads the group's eight words
+  from the slot reads at the end of cycle 0, and in each of cycles 1 to 8 it
+  shifts down by one word while word 0 is written to the memory.
+- In playback it is the read-ahead register. The next entry's words are read
+  in cycles 1 to 8 and shift in at word 7 in cycles 2 to 9, so after the
+  eighth shift word 0 sits at the bottom.
+
+The shift keeps the memory port on word 0 and the read data on word 7, so
+neither direction needs an 8-way multiplexer of 64 bits. The second 512-bit
+register is the pattern register that ``smp_top`` substitutes for the slot
+reads of the group. It takes the read-ahead register at the end of cycle 10.
+We need it because the pattern must hold from cycle 0 until the last slice is
+formed (cycle 5 in the small build), and the contract holds it through cycle
+10, while the next entry is already being read into the read-ahead register.
+
+Schedule
+~~~~~~~~
+
+Cycles are those of the crossing, counted from the strobe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Snapshot
+     - Playback
+   * - 0
+     - slot words of the group into the capture register, if recording
+     - start test (``bc`` against ``BC_LOAD`` or ``SPY_BCID``), read-ahead on
+   * - 1
+     - word 0 and the flags word written, triggers evaluated
+     - word 0 and the flags word read
+   * - 2 to 8
+     - words 1 to 7 written
+     - words 1 to 7 read, the previous word and (cycle 2) the valid bits
+       registered
+   * - 8
+     - entry advanced, recording ends here after its last crossing
+     -
+   * - 9
+     -
+     - last word registered, ``spy_next_q`` set for the next crossing
+   * - 10
+     - admission of the crossing kept for the next error test
+     - pattern, valid bits and ``spy_play_q`` moved, playback ends here
+
+Window accesses use the memories only while no mode runs, and the unit uses
+them only while a mode runs, so the two never meet. A window read issues the
+macro read in its first access cycle and is acked in the second with the
+macro output (two wait states). A window write is acked in its first access
+cycle and commits in that cycle (one wait state).
+
+Capture of the slot reads
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The capture register takes an AND-OR of the cycle-0 slot reads by the
+registered one-hot group select. Registers of cycle 1 would need every link's
+words (1,280 flops in the small build, 5,632 in the large one) before the
+same multiplexer, against the 512 of the capture register, so we take the
+multiplexer. The path starts at ``lnk_rd_cand_b`` and ``lnk_rd_cand_e`` (60%
+of the period) and passes a 13-way AND-OR (3-way in the small build) into the
+capture register.
+
+Flops and area
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Area (um2)
+     - Flops with reset
+     - Data flops
+   * - small
+     - 5,842
+     - 1,662
+     - 169
+     - 1,024
+   * - large
+     - 8,813
+     - 2,047
+     - 199
+     - 1,024
+
+The figures are from ``make synth-unit-small-spy`` and
+``make synth-unit-large-spy``, and the areas include the macros. The data
+flops are the two 512-bit registers. The flops with reset hold the
+configuration, the status, the staging register, the valid bits and the
+control.
+
+The layout of the small build (``make pnr-spy``) is routed with no DRC
+violation and no negative slack at either corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Area (um2)
+     - Utilization
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - 7,740
+     - 1,859
+     - 39%
+     - +205 ps
+     - +41 ps
+     - +317 ps
+     - +7 ps
+
+The two macros take 763 um2 (688 and 75). One ``fakeram_256x128`` for 32
+crossings of 512 bits and flags would take 1,376 um2.
+
+We looked for a smaller register structure. The last word could go from the
+macro straight into the pattern register at the end of cycle 10, which would
+save 64 flops of read-ahead, but the snapshot still captures all eight words
+in cycle 0, and the shared register must hold them. We found no correct
+structure below 1,024 data flops.
+
+Decisions inside the crossing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interface fixes which crossings take part. Inside a crossing we chose as
+follows, and the unit testbench checks each rule.
+
+- A decision made in cycle 0 sees the state before the edge that ends cycle
+  0. A ``STOP`` applied at that edge comes after the cycle 0 of the crossing,
+  so in snapshot that crossing is still written whole.
+- A recording ends with the write of its last crossing, at the end of cycle
+  8. ``DONE`` is set at that edge and ``STATE`` reads 0 from cycle 9.
+- ``STOP`` during a recording lets the crossing being written (cycles 1 to 8)
+  finish, then the mode ends. Outside those cycles the mode ends at once.
+- ``STOP`` while playback waits for its start ends the mode at once.
+- ``spy_next_q`` and ``spy_next_valid_q`` are set at the end of cycle 9. A
+  ``STOP`` applied at that edge or earlier keeps the next crossing from
+  playing. A ``STOP`` applied at the edge that ends cycle 10 cannot, because
+  the decoder samples ``spy_next_q`` and ``spy_next_valid_q`` at that edge
+  for the admission of the next crossing. That crossing is then played whole
+  and the mode ends after it.
+- ``STATE`` stays 3 until the end of the last played crossing.
+- ``DONE`` of a single pass is set at the end of cycle 10 of the crossing
+  that plays entry ``LEN`` - 1, also when a ``STOP`` came during it.
+- When several triggers meet in one crossing, ``TRIG_SRC`` takes the
+  command first, then the BCID, then the error. ``TRIG`` in the same write as
+  ``ARM`` is ignored, since the snapshot is not armed before that write.
+- A refused window read also takes two wait states.
+- A ``SPY_STICKY`` write that clears ``DONE`` at the edge where it is set
+  leaves it set.
+
+Port budgets
+~~~~~~~~~~~~
+
+The request comes from the register file at 65% of the period, as the other
+register requests do. The window select is a register of the register file,
+taken with the address, so it arrives at 25%. The ack and the refusal take
+80% like those of the other units. The register refusal decodes the address
+without the window select, which only chooses between the register and the
+window refusal. The read data (70%) is chosen by the registered second cycle
+of a window read. Every other output is a register (25%).
 
 Synthesis and layout
 --------------------
