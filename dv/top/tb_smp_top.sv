@@ -196,6 +196,10 @@ module `SMP_TB_TOP #(
   // smp_calib_chk carries its own bind to smp_calib.
 `ifndef SMP_GLS
   bind smp_l1 smp_l1_chk #(.NUM_LINKS(NUM_BARREL + NUM_ENDCAP)) u_l1_chk (.*);
+  bind smp_spy smp_spy_chk #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP)
+  ) u_spy_chk (.*);
 `endif
 `endif
 
