@@ -24,6 +24,7 @@ pipeline that is read out over AXI4-Stream.
                                               |                         l1 (pipeline SRAM, derandomizer) --> AXI4-Stream, busy
                                               |   regs (APB4) --> irq
                                               |   cand_dec, mult, xchg --> rate (accumulators, two counter banks) <--> regs
+                                              |   slot reads of one group <--> spy (snapshot and playback memory) <--> regs
                                               |   xchg <--> xl_*, xu_* (neighbour chips), edge vetoes and marks --> cand_dec
 ```
 
@@ -110,8 +111,24 @@ pipeline that is read out over AXI4-Stream.
   the trigger path, which does not change (registers `RATE_CFG`, `RATE_CMD`,
   `RATE_STATUS`, `RATE_XINGS`, `RATE_STICKY`, the counters from `0x6400`,
   `IRQ_STATUS` bits 13 and 14).
+- Snapshot and playback memory for one group of eight links chosen by
+  register (13 groups in the large build, 3 in the small one), 32 crossings
+  deep in one `fakeram_256x64` and one `fakeram7_64x28`. A snapshot records
+  every crossing after `ARM` in a circle, with each link's frame check and
+  admission and the bunch counter, and stops a programmed number of
+  crossings after a trigger by command, by BCID or by an error on a link of
+  the group. Playback presents 1 to 32 crossings of written candidate words
+  in place of the group's slot reads, from an orbit boundary or a BCID, once
+  or in a loop, through the whole trigger path, while the group's monitors,
+  counters, PRBS checker and calibration keep watching the real links. A
+  playback bit in TX1 word 0 and in the event header marks every crossing
+  that carried played data, and a played bit in the exchange word carries
+  it to the neighbour chip (registers `SPY_CFG`, `SPY_BCID`, `SPY_LEN`,
+  `SPY_CMD`, `SPY_STATUS`, `SPY_STICKY`, the window at `0x8000`,
+  `IRQ_STATUS` bit 15). With both modes off every TX frame, exchange word
+  and level-1 record is that of release 1.2.
 - APB4 register file with one wait state per transfer (two for a read of a
-  rate counter), an `ID` register with the release number (release 1.2
+  rate counter or of the snapshot window), an `ID` register with the release number (release 1.2
   reads `0x534D0102`), and a C header (`sw/smp_regs.h`). Trigger age, orbit length and link offsets can be
   written in traffic without a crossing being labelled with another
   crossing's BCID. A counter cleared by a write keeps every event from the
@@ -153,7 +170,7 @@ BCR in the same cycle and have the same `PHASE_ADJ`, `TRIG_AGE`, `ORBIT_LEN`,
 | `make synth-small` | synthesis of the small build for its cell count, and cells and area of every unit at the small build's parameters (not in CI) |
 | `make gls` | gate-level checks of the synthesized small build: every control output known after reset from unknown state, with the exchange ports looped from the upper to the lower end, in Icarus on the RTL (`gls-x-rtl`) and on the netlist (`gls-x-netlist`), and `test-top-l1` on the netlist in Verilator (`gls-top`) (not in CI) |
 | `make pnr` | layout of the small build unit by unit, each unit routed and timed at both corners, and a table of the results (not in CI) |
-| `make pnr-<unit>` | layout of one unit of the small build (`sort`, `overlap`, `link_endcap`, `link_barrel`, `regs`, `calib`, `xchg`, `l1`, `rate`, `mult`, `cand_dec`, `out_fmt`, `timing`) |
+| `make pnr-<unit>` | layout of one unit of the small build (`sort`, `overlap`, `link_endcap`, `link_barrel`, `regs`, `calib`, `xchg`, `l1`, `rate`, `spy`, `mult`, `cand_dec`, `out_fmt`, `timing`) |
 | `make sweep` | the full phase sweep with the software alignment procedure (not in CI) |
 | `make sweep-cal` | the full phase sweep with the calibration engine (not in CI) |
 | `make sweep-cal-large` | one batch of the phase sweep with the calibration engine on all 104 links of the large build, 20 PHY resets per link after engine calibration in both modes, and the recalibration of each of the 104 links in turn in operation (`sweep-recal-large`) (not in CI) |
