@@ -27,6 +27,7 @@ module smp_rate #(
 
   `include "smp_defs.vh"
   `include "smp_build.vh"
+  `include "smp_regmap.vh"
   `include "smp_rate.vh"
 
   localparam integer NCNT = SMP_RATE_NCNT;
@@ -40,10 +41,17 @@ module smp_rate #(
   localparam integer FRESH_W = rate_bits(WORDS);
   localparam integer DRAIN_LAST = WORDS + 1;  // publish edge
   localparam integer WORD_LAST = WORDS - 1;
-  localparam integer XINGS_WORD = (SMP_RATE_XINGS < SMP_RATE_MAIN_CNT) ? SMP_RATE_XINGS / 2 :
-      SMP_RATE_XINGS - SMP_RATE_MAIN_CNT;
-  localparam integer XINGS_LANE = (SMP_RATE_XINGS < SMP_RATE_MAIN_CNT) ? SMP_RATE_XINGS % 2 : 2;
-  localparam [9:0] CNT_LAST = SMP_RATE_REG_CNT + NCNT[9:0] - 10'd1;
+  localparam integer XINGS_WORD = (SMP_RATE_IX_XINGS < SMP_RATE_MAIN_CNT) ? SMP_RATE_IX_XINGS / 2 :
+      SMP_RATE_IX_XINGS - SMP_RATE_MAIN_CNT;
+  localparam integer XINGS_LANE = (SMP_RATE_IX_XINGS < SMP_RATE_MAIN_CNT) ? SMP_RATE_IX_XINGS % 2 : 2;
+  localparam [15:0] REG_CFG = SMP_RATE_CFG - SMP_RATE_BASE;
+  localparam [15:0] REG_CMD = SMP_RATE_CMD - SMP_RATE_BASE;
+  localparam [15:0] REG_STATUS = SMP_RATE_STATUS - SMP_RATE_BASE;
+  localparam [15:0] REG_XINGS = SMP_RATE_XINGS - SMP_RATE_BASE;
+  localparam [15:0] REG_STICKY = SMP_RATE_STICKY - SMP_RATE_BASE;
+  localparam [15:0] REG_CNT = SMP_RATE_CNT - SMP_RATE_BASE;
+  localparam [9:0] CNT_FIRST = REG_CNT[SMP_RBUS_AW+1:2];
+  localparam [9:0] CNT_LAST = CNT_FIRST + NCNT[9:0] - 10'd1;
   localparam integer MAIN_CNT = SMP_RATE_MAIN_CNT;
   localparam [15:0] ORBITS_RESET = SMP_RATE_CFG_RESET[SMP_RATE_CFG_ORBITS_LSB+:16];
 
@@ -90,10 +98,10 @@ module smp_rate #(
   // its bank read there and acks one cycle later.
   reg rate_rd_wait_q;
 
-  wire rate_sel_cnt = rbus_addr >= SMP_RATE_REG_CNT;
-  wire rate_sel_cfg = rbus_addr == SMP_RATE_REG_CFG;
-  wire rate_sel_cmd = rbus_addr == SMP_RATE_REG_CMD;
-  wire rate_sel_sticky = rbus_addr == SMP_RATE_REG_STICKY;
+  wire rate_sel_cnt = rbus_addr >= CNT_FIRST;
+  wire rate_sel_cfg = rbus_addr == REG_CFG[SMP_RBUS_AW+1:2];
+  wire rate_sel_cmd = rbus_addr == REG_CMD[SMP_RBUS_AW+1:2];
+  wire rate_sel_sticky = rbus_addr == REG_STICKY[SMP_RBUS_AW+1:2];
   wire rate_refuse = rbus_write && rate_sel_cfg && (rate_link_new >= SMP_NL[6:0]);
 
   assign rate_ack = rbus_rate_req && (!rate_sel_cnt || rbus_write || rate_rd_wait_q);
@@ -297,7 +305,7 @@ module smp_rate #(
   end
 
   // SOFTWARE READ
-  wire [9:0] rate_cnt_index = rbus_addr - SMP_RATE_REG_CNT;
+  wire [9:0] rate_cnt_index = rbus_addr - CNT_FIRST;
   wire rate_cnt_main = rate_cnt_index < MAIN_CNT[9:0];
   wire [WORD_W-1:0] rate_cnt_word = rate_cnt_main ? rate_cnt_index[WORD_W:1] :
       rate_cnt_index[WORD_W-1:0] - MAIN_CNT[WORD_W-1:0];
@@ -386,15 +394,15 @@ module smp_rate #(
       rate_cnt_rdata[CNT_W-1:0] = rate_bank_rdata[rate_sw_bank_q][CNT_W*rate_cnt_lane+:CNT_W];
 
     case (rbus_addr)
-      SMP_RATE_REG_CFG: rate_reg_rdata = rate_cfg_word;
-      SMP_RATE_REG_STATUS: begin
+      REG_CFG[SMP_RBUS_AW+1:2]: rate_reg_rdata = rate_cfg_word;
+      REG_STATUS[SMP_RBUS_AW+1:2]: begin
         rate_reg_rdata = {16'd0, rate_seq_q};
         rate_reg_rdata[SMP_RATE_STATUS_ACTIVE] = rate_active_q;
         rate_reg_rdata[SMP_RATE_STATUS_DRAIN] = rate_drain_q;
         rate_reg_rdata[SMP_RATE_STATUS_SNAP_PEND] = rate_snap_pend_q;
       end
-      SMP_RATE_REG_XINGS: rate_reg_rdata = rate_xings_q;
-      SMP_RATE_REG_STICKY: rate_reg_rdata = {30'd0, rate_skipped_q, rate_ready_q};
+      REG_XINGS[SMP_RBUS_AW+1:2]: rate_reg_rdata = rate_xings_q;
+      REG_STICKY[SMP_RBUS_AW+1:2]: rate_reg_rdata = {30'd0, rate_skipped_q, rate_ready_q};
       default: rate_reg_rdata = 32'd0;
     endcase
   end

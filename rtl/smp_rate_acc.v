@@ -24,6 +24,7 @@ module smp_rate_acc #(
   `include "smp_defs.vh"
   `include "smp_build.vh"
   `include "smp_slice_map.vh"
+  `include "smp_regmap.vh"
   `include "smp_rate.vh"
 
   localparam integer KPS = SMP_KPS;
@@ -57,10 +58,10 @@ module smp_rate_acc #(
   function integer max_increment;
     input integer index;
     begin
-      if (index < SMP_RATE_REMOVED) max_increment = (index < NUM_BARREL) ? 2 : 4;
-      else if (index < SMP_RATE_MULT1) max_increment = (index - SMP_NL < NUM_BARREL) ? 2 : 4;
-      else if ((index >= SMP_RATE_PT) && (index < SMP_RATE_XINGS)) max_increment = 4;
-      else if (index == SMP_RATE_NOT_ISO) max_increment = SMP_NCAND;
+      if (index < SMP_RATE_IX_REMOVED) max_increment = (index < NUM_BARREL) ? 2 : 4;
+      else if (index < SMP_RATE_IX_MULT1) max_increment = (index - SMP_NL < NUM_BARREL) ? 2 : 4;
+      else if ((index >= SMP_RATE_IX_PT) && (index < SMP_RATE_IX_XINGS)) max_increment = 4;
+      else if (index == SMP_RATE_IX_NOT_ISO) max_increment = SMP_NCAND;
       else max_increment = 1;
     end
   endfunction
@@ -271,8 +272,8 @@ module smp_rate_acc #(
       wire [3:0] used = {{(4 - SLOTS) {1'b0}}, acc_used[FIRST+:SLOTS]};
       wire [3:0] removed = {{(4 - SLOTS) {1'b0}}, dec_slice_rem_q[FIRST+:SLOTS]};
       wire on = rate_count_q && step_q[SLICE];
-      assign acc_inc[INC_W*(SMP_RATE_USED+i)+:INC_W] = on ? {6'd0, ones4(used)} : {INC_W{1'b0}};
-      assign acc_inc[INC_W*(SMP_RATE_REMOVED+i)+:INC_W] = on ? {6'd0, ones4(
+      assign acc_inc[INC_W*(SMP_RATE_IX_USED+i)+:INC_W] = on ? {6'd0, ones4(used)} : {INC_W{1'b0}};
+      assign acc_inc[INC_W*(SMP_RATE_IX_REMOVED+i)+:INC_W] = on ? {6'd0, ones4(
           removed
       )} : {INC_W{1'b0}};
     end
@@ -286,21 +287,23 @@ module smp_rate_acc #(
         acc_slot_pt_q[4+:4] == CODE,
         acc_slot_pt_q[0+:4] == CODE
       };
-      assign acc_inc[INC_W*(SMP_RATE_MULT1+i)+:INC_W] = {8'd0, acc_last_on && (|count)};
-      assign acc_inc[INC_W*(SMP_RATE_MULT2+i)+:INC_W] = {8'd0, acc_last_on && (|count[2:1])};
-      assign acc_inc[INC_W*(SMP_RATE_PT+i)+:INC_W] = acc_late_on ? {6'd0, ones4(
+      assign acc_inc[INC_W*(SMP_RATE_IX_MULT1+i)+:INC_W] = {8'd0, acc_last_on && (|count)};
+      assign acc_inc[INC_W*(SMP_RATE_IX_MULT2+i)+:INC_W] = {8'd0, acc_last_on && (|count[2:1])};
+      assign acc_inc[INC_W*(SMP_RATE_IX_PT+i)+:INC_W] = acc_late_on ? {6'd0, ones4(
           pt_hits
       )} : {INC_W{1'b0}};
     end
   endgenerate
 
-  assign acc_inc[INC_W*SMP_RATE_XINGS+:INC_W] = {8'd0, acc_last_on};
-  assign acc_inc[INC_W*SMP_RATE_REMOVED_ONE+:INC_W] = {8'd0, acc_last_on && (acc_rem_q == 2'b01)};
-  assign acc_inc[INC_W*SMP_RATE_REMOVED_MANY+:INC_W] = {8'd0, acc_last_on && acc_rem_q[1]};
-  assign acc_inc[INC_W*SMP_RATE_NOT_ISO+:INC_W] = acc_late_on ?
+  assign acc_inc[INC_W*SMP_RATE_IX_XINGS+:INC_W] = {8'd0, acc_last_on};
+  assign acc_inc[INC_W*SMP_RATE_IX_REMOVED_ONE+:INC_W] = {
+    8'd0, acc_last_on && (acc_rem_q == 2'b01)
+  };
+  assign acc_inc[INC_W*SMP_RATE_IX_REMOVED_MANY+:INC_W] = {8'd0, acc_last_on && acc_rem_q[1]};
+  assign acc_inc[INC_W*SMP_RATE_IX_NOT_ISO+:INC_W] = acc_late_on ?
       {{(INC_W - SLICE_CNT_W) {1'b0}}, acc_iso_q} : {INC_W{1'b0}};
-  assign acc_inc[INC_W*SMP_RATE_XL_USED+:INC_W] = {8'd0, acc_last_on && xch_used[0]};
-  assign acc_inc[INC_W*SMP_RATE_XU_USED+:INC_W] = {8'd0, acc_last_on && xch_used[1]};
+  assign acc_inc[INC_W*SMP_RATE_IX_XL_USED+:INC_W] = {8'd0, acc_last_on && xch_used[0]};
+  assign acc_inc[INC_W*SMP_RATE_IX_XU_USED+:INC_W] = {8'd0, acc_last_on && xch_used[1]};
 
   // TAKE SELECT
   wire [SMP_RATE_WORDS-1:0] acc_take_hit;

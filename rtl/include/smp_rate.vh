@@ -1,18 +1,18 @@
-// Rate counter sizes and registers, included after smp_build.vh.
+// Rate counter sizes, included after smp_build.vh and smp_regmap.vh.
 
 // COUNTER INDEX
-localparam integer SMP_RATE_NCNT = 2 * SMP_NL + 51;
-localparam integer SMP_RATE_USED = 0;  // per link
-localparam integer SMP_RATE_REMOVED = SMP_NL;  // per link
-localparam integer SMP_RATE_MULT1 = 2 * SMP_NL;  // thresholds 1..15
-localparam integer SMP_RATE_MULT2 = 2 * SMP_NL + 15;
-localparam integer SMP_RATE_PT = 2 * SMP_NL + 30;  // pt codes 1..15
-localparam integer SMP_RATE_XINGS = 2 * SMP_NL + 45;
-localparam integer SMP_RATE_REMOVED_ONE = 2 * SMP_NL + 46;
-localparam integer SMP_RATE_REMOVED_MANY = 2 * SMP_NL + 47;
-localparam integer SMP_RATE_NOT_ISO = 2 * SMP_NL + 48;
-localparam integer SMP_RATE_XL_USED = 2 * SMP_NL + 49;
-localparam integer SMP_RATE_XU_USED = 2 * SMP_NL + 50;
+localparam integer SMP_RATE_NCNT = 2 * SMP_NL + SMP_RATE_GLOBALS;
+localparam integer SMP_RATE_IX_USED = 0;  // per link
+localparam integer SMP_RATE_IX_REMOVED = SMP_NL;  // per link
+localparam integer SMP_RATE_IX_MULT1 = 2 * SMP_NL + SMP_RATE_IDX_MULT1;  // thresholds 1..15
+localparam integer SMP_RATE_IX_MULT2 = 2 * SMP_NL + SMP_RATE_IDX_MULT2;
+localparam integer SMP_RATE_IX_PT = 2 * SMP_NL + SMP_RATE_IDX_PT;  // pt codes 1..15
+localparam integer SMP_RATE_IX_XINGS = 2 * SMP_NL + SMP_RATE_IDX_XINGS;
+localparam integer SMP_RATE_IX_REMOVED_ONE = 2 * SMP_NL + SMP_RATE_IDX_REMOVED_ONE;
+localparam integer SMP_RATE_IX_REMOVED_MANY = 2 * SMP_NL + SMP_RATE_IDX_REMOVED_MANY;
+localparam integer SMP_RATE_IX_NOT_ISO = 2 * SMP_NL + SMP_RATE_IDX_NOT_ISO;
+localparam integer SMP_RATE_IX_XL_USED = 2 * SMP_NL + SMP_RATE_IDX_XL_USED;
+localparam integer SMP_RATE_IX_XU_USED = 2 * SMP_NL + SMP_RATE_IDX_XU_USED;
 
 // BANK WORDS
 // Two counters per word of the main macro, and the counters past 256 one per
@@ -32,25 +32,6 @@ localparam integer SMP_RATE_LANES = 3;  // main low, main high, second macro
 localparam integer SMP_RATE_HOLD_XINGS = (2 * SMP_RATE_WORDS + 10) / SMP_CYC_PER_XING + 1;
 localparam integer SMP_RATE_ACC_MAX_W = rate_bits(SMP_NCAND * SMP_RATE_HOLD_XINGS);  // NOT_ISO
 localparam integer SMP_RATE_DRAIN_CYCLES = SMP_RATE_WORDS + 2;  // cycle 0 to the publish edge
-
-// REGISTERS, word addresses inside the 4 KB region
-localparam [9:0] SMP_RATE_REG_CFG = 10'h000;
-localparam [9:0] SMP_RATE_REG_CMD = 10'h001;
-localparam [9:0] SMP_RATE_REG_STATUS = 10'h002;
-localparam [9:0] SMP_RATE_REG_XINGS = 10'h003;
-localparam [9:0] SMP_RATE_REG_STICKY = 10'h004;
-localparam [9:0] SMP_RATE_REG_CNT = 10'h100;  // first counter
-localparam [31:0] SMP_RATE_CFG_RESET = 32'h0001_0000;
-localparam integer SMP_RATE_CFG_EN = 0;
-localparam integer SMP_RATE_CFG_HOLD = 1;
-localparam integer SMP_RATE_CFG_LINK_LSB = 8;
-localparam integer SMP_RATE_CFG_ORBITS_LSB = 16;
-localparam integer SMP_RATE_CMD_SNAP = 0;
-localparam integer SMP_RATE_STATUS_ACTIVE = 16;
-localparam integer SMP_RATE_STATUS_DRAIN = 17;
-localparam integer SMP_RATE_STATUS_SNAP_PEND = 18;
-localparam integer SMP_RATE_STICKY_READY = 0;
-localparam integer SMP_RATE_STICKY_SKIPPED = 1;
 
 // Bits that hold 0 to value
 function integer rate_bits;
