@@ -12,7 +12,7 @@ RATE_PARAMS_small := -GNUM_BARREL=8 -GNUM_ENDCAP=16
 RATE_RTL := rtl/smp_rate.v rtl/smp_rate_acc.v rtl/smp_ram_2p.v
 RATE_MODELS := dv/models/fakeregfile_128x64.v dv/models/fakeregfile_64x64.v dv/models/fakeregfile_32x46.v
 RATE_SOURCES := dv/unit/rate/tb_smp_rate.sv dv/checkers/smp_rate_chk.sv $(RATE_RTL) $(RATE_MODELS)
-RATE_DEPS := $(RATE_SOURCES) $(wildcard rtl/include/*.vh) rtl/lint/verilator.vlt
+RATE_DEPS := $(RATE_SOURCES) dv/checkers/smp_rate_model.svh $(wildcard rtl/include/*.vh) rtl/lint/verilator.vlt
 RATE_VLT_FLAGS := $(VLT_MUTANT_FLAGS) $(VLT_COVER_FLAGS) --binary --timing -Wall --assert -j $(or $(VLT_JOBS),0) \
                   $(VLT_OPT_FLAGS) --x-assign unique --x-initial unique -Wno-UNUSEDPARAM \
                   +incdir+rtl/include rtl/lint/verilator.vlt

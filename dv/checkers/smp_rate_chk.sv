@@ -1,9 +1,13 @@
-// Checker of smp_rate: bus handshake, flush schedule, bank roles and the crossing count of each interval.
+// Checker of smp_rate: bus handshake, flush schedule, bank roles, intervals and the counts of each snapshot.
 /* verilator lint_off SYNCASYNCNET */
+/* verilator lint_off UNUSEDSIGNAL */
 module smp_rate_chk #(
+    parameter int NUM_BARREL = 8,
+    parameter int NUM_ENDCAP = 16,
+    parameter int KPS = 12,
+    parameter int REC_W = 23,
     parameter int WORDS = 50,
     parameter int WORD_W = 6,
-    parameter int DRAIN_W = 6,
     parameter int CNT_W = 32
 ) (
     input logic clk_sys,
@@ -32,7 +36,23 @@ module smp_rate_chk #(
     input logic rate_wr_v_q,
     input logic rate_wr_set_q,
     input logic [WORD_W-1:0] rate_wr_word_q,
-    input logic [CNT_W-1:0] rate_xings_hold_q
+    input logic [CNT_W-1:0] rate_xings_hold_q,
+    input logic [11:0] tim_bc,
+    input logic [11:0] cfg_bc_load,
+    input logic [KPS*REC_W-1:0] dec_slice_rec_q,
+    input logic [KPS-1:0] dec_slice_rem_q,
+    input logic [44:0] mlt_count_q,
+    input logic [1:0] xch_used,
+    input logic [9:0] rbus_addr,
+    input logic [31:0] rbus_wdata,
+    input logic [31:0] rbus_wmask,
+    input logic rbus_rate_refuse,
+    input logic [31:0] rbus_rate_rdata,
+    input logic [1:0] rate_irq,
+    input logic rate_en_q,
+    input logic rate_hold_q,
+    input logic [15:0] rate_orbits_cfg_q,
+    input logic [6:0] rate_link_cfg_q
 );
 
   // BUS HANDSHAKE
@@ -151,5 +171,84 @@ module smp_rate_chk #(
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
       rate_publish |-> rate_xings_hold_q == CNT_W'((xings_ended > (64'd1 << CNT_W) - 1) ?
       (64'd1 << CNT_W) - 1 : xings_ended));
+
+  // INTERVALS AND SNAPSHOTS
+  // The formal harness of the unit includes the same model and states each
+  // property below as one expression.
+  `include "smp_defs.vh"
+  `include "smp_build.vh"
+  `include "smp_regmap.vh"
+  `include "smp_rate.vh"
+
+  localparam int XINGS_INDEX = SMP_RATE_IX_XINGS;
+  localparam longint CNT_MAX = (64'd1 << CNT_W) - 1;
+
+  `include "dv/checkers/smp_rate_model.svh"
+
+  // SHADOW COUNTS
+  // Every counter of both sets, unsaturated, and the snapshot as published.
+  longint shadow[2][NCNT];
+  longint snap[NCNT];
+  longint read_expect_q;
+  int read_index;
+
+  assign read_index = int'(rbus_addr) - int'(A_CNT);
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      for (int i = 0; i < NCNT; i++) begin
+        shadow[0][i] <= 0;
+        shadow[1][i] <= 0;
+        snap[i] <= 0;
+      end
+      read_expect_q <= 0;
+    end else begin
+      for (int i = 0; i < NCNT; i++) begin
+        if (m_start || m_end) shadow[m_set_next][i] <= (i == XINGS_INDEX) ? 1 : 0;
+        else if (xing0 && m_active_next && i == XINGS_INDEX)
+          shadow[m_set_next][i] <= shadow[m_set_next][i] + 1;
+        else if (!xing0 && m_counted_q && i != XINGS_INDEX)
+          shadow[m_count_set_q][i] <= shadow[m_count_set_q][i] + longint'(u_ref.acc_inc[INC_W*i+:INC_W]);
+        if (m_publish) snap[i] <= (shadow[!m_set_q][i] > CNT_MAX) ? CNT_MAX : shadow[!m_set_q][i];
+      end
+      if (issue) read_expect_q <= (m_snap_valid_q && read_index < NCNT) ? snap[read_index] : 0;
+    end
+  end
+
+  // INTERVAL PROPERTIES
+  a_model_start :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) rate_start == m_start);
+
+  a_model_end :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) rate_end == m_end);
+
+  a_model_skip :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) rate_skip == m_skip);
+
+  a_model_publish :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n) rate_publish == m_publish);
+
+  a_model_ack :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      rate_ack == (rbus_rate_req && (!sel_cnt || rbus_write || m_wait_q)));
+
+  // No increment is lost or counted twice: a counter read returns the
+  // saturated sum of the increments of its interval.
+  a_counter_read :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      cnt_done |-> rbus_rate_rdata == 32'(read_expect_q));
+
+  a_xings_read :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      reg_read && rbus_addr == A_XINGS |-> rbus_rate_rdata == 32'(snap[XINGS_INDEX]));
+
+  a_status_read :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      reg_read && rbus_addr == A_STATUS |->
+      rbus_rate_rdata == {13'd0, m_pend_q, m_drain_q, m_active_q, m_seq_q});
+
+  a_irq :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+      rate_irq == {m_skipped_q, m_ready_q});
 
 endmodule

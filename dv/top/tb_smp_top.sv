@@ -183,6 +183,16 @@ module `SMP_TB_TOP #(
   ) u_out_fmt_chk (.*);
 
   bind smp_xchg smp_xchg_chk u_xchg_chk (.*);
+
+  bind smp_rate smp_rate_chk #(
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP),
+      .KPS       (SMP_KPS),
+      .REC_W     (SMP_REC_W),
+      .WORDS     (WORDS),
+      .WORD_W    (WORD_W),
+      .CNT_W     (CNT_W)
+  ) u_rate_chk (.*);
 `endif
 
   // The APB checker watches the ports of the top. The register file leaves

@@ -99,10 +99,13 @@ module tb_smp_rate #(
   );
 
   bind smp_rate smp_rate_chk #(
-      .WORDS  (WORDS),
-      .WORD_W (WORD_W),
-      .DRAIN_W(DRAIN_W),
-      .CNT_W  (CNT_W)
+      .NUM_BARREL(NUM_BARREL),
+      .NUM_ENDCAP(NUM_ENDCAP),
+      .KPS       (SMP_KPS),
+      .REC_W     (SMP_REC_W),
+      .WORDS     (WORDS),
+      .WORD_W    (WORD_W),
+      .CNT_W     (CNT_W)
   ) u_rate_chk (.*);
 
   always #1136 clk = ~clk;
