@@ -45,3 +45,30 @@ TEST_TARGETS += $(1)
 endef
 $(eval $(call RATE_TEST,test-rate,small))
 $(eval $(call RATE_TEST,test-rate-large,large))
+
+# RATE COUNTER PROOF
+# The unit at four barrel and four endcap links and 4-bit counters against a
+# model of its intervals and one counter chosen in the first cycle
+# (formal/rate). Bounded at 62 cycles from reset, which holds a start, a held
+# boundary, an end, a skipped boundary in the next crossing, the publish and
+# a read of the snapshot. The cover task reaches that read.
+RATE_SBY ?= sby
+RATE_FORMAL_OUT := $(BUILD)/formal-rate
+
+.PHONY: formal-rate
+
+formal-rate:
+	@rm -rf $(RATE_FORMAL_OUT)
+	@mkdir -p $(RATE_FORMAL_OUT)
+	@$(RATE_SBY) -f --prefix $(RATE_FORMAL_OUT)/rate formal/rate/rate.sby > $(RATE_FORMAL_OUT)/sby.log 2>&1; \
+	grep -E "DONE|ERROR|reached cover" $(RATE_FORMAL_OUT)/sby.log; \
+	tasks=$$(grep -c "DONE (PASS" $(RATE_FORMAL_OUT)/sby.log); \
+	if [ "$$tasks" -eq 2 ] && ! grep -qE "DONE \((FAIL|UNKNOWN|ERROR|TIMEOUT)" $(RATE_FORMAL_OUT)/sby.log; then \
+	  echo "formal-rate: no assertion fails within 62 cycles of reset (bounded), every cover reached"; \
+	  echo "PASS: formal-rate"; \
+	else \
+	  tail -n 20 $(RATE_FORMAL_OUT)/sby.log; \
+	  echo "FAIL: formal-rate $$tasks of 2 tasks passed, see $(RATE_FORMAL_OUT)/sby.log"; exit 1; \
+	fi
+
+FORMAL_TARGETS += formal-rate
