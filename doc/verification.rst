@@ -3201,6 +3201,119 @@ reaches and takes the others from the objects of the test step. The rows of
 one test wait until the first of them has built, and the rows with the
 longest run of an earlier run (or of their test) start first.
 
+Rate counter proof
+~~~~~~~~~~~~~~~~~~
+
+``make formal-rate`` runs ``smp_rate`` with four barrel and four endcap
+links (67 counters in 34 bank words) and 4-bit counters, so that a count
+saturates within one interval. The harness is
+``formal/rate/smp_rate_fv.sv``.
+
+- The timing unit is stopped until a free first strobe and phase, and
+  then runs phases 0 to 10. The bunch counter and ``BC_LOAD`` are free in
+  every cycle, so a boundary can fall on any crossing, and on consecutive
+  crossings.
+- Records, removed bits, multiplicities and the exchange bits are free in
+  every cycle. Bus transfers are free, and a transfer holds its request and
+  fields until the unit acks it. The system reset is asserted in the first
+  cycle only.
+- The register file macros are replaced by ``formal/rate/fakeregfile_64x64_fv.v``,
+  which holds the words and bits that this size uses. Its content at reset is
+  free, and so is the data of an idle read and of a read of the word written
+  at the same edge.
+- The harness models the intervals as the specification gives them, with
+  the ``RATE_CFG`` fields taken from the unit's own registers. Its
+  increments come from a second copy of ``smp_rate_acc`` that counts every
+  crossing and is never flushed, so they do not depend on the interval
+  control of the unit.
+- One counter, any of the 67, is chosen freely in the first cycle, and the
+  harness keeps its count per accumulator set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``a_start``, ``a_end``, ``a_skip``, ``a_publish``
+     - the unit starts, ends, skips and publishes an interval in exactly
+       the cycles that the model does
+   * - ``a_ack``
+     - a register access acks in its first cycle and a counter read in its
+       second
+   * - ``a_counter``
+     - a read of the chosen counter returns its count over the interval of
+       the snapshot published before the read's first cycle, saturated, and
+       0 before the first publish. A read above the last counter returns 0
+   * - ``a_xings``
+     - ``RATE_XINGS`` holds the number of crossings of that interval
+   * - ``a_status``
+     - ``SEQ``, ``ACTIVE``, ``DRAIN`` and ``SNAP_PEND`` of ``RATE_STATUS``
+       follow the model
+   * - ``a_irq``
+     - ``rate_irq`` follows the ``READY`` and ``SKIPPED`` flags of the model
+
+The proof is bounded at 62 cycles from reset. The prove task runs
+``abc bmc3``, and the x bits that out-of-range part-selects of the unit leave
+are made free values for it, which only adds behaviours. The bound holds the
+shortest case with every event of the claim: an interval started at the
+first boundary after ``EN`` is written, a boundary held by ``HOLD``, the
+ending boundary, a skipped boundary in the next crossing, the publish 35
+cycles after the end and a read of the snapshot. The second publish, which
+shows the first pass of the next interval into the other bank, comes after
+about 105 cycles and lies beyond the bound. The cover task (``smtbmc`` with
+yices) reaches a counter read after the first publish at step 50, and that
+read with a held and a skipped boundary on the way and a saturated count at
+step 59.
+
+We checked that the proof is not vacuous on a copy of the unit whose first
+pass adds to the stale bank word instead of writing it. ``smtbmc`` with yices
+and ``abc bmc3`` both fail it at step 50 on ``a_xings``. ``make formal-rate``
+took 545 s on a machine shared with other runs, nearly all of it in the
+prove task.
+
+The interval model is ``dv/checkers/smp_rate_model.svh``, which the harness
+and ``smp_rate_chk`` both include. The checker states the same properties as
+concurrent assertions over every counter (``a_model_start``, ``a_model_end``,
+``a_model_skip``, ``a_model_publish``, ``a_model_ack``, ``a_counter_read``,
+``a_xings_read``, ``a_status_read`` and ``a_irq``), with the shadow counts
+kept for all counters. It is bound in ``test-rate``, ``test-rate-large``
+and the top-level tests. On the same faulty copy ``test-rate`` stops at the
+existing ``a_xings_conserved``, and with that assertion removed at
+``a_counter_read``. Of the top-level targets, ``test-top-rate``,
+``test-top-rate-idle``, ``test-top-rate-bcr``, ``test-top-rate-snap`` and
+``test-top-rate-reset`` were run with the checker bound, and none of its
+assertions failed. ``test-top-rate-idle`` passes. The other four fail on
+testbench or model checks, with the same messages on the tree before the
+checker was bound.
+
+Mutant rows of the rate counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/mutants.py draw --unit rate --count 4 --seed rate --test
+test-rate`` over ``rtl/smp_rate.v``, ``rtl/smp_rate_acc.v`` and
+``rtl/smp_ram_2p.v`` gave four rows, two on control lines and two on
+datapath lines. Each was run against ``test-rate`` with
+``scripts/mutants.py run --ids``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Result
+   * - M076 (``rate_publish`` inverted in the ``RATE_XINGS`` load)
+     - ``rtl/smp_rate.v`` 385
+     - killed, ``RATE_XINGS`` read against the model
+   * - M077 (barrel test inverted in the first key position of a link)
+     - ``rtl/smp_rate_acc.v`` 97
+     - killed, per-link counter reads against the model
+   * - M078 (reset value of ``rate_xings_q`` set to 1)
+     - ``rtl/smp_rate.v`` 384
+     - killed, ``RATE_XINGS`` read after reset
+   * - M079 (every bit of the taken accumulator lanes set)
+     - ``rtl/smp_rate_acc.v`` 352
+     - killed, ``a_xings_conserved`` in ``smp_rate_chk``
+
 Open failures
 ~~~~~~~~~~~~~
 

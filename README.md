@@ -338,6 +338,7 @@ Proofs (`make formal`):
 | Surviving mutants M056, M057 and M066 are equivalent to the design (`formal-calib-m056`, `formal-calib-m057`, `formal-regs-m066`) | unbounded, k-induction on a miter of both copies with an invariant relating their registers |
 | Surviving mutant M051 is equivalent to the design (`formal-link-rx-m051`) | unbounded eqy proof from reset, both receiver types |
 | Surviving mutant M030 is equivalent to the design (`formal-frame-mon-m030`) | unbounded eqy proof from reset, both monitor types |
+| Rate counters: a counter read returns the saturated count of its interval, with a held boundary, a skipped boundary in the next crossing and the first bank swap on the way, and intervals start, end, skip and publish as specified (`formal-rate`) | bounded at 62 cycles from reset, 4 barrel and 4 endcap links, 4-bit counters, any one counter chosen in the first cycle |
 | SEC-DED codec: any single flip of a codeword corrected and flagged, any two flagged uncorrectable with the data as read, the encoder equal to the code of the specification (`formal-secded`) | combinational, every data word and flip position: at 247 data bits (every coded column of both builds) by BDDs in `yosys-abc`, at 11 and 8 data bits by BDDs and by SymbiYosys |
 
 ## Known issues
@@ -441,6 +442,19 @@ it. None of the lines below is data corruption or a hang.
   no line of it, among those that the flag changed, on which one of its
   mutation kinds applies. Its record bit is checked by `test-cand-dec` and
   by the top-level tests.
+- `formal-rate` is bounded at 62 cycles from reset, which reaches the first
+  publish and no further. The first pass of the second interval into the
+  other bank is checked only when that bank is published, beyond the bound,
+  so it is left to the same properties in `smp_rate_chk`, which run in
+  `test-rate`, `test-rate-large` and the top-level tests. A system reset
+  during an interval is not in the proof either.
+- `formal-rate` took 545 s (`make formal-rate`, on a shared machine),
+  nearly all of it in the bounded prove task. That is longer than any formal
+  target took in the last recorded `make ci`.
+- The rate proof takes its increments from a second copy of `smp_rate_acc`
+  and the `RATE_CFG` fields from the unit's registers, so it checks neither
+  the increment logic nor the register decode. `test-rate` checks both
+  against its own model.
 - `make pnr` times each unit alone. Paths between units are checked only by
   the port budgets of `doc/design.rst` after layout and by `make synth`
   before placement.
