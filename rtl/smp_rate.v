@@ -49,7 +49,7 @@ module smp_rate #(
   localparam [15:0] REG_STATUS = SMP_RATE_STATUS - SMP_RATE_BASE;
   localparam [15:0] REG_XINGS = SMP_RATE_XINGS - SMP_RATE_BASE;
   localparam [15:0] REG_STICKY = SMP_RATE_STICKY - SMP_RATE_BASE;
-  localparam [15:0] REG_CNT = SMP_RATE_CNT - SMP_RATE_BASE;
+  localparam [15:0] REG_CNT = SMP_RATE_CNT_BASE - SMP_RATE_BASE;
   localparam [9:0] CNT_FIRST = REG_CNT[SMP_RBUS_AW+1:2];
   localparam [9:0] CNT_LAST = CNT_FIRST + NCNT[9:0] - 10'd1;
   localparam integer MAIN_CNT = SMP_RATE_MAIN_CNT;

@@ -10,7 +10,7 @@ localparam logic [9:0] A_CMD = 10'((SMP_RATE_CMD - SMP_RATE_BASE) >> 2);
 localparam logic [9:0] A_STATUS = 10'((SMP_RATE_STATUS - SMP_RATE_BASE) >> 2);
 localparam logic [9:0] A_XINGS = 10'((SMP_RATE_XINGS - SMP_RATE_BASE) >> 2);
 localparam logic [9:0] A_STICKY = 10'((SMP_RATE_STICKY - SMP_RATE_BASE) >> 2);
-localparam logic [9:0] A_CNT = 10'((SMP_RATE_CNT - SMP_RATE_BASE) >> 2);
+localparam logic [9:0] A_CNT = 10'((SMP_RATE_CNT_BASE - SMP_RATE_BASE) >> 2);
 
 logic m_active_q;
 logic m_set_q;

@@ -1,22 +1,22 @@
 // Rate counter sizes, included after smp_build.vh and smp_regmap.vh.
 
 // COUNTER INDEX
-localparam integer SMP_RATE_NCNT = 2 * SMP_NL + SMP_RATE_GLOBALS;
+localparam integer SMP_RATE_NCNT = 2 * SMP_NL + 51;
 localparam integer SMP_RATE_IX_USED = 0;  // per link
 localparam integer SMP_RATE_IX_REMOVED = SMP_NL;  // per link
-localparam integer SMP_RATE_IX_MULT1 = 2 * SMP_NL + SMP_RATE_IDX_MULT1;  // thresholds 1..15
-localparam integer SMP_RATE_IX_MULT2 = 2 * SMP_NL + SMP_RATE_IDX_MULT2;
-localparam integer SMP_RATE_IX_PT = 2 * SMP_NL + SMP_RATE_IDX_PT;  // pt codes 1..15
-localparam integer SMP_RATE_IX_XINGS = 2 * SMP_NL + SMP_RATE_IDX_XINGS;
-localparam integer SMP_RATE_IX_REMOVED_ONE = 2 * SMP_NL + SMP_RATE_IDX_REMOVED_ONE;
-localparam integer SMP_RATE_IX_REMOVED_MANY = 2 * SMP_NL + SMP_RATE_IDX_REMOVED_MANY;
-localparam integer SMP_RATE_IX_NOT_ISO = 2 * SMP_NL + SMP_RATE_IDX_NOT_ISO;
-localparam integer SMP_RATE_IX_XL_USED = 2 * SMP_NL + SMP_RATE_IDX_XL_USED;
-localparam integer SMP_RATE_IX_XU_USED = 2 * SMP_NL + SMP_RATE_IDX_XU_USED;
+localparam integer SMP_RATE_IX_MULT1 = 2 * SMP_NL;  // thresholds 1..15
+localparam integer SMP_RATE_IX_MULT2 = 2 * SMP_NL + 15;
+localparam integer SMP_RATE_IX_PT = 2 * SMP_NL + 30;  // pt codes 1..15
+localparam integer SMP_RATE_IX_XINGS = 2 * SMP_NL + 45;
+localparam integer SMP_RATE_IX_REMOVED_ONE = 2 * SMP_NL + 46;
+localparam integer SMP_RATE_IX_REMOVED_MANY = 2 * SMP_NL + 47;
+localparam integer SMP_RATE_IX_NOT_ISO = 2 * SMP_NL + 48;
+localparam integer SMP_RATE_IX_XL_USED = 2 * SMP_NL + 49;
+localparam integer SMP_RATE_IX_XU_USED = 2 * SMP_NL + 50;
 
 // BANK WORDS
 // Two counters per word of the main macro, and the counters past 256 one per
-// word of a second macro, flushed beside the main words of the same address.
+// word of a small flop array, flushed beside the main words of the same address.
 localparam integer SMP_RATE_MAIN_CNT = (SMP_RATE_NCNT > 256) ? 256 : SMP_RATE_NCNT;
 localparam integer SMP_RATE_EXTRA_CNT = SMP_RATE_NCNT - SMP_RATE_MAIN_CNT;
 localparam integer SMP_RATE_WORDS = (SMP_RATE_MAIN_CNT + 1) / 2;  // words of one flush pass
