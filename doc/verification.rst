@@ -3107,7 +3107,8 @@ Model
   layout, the ``LINK`` refusal, vetoes of empty slots, intervals of one and
   two orbits against a sum over the crossings, a write at each offset from
   -10 to 10 cycles around a boundary, a skipped boundary, ``SNAP`` merged
-  and ignored, ``HOLD``, a disable, a system reset, saturation at a small
+  and ignored, ``HOLD``, a disable, a disable that clears a pending
+  ``SNAP``, a system reset, saturation at a small
   counter width and the flag windows. ``test_smp_model.py`` checks two BCRs
   in consecutive crossings and the wait states of a rate counter read in the
   first cycle after a release.
@@ -3164,8 +3165,11 @@ Tests
    * - ``test-top-rate-snap``
      - ``SNAP`` while disabled, ``ORBITS`` 0 ended by ``SNAP``, two ``SNAP``
        writes in consecutive crossings, ``SNAP`` on both sides of a boundary,
-       a ``SNAP`` that ends a three-orbit interval early, and a ``SNAP``
-       with ``HOLD`` set that waits for ``HOLD`` to clear
+       a ``SNAP`` that ends a three-orbit interval early, a ``SNAP``
+       with ``HOLD`` set that waits for ``HOLD`` to clear, and a ``SNAP``
+       with ``ORBITS`` 4 followed by ``EN`` cleared for one crossing before
+       the next boundary. The interval after the enable must then run all
+       four orbits
    * - ``test-top-rate-bcr``
      - an extra BCR one crossing after the regular one, a BCR three cycles
        out of phase in the boundary crossing in place of the regular one, no
@@ -3235,6 +3239,11 @@ requires.
        ``test-top-rate-meet-large`` (end)
    * - ``rate_orbits_zero``
      - an interval with ``ORBITS`` 0 is published
+     - ``test-top-rate-snap``
+   * - ``rate_disable_snap_cleared``, ``rate_cleared_snap_full_interval``
+     - a crossing that sees ``EN`` clear clears a pending ``SNAP``, and the
+       first interval after the next enable, with ``ORBITS`` above 1, is
+       published at its own end and not by ``SNAP``
      - ``test-top-rate-snap``
    * - ``rate_link_change``
      - a published interval has another ``LINK`` than the one before
@@ -3324,8 +3333,6 @@ Open points
 - The cycle of the publish, and the cycles in which ``ACTIVE``,
   ``SNAP_PEND`` and ``SKIPPED`` change, are not specified, so the checks
   accept either value inside the windows above.
-- A ``SNAP`` pending when ``EN`` is cleared is kept by the model, which is
-  one reading of the specification, and no test covers it.
 - Boundaries 2 to 11 (large) or 2 to 4 (small) crossings apart are not
   produced. The out-of-phase BCR gives boundaries one crossing apart.
 - The specification gives one wait state to a setup phase in the first
@@ -3373,7 +3380,7 @@ and ``make ci`` were not run for them. Every required cover point was hit.
      - 4,996 crossings checked, 237 snapshots, 2,208 counter reads, 108 s
    * - ``test-top-rate-snap``
      - pass
-     - 658 crossings checked, 8 snapshots, 5 compared in full, 4 s
+     - 850 crossings checked, 10 snapshots, 6 compared in full, 8 s
    * - ``test-top-rate-bcr``
      - pass
      - 373 crossings checked, 11 snapshots (5 with unchecked crossings), 3

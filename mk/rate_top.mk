@@ -22,7 +22,8 @@ RATE_COVER_MEET := $(call RATE_LIST,$(foreach f,orbits link hold en,$(foreach c,
                      $(foreach c,$(RATE_CYCLES),rate_meet_snap_cycle_$(c)) $(foreach c,$(RATE_LATE),rate_meet_snap_late_cycle_$(c)) \
                      rate_hold_kept rate_hold_extension rate_disable_drop rate_snap_end rate_link_change rate_pt_read_nonzero)
 RATE_COVER_SNAP := $(call RATE_LIST,rate_snap_ignored rate_snap_merged rate_orbits_zero rate_snap_end \
-                     rate_group_one_snapshot rate_snapshot_exact rate_hold_extension)
+                     rate_group_one_snapshot rate_snapshot_exact rate_hold_extension rate_disable_snap_cleared \
+                     rate_cleared_snap_full_interval)
 RATE_COVER_BCR := $(call RATE_LIST,rate_boundary_skipped rate_sticky_skipped_read_set rate_snapshot_exact \
                     rate_skipped_bcr_in_phase rate_skipped_bcr_out_of_phase rate_skipped_no_bcr \
                     rate_snapshot_exact_no_bcr rate_irq_high)

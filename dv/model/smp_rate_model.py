@@ -148,7 +148,8 @@ class Crossing:
 
 
 class Interval:
-    __slots__ = ("start", "orbits", "link", "taken", "xings", "sums", "unknown", "held", "end", "by_snap")
+    __slots__ = ("start", "orbits", "link", "taken", "xings", "sums", "unknown", "held", "end", "by_snap",
+                 "after_cleared_snap")
 
     def __init__(self, start, orbits, link, ncnt):
         self.start = start  # cycle-0 edge of the starting boundary
@@ -161,6 +162,7 @@ class Interval:
         self.held = False  # went on past a boundary that HOLD kept from ending it
         self.end = None
         self.by_snap = False
+        self.after_cleared_snap = False  # first interval after a disable that cleared a pending SNAP
 
 
 class Snapshot:
@@ -220,6 +222,7 @@ class RateModel:
         pending = False
         interval = None
         drain_edge = None  # cycle-0 edge of the boundary that started the last drain
+        cleared_snap = False
         seq = 0
         active = False
         snaps = []
@@ -239,7 +242,7 @@ class RateModel:
             pending = value
 
         def apply_writes(limit):
-            nonlocal pos, cfg, interval, drain_edge, seq, snaps
+            nonlocal pos, cfg, interval, drain_edge, seq, snaps, cleared_snap
             while pos < len(writes) and writes[pos][0] <= limit:
                 edge, kind, value = writes[pos]
                 pos += 1
@@ -248,6 +251,7 @@ class RateModel:
                     set_pending(edge, False)
                     interval = None
                     drain_edge = None
+                    cleared_snap = False
                     seq = 0
                     set_active(edge, False)
                     result.drain.append((edge, edge, False))
@@ -273,6 +277,10 @@ class RateModel:
                     result.dropped.append(interval)
                     result.bump("rate_disable_drop")
                     interval = None
+                if pending:
+                    result.bump("rate_disable_snap_cleared")
+                    cleared_snap = True
+                set_pending(xing.edge, False)
                 set_active(xing.edge, False)
                 continue
             if xing.bc == xing.bc_load:
@@ -283,6 +291,8 @@ class RateModel:
                     result.bump("rate_boundary_skipped")
                 elif interval is None:
                     interval = Interval(xing.edge, fields["orbits"], fields["link"], layout.ncnt)
+                    interval.after_cleared_snap = cleared_snap
+                    cleared_snap = False
                     result.taken.append(xing.edge)
                     result.bump("rate_boundary_taken")
                     set_active(xing.edge, True)
@@ -304,6 +314,8 @@ class RateModel:
                             result.bump("rate_hold_extension")
                         if interval.orbits == 0:
                             result.bump("rate_orbits_zero")
+                        if interval.after_cleared_snap and not interval.by_snap and interval.orbits > 1:
+                            result.bump("rate_cleared_snap_full_interval")
                         seq = (seq + 1) & SEQ_MASK
                         counters = np.minimum(interval.sums, self.cnt_max)
                         known = np.ones(layout.ncnt, dtype=bool)

@@ -243,6 +243,31 @@ def test_hold_and_disable():
     expect(drain == {0, 1} or drain == {1}, "DRAIN after an ending boundary")
 
 
+def test_disable_clears_snap():
+    nl = 24
+    xings = crossings(nl, 220)
+    model = RateModel(nl)
+    # ORBITS 4 from boundary 3, SNAP in crossing 30, EN clear in crossing 31 only
+    writes = [(edge_of(0), "cfg", cfg(orbits=4)), (edge_of(30) + 2, "snap", 0), (edge_of(31) + 2, "cfg", cfg(en=0, orbits=4)),
+              (edge_of(32) + 2, "cfg", cfg(orbits=4))]
+    result = model.evaluate(xings, writes)
+    snaps = result.snapshots
+    expect(len(result.dropped) == 1 and result.dropped[0].start == edge_of(3), "disable drops the interval of the SNAP")
+    expect(snaps and snaps[0].interval.start == edge_of(43) and snaps[0].interval.xings == 80,
+           "the pending SNAP is cleared, and the next interval runs its four orbits")
+    expect(snaps and not snaps[0].interval.by_snap, "the next interval is not ended by SNAP")
+    expect(step_values(result.snap_pend, edge_of(36)) == {0}, "SNAP_PEND clear after the disable")
+    expect(result.cover.get("rate_disable_snap_cleared", 0) == 1, "cleared SNAP cover")
+    expect(result.cover.get("rate_cleared_snap_full_interval", 0) == 1, "full interval after a cleared SNAP cover")
+    # EN clear in cycle 1 of the boundary: that boundary ends the interval by SNAP first
+    writes = [(edge_of(0), "cfg", cfg(orbits=4)), (edge_of(30), "snap", 0), (edge_of(43) + 1, "cfg", cfg(en=0, orbits=4)),
+              (edge_of(45), "cfg", cfg(orbits=4))]
+    result = model.evaluate(xings, writes)
+    expect(result.snapshots and result.snapshots[0].interval.by_snap and result.snapshots[0].interval.xings == 40,
+           "a SNAP taken before the disable still ends its interval")
+    expect(result.cover.get("rate_disable_snap_cleared", 0) == 0, "nothing pending at the disable")
+
+
 def test_reset():
     nl = 24
     xings = crossings(nl, 120)
@@ -278,7 +303,7 @@ def test_flags():
 
 def main():
     for test in (test_layout, test_counts, test_one_orbit, test_two_orbits_and_link, test_meet_cycles, test_skipped,
-                 test_snap, test_hold_and_disable, test_reset, test_saturation, test_flags):
+                 test_snap, test_hold_and_disable, test_disable_clears_snap, test_reset, test_saturation, test_flags):
         test()
     for text in failures:
         print(f"self-test: {text}")

@@ -355,6 +355,7 @@ endtask
 task test_rate_snap();
   longint boundary;
   logic [31:0] data;
+  int link;
   logic [15:0] seq_first;
   logic [15:0] seq_last;
   rate_setup(RATE_ORBIT);
@@ -406,6 +407,20 @@ task test_rate_snap();
   if (data[0]) tb_error("RATE_STICKY.READY set with HOLD set");
   rate_set_hold(1'b0);
   rate_wait_ready(2 * RATE_ORBIT);
+  rate_read_held();
+
+  // A disable clears the pending SNAP, so the interval after the enable must run all four orbits
+  log_point("rate SNAP cleared by a disable");
+  link = tb_rand(nl);
+  rate_set(1'b1, 1'b0, link, 4);
+  rate_next_boundary(3 * CYC, boundary);
+  rate_write_at(REG_RATE_CMD, 32'h1, boundary + 5);
+  rate_write_at(REG_RATE_CFG, rate_cfg_value(1'b0, 1'b0, link, 4), boundary + CYC + 5);
+  rate_write_at(REG_RATE_CFG, rate_cfg_value(1'b1, 1'b0, link, 4), boundary + 2 * CYC + 5);
+  rate_read(REG_RATE_STATUS, data);
+  while (sys_edge < boundary + 8 * CYC) @(posedge vif.clk_sys);
+  rate_write(REG_RATE_STICKY, 32'h1);
+  rate_wait_ready(6 * RATE_ORBIT);
   rate_read_held();
   rate_finish();
 endtask
