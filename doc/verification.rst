@@ -429,13 +429,16 @@ bound checkers of ``dv/checkers``, and a cycle watchdog.
        in the first cycle after release, same output cycle after realignment
      - DR-05
    * - ``test-top-first-access``, ``test-top-first-access-large``
-     - 8 checked crossings, then 16 system resets. After each release one
+     - 8 checked crossings, then 22 system resets. After each release one
        register is written or read in the first cycle after it, a write in
        one and a read in the next: ``ISO_PT_MIN``, ``LNK_CFG`` of the last
        link, ``CAL_SEL`` word 0, ``L1_CFG``, an overlap entry, an entry of
-       each isolation table and a cross-chip entry. Each transfer must have
-       one wait state and no ``PSLVERR``, a write must read back as written
-       and a read must give the reset value
+       each isolation table, a cross-chip entry, ``RATE_CFG``, ``SPY_CFG``
+       and the flags word of spy entry 17. Each transfer must have one wait
+       state, two for the read of the spy window, and no ``PSLVERR``, since
+       the spy unit is idle. A write must read back as written and a read
+       must give the reset value. The spy window keeps its contents through
+       the reset, so its read gives bits 27:0 of the word written before
      - R-35
    * - ``test-top-stopclk``
      - ``ORBIT_LEN`` 16, four link clocks stopped in turn for 48 crossings at
@@ -624,15 +627,22 @@ one it requires stays at zero.
        ``first_access_after_reset_overlap``,
        ``first_access_after_reset_isolation``,
        ``first_access_after_reset_cross_chip``,
-       ``first_access_after_reset_rate``
+       ``first_access_after_reset_rate``,
+       ``first_access_after_reset_spy``,
+       ``first_access_after_reset_spy_window``, and each of these with
+       ``_read`` and ``_write`` appended
      - a transfer whose logged setup edge is the second edge after a
-       ``rsys 1`` record, completed with one wait state or, for a rate
-       counter read, two (more or fewer is a mismatch), to a register of
-       that region: global below ``0x1000``, then one region per ``0x1000``
-       up to the overlap table, isolation from ``0x5000``, cross-chip from
-       ``0x5C00`` and rate from ``0x6000``
+       ``rsys 1`` record, completed with one wait state or, for a read of
+       the rate counters or the spy memory window, two (more or fewer is a
+       mismatch), to a register of that region: global below ``0x1000``,
+       then one region per ``0x1000`` up to the overlap table, isolation
+       from ``0x5000``, cross-chip from ``0x5C00``, rate from ``0x6000``,
+       the spy registers from ``0x7000`` and the spy memory window from
+       ``0x8000``. The spy unit is idle after the release, so a window
+       access there is served without ``PSLVERR``, which the spy checker
+       verifies with the data read.
      - ``test-top-first-access``, ``test-top-first-access-large`` (every
-       region)
+       region, read and write)
 
 The testbench adds its own: every arm window position 0 to 7 for both link types
 and at least one calibration across the BCID wrap (``test-top-corner``), and at
@@ -3400,7 +3410,8 @@ and ``make ci`` were not run for them. Every required cover point was hit.
      - 510 crossings checked, 5 snapshots, 2 compared in full, 35 s
    * - ``test-top-first-access``, ``test-top-first-access-large``
      - pass
-     - every region including ``rate``, 2 s and 24 s
+     - every region including ``rate``, ``spy`` and ``spy_window``, each
+       read and written, 3 s and 26 s
    * - ``test-regs-header``
      - fail (known issue)
      - the register map declares the counter indices as integers, which

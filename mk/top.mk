@@ -113,8 +113,9 @@ TEST_TARGETS += test-top-meet-link test-top-meet-link-cal test-top-meet-link-lar
 
 # A register of every region of the map written and read in the first cycle after a release of
 # rst_sys_n. A new region adds its name here and in the model's region list.
-TOP_FIRST_REGIONS := global link calib l1 overlap isolation cross_chip rate
-TOP_COVER_FIRST := $(subst $(TOP_ISO_NONE) ,$(TOP_ISO_COMMA),$(addprefix first_access_after_reset_,$(TOP_FIRST_REGIONS)))
+TOP_FIRST_REGIONS := global link calib l1 overlap isolation cross_chip rate spy spy_window
+TOP_COVER_FIRST := $(subst $(TOP_ISO_NONE) ,$(TOP_ISO_COMMA),$(addprefix first_access_after_reset_,$(TOP_FIRST_REGIONS) \
+                   $(addsuffix _read,$(TOP_FIRST_REGIONS)) $(addsuffix _write,$(TOP_FIRST_REGIONS))))
 $(eval $(call TOP_TEST,test-top-first-access,small,57,first_access,80000,--require $(TOP_COVER_FIRST)))
 $(eval $(call TOP_TEST,test-top-first-access-large,large,58,first_access,80000,--require $(TOP_COVER_FIRST)))
 TEST_TARGETS += test-top-first-access test-top-first-access-large

@@ -44,6 +44,8 @@ FIRST_ACCESS_REGIONS = (
     (0x5000, 0x5C00, "isolation"),
     (0x5C00, 0x6000, "cross_chip"),
     (0x6000, 0x7000, "rate"),
+    (0x7000, 0x8000, "spy"),
+    (0x8000, 0x9000, "spy_window"),
 )
 # A CAL_STATUS read samples the register at the edge before its log edge. Neither the lag of that
 # register behind the engine nor that of the admission sample behind it is specified, so a read
@@ -1053,6 +1055,7 @@ class Checker:
             for low, high, region in FIRST_ACCESS_REGIONS:
                 if low <= addr < high:
                     self.cover[f"first_access_after_reset_{region}"] += 1
+                    self.cover[f"first_access_after_reset_{region}_{'read' if fields[3] == 'r' else 'write'}"] += 1
 
     def spy_cover(self, record, group, used, info, exchange, tx1):
         """Played crossings whose patterns reach overlap removal, isolation and the exchange, and the

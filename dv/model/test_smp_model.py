@@ -405,14 +405,20 @@ def test_bcr_after_release():
 
 
 def test_first_access():
-    """A transfer counts for its region only with its setup phase at the second edge after the
-    release edge, and must then take one wait state, or two for a rate counter read."""
+    """A transfer counts for its region and direction only with its setup phase at the second edge
+    after the release edge, and must then take one wait state, or two for a read of the rate
+    counters or the spy window."""
     release = 50
     first = release + 2
     cases = [("w 5c1c 00010033 f 0", "cross_chip", setup, waits, counted, error)
              for setup, waits, counted, error in ((first, 1, 1, False), (first, 2, 0, True), (first - 1, 2, 0, False),
                                                   (first + 1, 1, 0, False))]
     cases += [("r 6400 00000000 0 0", "rate", first, 2, 1, False), ("r 6400 00000000 0 0", "rate", first, 1, 0, True)]
+    cases += [("w 7000 00012102 f 0", "spy", first, 1, 1, False), ("r 7000 00000000 0 0", "spy", first, 2, 0, True),
+              ("r 88c0 00000000 0 0", "spy_window", first, 2, 1, False),
+              ("r 88c0 00000000 0 0", "spy_window", first, 1, 0, True),
+              ("w 88c0 a5c396e1 f 0", "spy_window", first, 1, 1, False),
+              ("w 88c4 00000000 f 0", "spy_window", first, 2, 0, True)]
     for transfer, region, setup, waits, counted, error in cases:
         done = setup + 2 + waits
         stim = ["rsys 100 0 0", f"rsys {sys_edge_fs(release) + 700_000} 1 {release}",
@@ -420,7 +426,8 @@ def test_first_access():
         checker = timeline_of(stim)
         checker.first_access_cover()
         got = checker.cover[f"first_access_after_reset_{region}"]
-        expect(got == counted and bool(checker.error_count.get("first_access")) == error,
+        direction = checker.cover[f"first_access_after_reset_{region}_{'read' if transfer[0] == 'r' else 'write'}"]
+        expect(got == counted and direction == counted and bool(checker.error_count.get("first_access")) == error,
                f"{transfer} set up at edge {setup} with {waits} wait states: counted {got}, "
                f"errors {dict(checker.error_count)}")
 

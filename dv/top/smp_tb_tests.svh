@@ -1549,16 +1549,19 @@ endtask
 
 // ACCESS IN THE FIRST CYCLE AFTER A SYSTEM RESET
 // A register is written in the first cycle after one release and read in the first cycle after
-// the next, where it must read its reset value again.
+// the next, where it must read its reset value again. A read of the spy memory window has two wait
+// states, and the window keeps its contents through the reset.
 task first_access(input string region, input logic [15:0] addr, input logic [31:0] value,
-                  input logic [31:0] reset_value);
+                  input logic [31:0] reset_value, input logic [31:0] read_mask = 32'hFFFF_FFFF);
   logic [31:0] data;
   logic [31:0] expected;
   longint setup;
+  int waits;
   bit slverr;
   bit write;
   for (int round = 0; round < 2; round++) begin
     write = round == 0;
+    waits = (!write && addr >= SPY_MEM_BASE) ? 2 : 1;
     log_point($sformatf("system reset, %s %s %04h in the first cycle after the release", region,
                         write ? "write" : "read", addr));
     sys_reset_assert();
@@ -1567,13 +1570,13 @@ task first_access(input string region, input logic [15:0] addr, input logic [31:
     setup = sys_edge;
     if (write) reg_write_status(addr, value, 4'hF, slverr);
     else apb_xfer(1'b0, addr, 32'h0, 4'h0, data, slverr);
-    if (sys_edge - setup != 3)
-      tb_error($sformatf("%s %04h in the first cycle after the release took %0d wait states", region, addr,
-                         sys_edge - setup - 2));
-    if (slverr) tb_error($sformatf("%s write %04h = %08h in the first cycle after the release refused", region,
-                                   addr, value));
+    if (sys_edge - setup != longint'(waits) + 2)
+      tb_error($sformatf("%s %04h in the first cycle after the release took %0d wait states, expected %0d", region,
+                         addr, sys_edge - setup - 2, waits));
+    if (slverr) tb_error($sformatf("%s %s %04h in the first cycle after the release refused", region,
+                                   write ? "write" : "read", addr));
     if (write) reg_read(addr, data);
-    expected = write ? value : reset_value;
+    expected = write ? value & read_mask : reset_value;
     if (data != expected)
       tb_error($sformatf("%s %04h reads %08h after a %s in the first cycle after the release, expected %08h",
                          region, addr, data, write ? "write" : "read", expected));
@@ -1600,6 +1603,8 @@ task test_first_access();
   first_access("isolation", ISO_SELF_BASE + 16'd4, 32'h0001_0C0D, 32'h0);
   first_access("cross-chip", xch_addr(1'b1, 1, 3, 1), 32'(xch_entry('h33, 1'b1)), 32'h0);
   first_access("rate", REG_RATE_CFG, 32'h0003_0500, RATE_CFG_RESET);
+  first_access("spy", REG_SPY_CFG, 32'(spy_cfg(spy_groups() - 1, 1'b1, 1'b0, 1'b0, 1'b1, 5)), 32'h0);
+  first_access("spy window", spy_flags_addr(17), 32'hA5C3_96E1, 32'h05C3_96E1, 32'h0FFF_FFFF);
 endtask
 
 // DISPATCH

@@ -418,7 +418,8 @@ it. None of the lines below is data corruption or a hang.
   level-1 flags have that case in `test-top-l1-meet`).
 - An access in the first cycle after a release of `rst_sys_n` is tested at
   the top level on one register of each region of the map (global, per-link,
-  calibration, level-1, overlap, isolation and cross-chip tables, in
+  calibration, level-1, overlap, isolation and cross-chip tables, rate and
+  spy registers, and the spy memory window, in
   `test-top-first-access` and `test-top-first-access-large`), not on every
   register. `test-regs` covers the register file alone in that cycle.
 - Mutant rows over the lines changed for the counter clears were drawn one
