@@ -2780,15 +2780,27 @@ Model
   and the header's ``PLAYBACK`` (bit 52) is the OR over the window's
   records. Unwritten records count as 0, and a record with an uncorrectable
   word 0 leaves the header bit unchecked.
-- The model makes every change of ``STATE``, ``DONE`` and the status fields
-  at the strobe of its crossing, while the unit makes them later in the
-  crossing, and the cycle of ``TRIG_ENTRY`` and ``LAST_ENTRY`` is not given.
-  Each field of a ``SPY_STATUS`` read, ``DONE``, and the refusal of a window
-  access may therefore show either side of a change within two crossings.
-  The fields are taken one by one, because a read in the trigger crossing
-  can show the new ``TRIG_ENTRY`` with the old ``LAST_ENTRY``. The last
-  crossing of a pass counts as ``PLAYING``, also for ``LEN`` 1. All other
-  reads are exact.
+- ``STATE`` and ``DONE`` are checked at the edges of the specification. A
+  recording ends, with ``DONE``, at the end of cycle 8 of its last crossing
+  and a single pass at the end of cycle 10 of the crossing that plays entry
+  ``LEN - 1``. ``ARM``, ``PLAY``, ``STOP`` while waiting and a ``DONE``
+  clear act at the edge that applies the write. A ``STOP`` while playing
+  ends the mode at the end of the crossing being played. These are exact.
+- Three changes are placed in a window because the specification does not
+  give their edge: ``STATE`` 3 in cycle 0 of the start crossing or from the
+  next cycle, a ``STOP`` while recording at any edge up to the end of the
+  crossing being written, and a ``STOP`` in the start crossing up to its
+  end. A window read may be refused on the ``STATE`` of either access
+  cycle, and a write is refused on that of its first.
+- The model makes every other change at the strobe of its crossing. A write
+  or window read that meets a ``STATE`` it holds otherwise is reported as an
+  error, because the model would then go on from the wrong state.
+- ``TRIGGERED``, ``WRAPPED``, ``TRIG_ENTRY``, ``LAST_ENTRY`` and
+  ``TRIG_SRC`` change at a cycle that the specification does not give, so
+  each field may show either side of a change within two crossings. The
+  fields are taken one by one, because a read in the trigger crossing can
+  show the new ``TRIG_ENTRY`` with the old ``LAST_ENTRY``. All other reads
+  are exact.
 - ``test_smp_spy_model.py`` (run by ``test-top-model``) checks the staging
   rules, the refusals, each trigger source with ``POST`` 0, 2 and 31 and the
   wrap, a single pass from an orbit boundary, a loop from a BCID and
@@ -2837,7 +2849,10 @@ Tests
      - a barrel and an endcap group, each played once from an orbit boundary
        and in a loop from a BCID, with the equal-pT pair in entry 0, window
        and register accesses refused while waiting and while playing, a
-       single entry played once from a BCID, then group 0 in a loop while the
+       single entry played once from a BCID, four passes of two entries
+       with ``SPY_STATUS`` or ``SPY_STICKY`` read in the cycle before and
+       the cycle of the start and of the end of the pass, then group 0 in
+       a loop while the
        exchange runs against a neighbour model that marks some words
        ``PLAYED``. TX frames and readout, drained at the end
    * - ``test-top-spy-play-links``, ``test-top-spy-play-links-large``
@@ -3007,12 +3022,12 @@ Verilator reports it. The testbench builds are not included.
      - 64, 209
    * - ``test-top-spy-play``
      - pass
-     - 750 crossings checked, 168 played, 291 events
-     - 4, 14
+     - 801 crossings checked, 186 played, 300 events
+     - 4, 6
    * - ``test-top-spy-play-large``
      - pass
-     - 748 crossings checked, 171 played, 493 events
-     - 37, 164
+     - 798 crossings checked, 189 played, 500 events
+     - 34, 49
    * - ``test-top-spy-play-links``
      - pass
      - 1,005 crossings checked, 362 played, 495 events
@@ -3050,11 +3065,14 @@ Open points
 ~~~~~~~~~~~
 
 - The tests were written before the specification section of the unit and
-  we read the model against it afterwards. The edges at which a mode ends
-  (cycle 8 or 10) and at which ``STATE`` reads 3 (the start crossing) are
-  checked only to within two crossings, as above.
+  we read the model against it afterwards. ``STATE`` 3 at the start, a
+  ``STOP`` while recording and the status fields other than ``STATE`` keep
+  the windows above.
 - The tests write every command in cycle 4, so the rules for a ``TRIG`` or
   ``STOP`` at the edges of cycles 0 and 9 are not tested at the top level.
+  The model ends a playback at a ``STOP`` applied at a cycle-0 edge before
+  that crossing, where the specification plays it whole. The checker
+  reports such a write as an error instead of checking it.
 - The playback tests do not compare the exchange-used counters of the rate
   unit.
 - A group link held in reset while played is not compared with a run
@@ -3091,16 +3109,19 @@ Model
   crossings (small) after the boundary that started the last drain. The
   drain is one pass of 128 or 50 words at one word a cycle, so a nearer
   boundary always meets it and a later one never does.
-- The publish is placed anywhere from the ending boundary to that bound,
-  because the specification does not give its cycle. A counter read inside
-  the window may return the old or the new snapshot, and must equal one of
-  them exactly. Counters read between two ``RATE_STATUS`` reads with the
-  same ``SEQ`` must all come from that snapshot. With different values each
-  must come from a snapshot published between the two, and a read of every
-  counter takes long enough to span two publishes with one-orbit intervals.
-- ``ACTIVE``, ``SNAP_PEND`` and ``SKIPPED`` may show a change up to 3 cycles
-  after the cycle 0 that decides it. ``READY`` and ``DRAIN`` follow the
-  publish window. A W1C write acts at the edge that ends its first access
+- The publish is placed at the publish edge, 130 edges after cycle 0 of
+  the ending boundary in the large build and 52 in the small one. A read
+  whose first access cycle starts at that edge or later sees the new
+  ``SEQ``, ``RATE_XINGS``, ``READY`` and counters, and ``DRAIN`` clear.
+  Counters read between two ``RATE_STATUS`` reads with the same ``SEQ``
+  must all come from that snapshot. With different values each must come
+  from a snapshot published between the two, and a read of every counter
+  takes long enough to span two publishes with one-orbit intervals.
+- ``ACTIVE``, ``SNAP_PEND``, ``DRAIN`` (set) and ``SKIPPED`` change at the
+  edge that ends the cycle 0 that decides them, so a read whose first
+  access cycle starts at that edge shows the new value and one a cycle
+  earlier the old. ``SNAP_PEND`` is set at the edge that applies the
+  ``SNAP`` write. A W1C write acts at the edge that ends its first access
   cycle, and a set in that cycle wins.
 - ``irq`` is compared at each logged change and once per crossing with the
   registered OR of the rate flags and ``IRQ_MASK``, one cycle either way,
@@ -3119,7 +3140,7 @@ Model
   -10 to 10 cycles around a boundary, a skipped boundary, ``SNAP`` merged
   and ignored, ``HOLD``, a disable, a disable that clears a pending
   ``SNAP``, a system reset, saturation at a small
-  counter width and the flag windows. ``test_smp_model.py`` checks two BCRs
+  counter width, and the edge of every status bit and flag in both builds. ``test_smp_model.py`` checks two BCRs
   in consecutive crossings and the wait states of a rate counter read in the
   first cycle after a release.
 
@@ -3159,7 +3180,9 @@ Tests
        read under ``HOLD`` for each length, two reads of every counter
        without ``HOLD`` across publishes, a whole snapshot with one overlap
        entry left (which gives crossings with exactly one removal in the
-       large build too), ``LINK`` refused at ``NL`` and 127,
+       large build too), reads in the cycle before and the cycle of each
+       edge at which ``ACTIVE``, ``DRAIN``, ``SNAP_PEND``, ``SEQ`` and
+       ``READY`` change, ``LINK`` refused at ``NL`` and 127,
        counters beyond the build, unlisted addresses and writes to read-only
        registers
    * - ``test-top-rate-ring``
@@ -3340,9 +3363,12 @@ Open points
 
 - Saturation at 32 bits is not reached in simulation. The model saturates
   at ``CNT_W`` and its self-test runs it at 3 bits.
-- The cycle of the publish, and the cycles in which ``ACTIVE``,
-  ``SNAP_PEND`` and ``SKIPPED`` change, are not specified, so the checks
-  accept either value inside the windows above.
+- One APB master cannot place a read in the cycle after a write, so a
+  ``SNAP_PEND`` set up to two cycles after the ``SNAP`` write would pass
+  unseen.
+- No test reads ``RATE_STICKY`` in the cycle of a skip, so the edge of
+  ``SKIPPED`` is checked by the model but not met by a read.
+- ``irq`` is still compared one cycle either way.
 - Boundaries 2 to 11 (large) or 2 to 4 (small) crossings apart are not
   produced. The out-of-phase BCR gives boundaries one crossing apart.
 - The specification gives one wait state to a setup phase in the first
@@ -3360,6 +3386,10 @@ We ran the targets below one at a time on this tree, each on its fixed seed,
 with the testbench already built. The large targets ran two at a time. The
 time is the wall time of the make target without the build. ``make test``
 and ``make ci`` were not run for them. Every required cover point was hit.
+The rows of ``test-top-rate``, ``test-top-rate-large``,
+``test-top-rate-snap`` and the first-access targets were measured again
+after the status edge reads and the disable case were added, two targets at
+a time on a shared machine with a load of about 15.
 
 .. list-table::
    :header-rows: 1
@@ -3372,12 +3402,12 @@ and ``make ci`` were not run for them. Every required cover point was hit.
      - self-tests of the model and checker, 5 s
    * - ``test-top-rate``
      - pass
-     - 644 crossings checked, 16 snapshots published, 5 read whole and
-       compared in full, 696 counter reads, 4 s
+     - 856 crossings checked, 23 snapshots published, 5 read whole and
+       compared in full, 696 counter reads, 7 s
    * - ``test-top-rate-large``
      - pass
-     - 1,179 crossings checked, 24 snapshots, 5 compared in full, 1,816
-       counter reads, 46 s
+     - 1,383 crossings checked, 31 snapshots, 5 compared in full, 1,816
+       counter reads, 53 s
    * - ``test-top-rate-ring``
      - pass, both chips
      - 520 crossings checked per chip, 7 snapshots, 4 compared in full,

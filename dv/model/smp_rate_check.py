@@ -6,8 +6,7 @@ from smp_model import CYC_PER_XING, NUM_THR, sys_edge_fs
 from smp_rate_model import (IRQ_RATE_READY, IRQ_RATE_SKIPPED, RATE_CFG_RESET, RATE_CNT_BASE, RATE_END,
                             REG_RATE_CFG, REG_RATE_CMD, REG_RATE_STATUS, REG_RATE_STICKY, REG_RATE_XINGS,
                             RATE_STATUS_ACTIVE, RATE_STATUS_DRAIN, RATE_STATUS_SNAP_PEND, SEQ_MASK, Crossing,
-                            Layout, RateModel, cfg_fields, cfg_write, counter_names, flag_values, step_values,
-                            window_values)
+                            Layout, RateModel, cfg_fields, cfg_write, counter_names, flag_values, step_values)
 from smp_regs import REG_BC_LOAD, REG_IRQ_MASK, REG_IRQ_STATUS, REG_ORBIT_LEN, merge
 
 RATE_IRQ_BITS = (1 << IRQ_RATE_READY) | (1 << IRQ_RATE_SKIPPED)
@@ -237,7 +236,7 @@ class RateCheck:
         want_seq = {0 if s is None else s.seq for s in snaps}
         fields = (("SEQ", data & SEQ_MASK, want_seq),
                   ("ACTIVE", (data >> RATE_STATUS_ACTIVE) & 1, step_values(result.active, first)),
-                  ("DRAIN", (data >> RATE_STATUS_DRAIN) & 1, window_values(result.drain, first)),
+                  ("DRAIN", (data >> RATE_STATUS_DRAIN) & 1, step_values(result.drain, first)),
                   ("SNAP_PEND", (data >> RATE_STATUS_SNAP_PEND) & 1, step_values(result.snap_pend, first)))
         for name, got, want in fields:
             if got not in want:

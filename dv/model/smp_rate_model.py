@@ -31,16 +31,14 @@ SEQ_MASK = 0xFFFF
 CNT_W = 32
 CNT_MAX = (1 << CNT_W) - 1
 
-# Crossings from the cycle 0 of an ending boundary within which a boundary is skipped, and by which
-# the snapshot is published. The drain is one pass of 128 words (large) or 50 words (small), one
-# word per cycle, plus the pipeline, under 12 or 5 crossings, so a boundary fewer crossings later
-# always meets it and one that many crossings later never does.
+# Crossings from the cycle 0 of an ending boundary within which a boundary is skipped. The drain is
+# one pass of 128 words (large) or 50 words (small), one word per cycle, plus the pipeline, under 12
+# or 5 crossings, so a boundary fewer crossings later always meets it and one that many crossings
+# later never does.
 DRAIN_XINGS = {104: 12, 24: 5}
-
-# Status bits are registered, and the specification does not give the cycle in which ACTIVE,
-# DRAIN, SNAP_PEND and SKIPPED follow a decision of cycle 0. A read this close to a change may show
-# either value.
-STATUS_SLACK_CYCLES = 3
+# Publish edge from the cycle-0 edge of the ending boundary: the edge that ends cycle 8 of the 11th
+# crossing after it (large) or cycle 7 of the 4th (small).
+PUBLISH_EDGES = {104: 11 * CYC_PER_XING + 9, 24: 4 * CYC_PER_XING + 8}
 
 
 def num_counters(nl):
@@ -166,9 +164,9 @@ class Interval:
 
 
 class Snapshot:
-    """A published snapshot. The publish comes at an edge in (lo, hi]. known marks the counters the
-    model knows: all of them, or XINGS alone where the interval holds a crossing whose trigger path
-    the model did not check."""
+    """A published snapshot. The publish comes at an edge in (lo, hi], which is the publish edge
+    alone where the build has one. known marks the counters the model knows: all of them, or XINGS
+    alone where the interval holds a crossing whose trigger path the model did not check."""
 
     __slots__ = ("seq", "interval", "counters", "known", "lo", "hi")
 
@@ -191,9 +189,10 @@ class RateResult:
         self.ready_sets = []  # (lo, hi) edges in which READY is set
         self.skipped_sets = []
         self.resets = []  # edges of rst_sys_n assertions
-        self.active = []  # (edge, value) changes of ACTIVE at cycle-0 decisions
-        self.drain = []  # (lo, hi, value) changes of DRAIN
-        self.snap_pend = []  # (edge, value) changes of SNAP_PEND
+        # (edge, value): the first cycle that shows each change of a status bit
+        self.active = []
+        self.drain = []
+        self.snap_pend = []
         self.cover = {}
         self.merged_snaps = 0
         self.ignored_snaps = 0
@@ -213,6 +212,7 @@ class RateModel:
         self.layout = Layout(nl)
         self.nl = nl
         self.drain_xings = DRAIN_XINGS.get(nl, 12)
+        self.publish_edges = PUBLISH_EDGES.get(nl, PUBLISH_EDGES[104])
         self.cnt_max = (1 << cnt_w) - 1
 
     def evaluate(self, crossings, writes):
@@ -254,7 +254,7 @@ class RateModel:
                     cleared_snap = False
                     seq = 0
                     set_active(edge, False)
-                    result.drain.append((edge, edge, False))
+                    result.drain.append((edge, False))
                     result.resets.append(edge)
                     snaps = []
                     result.epochs.append((edge, snaps))
@@ -280,14 +280,14 @@ class RateModel:
                 if pending:
                     result.bump("rate_disable_snap_cleared")
                     cleared_snap = True
-                set_pending(xing.edge, False)
-                set_active(xing.edge, False)
+                set_pending(xing.edge + 1, False)
+                set_active(xing.edge + 1, False)
                 continue
             if xing.bc == xing.bc_load:
                 draining = drain_edge is not None and xing.edge - drain_edge < self.drain_xings * CYC_PER_XING
                 if draining:
                     result.skipped.append(xing.edge)
-                    result.skipped_sets.append((xing.edge, xing.edge + STATUS_SLACK_CYCLES))
+                    result.skipped_sets.append((xing.edge + 1, xing.edge + 1))
                     result.bump("rate_boundary_skipped")
                 elif interval is None:
                     interval = Interval(xing.edge, fields["orbits"], fields["link"], layout.ncnt)
@@ -295,7 +295,7 @@ class RateModel:
                     cleared_snap = False
                     result.taken.append(xing.edge)
                     result.bump("rate_boundary_taken")
-                    set_active(xing.edge, True)
+                    set_active(xing.edge + 1, True)
                 else:
                     interval.taken += 1
                     result.taken.append(xing.edge)
@@ -323,17 +323,17 @@ class RateModel:
                             known[:] = False
                             known[layout.xings] = True
                             counters[layout.xings] = min(interval.xings, self.cnt_max)
-                        hi = xing.edge + self.drain_xings * CYC_PER_XING
-                        snap = Snapshot(seq, interval, counters, known, xing.edge, hi)
+                        publish = xing.edge + self.publish_edges
+                        snap = Snapshot(seq, interval, counters, known, publish - 1, publish)
                         if result.snapshots and result.snapshots[-1].interval.link != interval.link:
                             result.bump("rate_link_change")
                         result.snapshots.append(snap)
                         snaps.append(snap)
-                        result.ready_sets.append((xing.edge + 1, hi))
-                        result.drain.append((xing.edge, xing.edge + STATUS_SLACK_CYCLES, True))
-                        result.drain.append((xing.edge + 1, hi, False))
+                        result.ready_sets.append((publish, publish))
+                        result.drain.append((xing.edge + 1, True))
+                        result.drain.append((publish, False))
                         drain_edge = xing.edge
-                        set_pending(xing.edge, False)
+                        set_pending(xing.edge + 1, False)
                         interval = Interval(xing.edge, fields["orbits"], fields["link"], layout.ncnt)
             if interval is not None:
                 interval.xings += 1
@@ -369,29 +369,10 @@ def flag_values(sets, clears, resets, edge):
     return values
 
 
-def step_values(changes, edge, slack=STATUS_SLACK_CYCLES):
-    """Values of a bit that changes at cycle-0 decisions (edge, value), shown within slack cycles."""
+def step_values(changes, edge):
+    """Value of a status bit in the cycle that starts at edge, from its changes (edge, value), each
+    shown from the cycle that starts at its edge. Of changes at one edge the last listed wins."""
     value = 0
-    values = set()
-    for when, new in changes:
-        if edge > when + slack:
-            value = int(new)
-            values = set()
-        elif edge >= when - 1:
-            values |= {value, int(new)}
-            value = int(new)
-    values.add(value)
-    return values
-
-
-def window_values(changes, edge):
-    """Values of a bit with changes (lo, hi, value) that land at an edge inside [lo, hi]."""
-    value = 0
-    opened = []
-    for lo, hi, new in changes:
-        if hi < edge:
-            value = int(new)
-            opened = []
-        elif lo <= edge:
-            opened.append(int(new))
-    return {value} | set(opened)
+    for _, new in sorted((c for c in changes if c[0] <= edge), key=lambda c: c[0]):
+        value = int(new)
+    return {value}

@@ -4,8 +4,9 @@ its memory window and the refusals of both."""
 import bisect
 
 from smp_model import CYC_PER_XING, sys_edge_fs
+from smp_regs import merge
 from smp_spy_model import (CFG_LOOP, CFG_START, CFG_TRIG_ERR, CMD_ARM, CMD_PLAY, CMD_STOP, CMD_TRIG, DEPTH,
-                           GROUP_LINKS, IDLE, PLAYING, RECORDING, REG_SPY_BCID, REG_SPY_CFG, REG_SPY_CMD,
+                           GROUP_LINKS, IDLE, PLAYING, RECORDING, WAITING, REG_SPY_BCID, REG_SPY_CFG, REG_SPY_CMD,
                            REG_SPY_LEN, REG_SPY_STATUS, REG_SPY_STICKY, SRC_BCID, SRC_CMD, SRC_ERR, Cell, SpyUnit,
                            group_links, pattern_cands, window_address, window_decode)
 
@@ -13,11 +14,15 @@ from smp_spy_model import (CFG_LOOP, CFG_START, CFG_TRIG_ERR, CMD_ARM, CMD_PLAY,
 # read in its second. A write is applied at the edge before its log edge.
 READ_EDGES = 2
 WRITE_EDGES = 1
-# The model places every change of STATE, DONE and the status fields at the strobe of its crossing,
-# while the unit makes them in later cycles (a mode ends at the end of cycle 8 or 10) and the
-# specification leaves the cycle of the other fields open, so a read within this many cycles of a
-# change may show either side of it.
+# The specification leaves open the cycle in which TRIGGERED, WRAPPED, TRIG_ENTRY, LAST_ENTRY and
+# TRIG_SRC change, and the model places them at the strobe of their crossing, so a read of one of
+# them within this many cycles of a change may show either side of it. STATE and DONE are checked
+# at their own edges.
 CHANGE_MARGIN = 2 * CYC_PER_XING
+# Edges from cycle 0 of a crossing to the end of a recording (end of cycle 8) and to the end of a
+# playback crossing (end of cycle 10).
+RECORD_END_EDGES = 9
+PLAY_END_EDGES = CYC_PER_XING
 # Log edge of a transfer whose setup phase is the first cycle after the release, counted from the
 # edge before the release: two edges to the release, one setup cycle, the wait states and the
 # completing cycle.
@@ -95,10 +100,15 @@ class SpyRun:
         self.checker = checker
         self.unit = SpyUnit(checker.build)
         self.history = []  # (edge, STATUS, DONE, STATE) after every change
+        # (lo, hi, value): a change of STATE or DONE that lands at an edge in [lo, hi], shown from
+        # the cycle that starts there
+        self.state_changes = []
+        self.done_changes = []
         self.reads = []  # (log edge, addr, data, slverr, expected, care, expected PSLVERR, sample edge)
         self.runs = []  # (ARM edge, group, [strobe edge of each recorded crossing])
         self.hints = []  # (edge, TRIG_ENTRY) of STATUS reads with TRIGGERED set
         self.runs_since_reset = 0
+        self.start_seen = False  # the start crossing of a playback has passed
 
     def events(self):
         checker = self.checker
@@ -143,6 +153,29 @@ class SpyRun:
         pos = bisect.bisect_right([edge for edge, _ in self.hints], after_edge)
         return self.hints[pos][1] if pos < len(self.hints) else None
 
+    def place_write(self, edge, state, done, stop, last_strobe):
+        """STATE and DONE after a write applied at edge. A STOP while recording ends the mode after
+        the crossing being written, at an edge that the specification leaves open. A STOP while
+        playing ends it at the end of the crossing being played, and one in the start crossing at
+        the latest there."""
+        unit = self.unit
+        if unit.done != done:
+            self.done_changes.append((edge, edge, unit.done))
+        if unit.state == state:
+            return
+        if stop and state == PLAYING and last_strobe is not None and edge == last_strobe:
+            self.checker.error("spy-reg", f"STOP applied at the cycle-0 edge {edge}, which the model does not place")
+        end = None if last_strobe is None else last_strobe + PLAY_END_EDGES
+        if stop and state == RECORDING and end is not None:
+            self.state_changes.append((edge, end, unit.state))
+            self.checker.cover["spy_stop_recording_open"] += 1
+        elif stop and state == PLAYING and end is not None:
+            self.state_changes.append((end, end, unit.state))
+        elif stop and state == WAITING and self.start_seen and end is not None:
+            self.state_changes.append((edge, end, unit.state))
+        else:
+            self.state_changes.append((edge, edge, unit.state))
+
     def run(self):
         checker = self.checker
         unit = self.unit
@@ -151,8 +184,12 @@ class SpyRun:
         arm_edge = None
         open_trigger = False
         last_written = None
+        last_strobe = None
         for edge, _, kind, payload in self.events():
             if kind == "reset":
+                self.state_changes.append((edge, edge, IDLE))
+                self.done_changes.append((edge, edge, False))
+                self.start_seen = False
                 checker.cover[f"spy_reset_{MODE_NAMES[unit.state]}"] += 1
                 if unit.state == RECORDING and last_written is not None and edge < last_written[0] + CYC_PER_XING:
                     # The reset can cut the write of this entry, which then holds any mix of old and new.
@@ -165,10 +202,23 @@ class SpyRun:
             elif kind == "w":
                 log_edge, addr, data, strb, slverr = payload
                 state = unit.state
+                done = unit.done
+                # A write is refused on the STATE of its first access cycle, which the model must
+                # hold where the timeline of the specification is certain.
+                running = {known != IDLE for known in self.values_at(self.state_changes, edge - 1)}
+                if (state != IDLE) not in running:
+                    checker.error("spy-reg", f"write {addr:#06x} at edge {log_edge} meets a change of STATE that "
+                                  f"the model places at the strobe of its crossing")
                 expect = unit.write(addr, data, strb)
-                if expect != slverr and not self.near_change(edge):
+                if expect != slverr and len(running) == 1:
                     checker.error("spy-reg", f"write {addr:#06x} data {data:#010x} strb {strb:x} at edge {log_edge}: "
                                   f"PSLVERR {slverr}, expected {expect}")
+                elif expect != slverr:
+                    checker.cover["spy_write_refusal_open"] += 1
+                stop = addr & 0xFFFC == REG_SPY_CMD and not slverr and (merge(0, data, strb) >> CMD_STOP) & 1
+                self.place_write(edge, state, done, stop, last_strobe)
+                if unit.state == IDLE:
+                    self.start_seen = False
                 self.write_cover(addr, data, slverr, state)
                 if addr & 0xFFFC == REG_SPY_CMD and not slverr and (data >> CMD_ARM) & 1:
                     if self.runs_since_reset:
@@ -182,6 +232,9 @@ class SpyRun:
                 value, care, refused = unit.read(addr)
                 self.reads.append((log_edge, addr & 0xFFFC, data, slverr, value, care, refused, edge, unit.state))
             else:
+                last_strobe = edge
+                state_before = unit.state
+                waiting_before = unit.state == WAITING and unit.play_next is None
                 strobe = checker.strobes[payload]
                 capture = Capture(checker, strobe)
                 trig = {}
@@ -206,6 +259,18 @@ class SpyRun:
                         # The last crossing of a pass is itself played, so STATE reads PLAYING in
                         # it even when the pass began in this crossing (LEN 1).
                         self.history.append((edge, (unit.status() & ~3) | PLAYING, done_before, PLAYING))
+                if state_before == RECORDING and unit.state == IDLE:
+                    self.state_changes.append((edge + RECORD_END_EDGES, edge + RECORD_END_EDGES, IDLE))
+                    self.done_changes.append((edge + RECORD_END_EDGES, edge + RECORD_END_EDGES, True))
+                elif record is not None and unit.state == IDLE:
+                    self.state_changes.append((edge + PLAY_END_EDGES, edge + PLAY_END_EDGES, IDLE))
+                    self.done_changes.append((edge + PLAY_END_EDGES, edge + PLAY_END_EDGES, True))
+                    self.start_seen = False
+                elif waiting_before and unit.play_next is not None:
+                    # STATE is 3 from the start crossing on, which the decision of its cycle 0 can show
+                    # from that cycle or the next.
+                    self.state_changes.append((edge, edge + 1, PLAYING))
+                    self.start_seen = True
                 if written is not None:
                     self.runs[-1][2].append(payload)
                     last_written = (payload, written)
@@ -223,13 +288,19 @@ class SpyRun:
         checker.spy_played = played
         return self
 
-    def near_change(self, edge):
-        """A change of STATE within the margin of an edge."""
-        edges = [e for e, *_ in self.history]
-        low = bisect.bisect_left(edges, edge - CHANGE_MARGIN)
-        high = bisect.bisect_right(edges, edge + CHANGE_MARGIN)
-        states = {state for _, _, _, state in self.history[max(0, low - 1):high]}
-        return len(states) > 1
+    @staticmethod
+    def values_at(changes, edge):
+        """Values that a register placed by changes (lo, hi, value) may show in the cycle that
+        starts at edge."""
+        value = 0
+        open_values = set()
+        for lo, hi, new in sorted(changes, key=lambda change: change[1]):
+            if hi <= edge:
+                value = int(new)
+                open_values = set()
+            elif lo <= edge:
+                open_values.add(int(new))
+        return {value} | open_values
 
     def states_near(self, edge):
         edges = [e for e, *_ in self.history]
@@ -260,9 +331,16 @@ class SpyRun:
         for log_edge, addr, data, slverr, value, care, refused, sample, state in self.reads:
             name = f"{addr:#06x}"
             if window_address(addr):
+                # The specification does not say whether the first or the second access cycle of a
+                # window read decides its refusal, so STATE in either counts.
+                running = {known != IDLE for cycle in (sample - 1, sample) for known in
+                           self.values_at(self.state_changes, cycle)}
+                if bool(refused) not in running:
+                    checker.error("spy-window", f"read {name} at edge {log_edge} meets a change of STATE that the "
+                                  f"model places at the strobe of its crossing")
+                    continue
                 if slverr != refused:
-                    if not any(state != IDLE for *_, state in self.states_near(sample)) or \
-                            not any(state == IDLE for *_, state in self.states_near(sample)):
+                    if bool(slverr) not in running:
                         checker.error("spy-window", f"read {name} at edge {log_edge}: PSLVERR {slverr}, "
                                       f"expected {refused}")
                     continue
@@ -287,9 +365,13 @@ class SpyRun:
                 checker.error("spy-reg", f"read {name} at edge {log_edge} has PSLVERR")
             if addr in (REG_SPY_STATUS, REG_SPY_STICKY):
                 near = self.states_near(sample)
-                values = {status if addr == REG_SPY_STATUS else int(done) for _, status, done, _ in near}
-                values.add(value)
-                # Each field changes in a cycle of its own, so each is taken from any nearby state.
+                if addr == REG_SPY_STATUS:
+                    values = {status for _, status, _, _ in near} | {value}
+                    states = self.values_at(self.state_changes, sample)
+                    values = {(v & ~3) | state for v in values for state in states}
+                else:
+                    values = self.values_at(self.done_changes, sample)
+                # The other fields change in cycles of their own, so each is taken from any nearby state.
                 fields = STATUS_FIELDS if addr == REG_SPY_STATUS else (1,)
                 wrong = [mask for mask in fields if data & mask not in {v & mask for v in values}]
                 reserved = data & ~sum(fields) & 0xFFFFFFFF
@@ -298,6 +380,8 @@ class SpyRun:
                                   f"{' or '.join(f'{v:#010x}' for v in sorted(values))} field by field")
                 elif addr == REG_SPY_STATUS and (data >> 2) & 1 and len(values) == 1:
                     checker.cover["spy_status_exact"] += 1
+                if not wrong and len({v & 3 for v in values}) == 1 and addr == REG_SPY_STATUS:
+                    checker.cover["spy_state_read_exact"] += 1
             elif (data ^ value) & care:
                 checker.error("spy-reg", f"read {name} at edge {log_edge}: {data:#010x}, expected {value:#010x}")
 

@@ -6,9 +6,8 @@ import sys
 import numpy as np
 
 from smp_model import Build, CYC_PER_XING, tx_frames
-from smp_rate_model import (DRAIN_XINGS, RATE_CFG_RESET, Crossing, Layout, RateModel, XingCounts, cfg_write,
-                            counter_names, counts_from_trigger, flag_values, num_counters, step_values,
-                            window_values)
+from smp_rate_model import (PUBLISH_EDGES, RATE_CFG_RESET, Crossing, Layout, RateModel, XingCounts, cfg_write,
+                            counter_names, counts_from_trigger, flag_values, num_counters, step_values)
 
 failures = []
 ORBIT = 20
@@ -138,8 +137,8 @@ def test_one_orbit():
     expect(np.array_equal(snaps[0].counters, brute_sum(layout, xings, 23, 43, 5)), "counters of the first interval")
     expect(np.array_equal(snaps[2].counters, brute_sum(layout, xings, 63, 83, 5)), "counters of the third interval")
     expect([s.seq for s in snaps] == [1, 2, 3, 4, 5], "SEQ counts publishes")
-    expect(snaps[0].lo == edge_of(43) and snaps[0].hi == edge_of(43) + DRAIN_XINGS[24] * CYC_PER_XING,
-           "publish window")
+    expect(snaps[0].hi == edge_of(43) + 4 * CYC_PER_XING + 8 and snaps[0].lo == snaps[0].hi - 1,
+           "small build: publish at the end of cycle 7 of the 4th crossing after the ending boundary")
     result = model.evaluate(xings, [(edge_of(3), "cfg", cfg(link=5))])
     expect(result.snapshots[0].interval.start == edge_of(3), "EN written in cycle 0 of a boundary is seen there")
 
@@ -239,8 +238,7 @@ def test_hold_and_disable():
     expect(snaps[2].interval.start == edge_of(63), "enabling again waits for the next boundary")
     active = step_values(result.active, edge_of(58))
     expect(active == {0}, "ACTIVE clear while disabled")
-    drain = window_values(result.drain, edge_of(43) + 2)
-    expect(drain == {0, 1} or drain == {1}, "DRAIN after an ending boundary")
+    expect(step_values(result.drain, edge_of(43) + 2) == {1}, "DRAIN after an ending boundary")
 
 
 def test_disable_clears_snap():
@@ -297,13 +295,45 @@ def test_flags():
     expect(flag_values(sets, [150], [], 150) == {0}, "flag after a W1C")
     expect(flag_values(sets, [120], [], 150) == {0, 1}, "W1C inside the set window")
     expect(flag_values([(150, 150)], [150], [], 150) == {1}, "set in the W1C cycle wins")
-    expect(step_values([(100, True)], 90) == {0} and step_values([(100, True)], 101) == {0, 1}
-           and step_values([(100, True)], 110) == {1}, "status bit around a change")
+    expect(step_values([(100, True)], 99) == {0} and step_values([(100, True)], 100) == {1}, "status bit at its change")
+    expect(step_values([(100, True), (200, False), (150, False)], 160) == {0}, "changes taken in edge order")
+    expect(step_values([(100, True), (100, False)], 100) == {0}, "the last change at one edge wins")
+
+
+def test_status_edges():
+    """Every status bit and flag changes at the edge that the specification gives, in both builds."""
+    for nl, publish in ((24, 4 * CYC_PER_XING + 8), (104, 11 * CYC_PER_XING + 9)):
+        expect(PUBLISH_EDGES[nl] == publish, f"publish edge of the {nl}-link build")
+        xings = crossings(nl, 140, extra_loads=(43,))
+        model = RateModel(nl)
+        writes = [(edge_of(0), "cfg", cfg()), (edge_of(30) + 6, "snap", 0)]
+        result = model.evaluate(xings, writes)
+        start, end = edge_of(3), edge_of(23)
+        for edge, want in ((start, 0), (start + 1, 1)):
+            expect(step_values(result.active, edge) == {want}, f"{nl} links: ACTIVE at edge {edge - start} of the start")
+        for edge, want in ((end, 0), (end + 1, 1), (end + publish - 1, 1), (end + publish, 0)):
+            expect(step_values(result.drain, edge) == {want}, f"{nl} links: DRAIN at edge {edge - end} of the end")
+        snap = result.snapshots[0]
+        expect(snap.hi == end + publish and snap.lo == end + publish - 1, f"{nl} links: publish edge")
+        for edge, want in ((end + publish - 1, {0}), (end + publish, {1})):
+            expect(flag_values(result.ready_sets, [], [], edge) == want, f"{nl} links: READY at edge {edge - end}")
+        pend = edge_of(30) + 6
+        for edge, want in ((pend - 1, 0), (pend, 1), (edge_of(43), 1), (edge_of(43) + 1, 0)):
+            expect(step_values(result.snap_pend, edge) == {want}, f"{nl} links: SNAP_PEND at edge {edge}")
+        skipped = edge_of(44)
+        expect(result.skipped[:1] == [skipped], f"{nl} links: boundary a crossing after the end skipped")
+        for edge, want in ((skipped, {0}), (skipped + 1, {1})):
+            expect(flag_values(result.skipped_sets, [], [], edge) == want, f"{nl} links: SKIPPED at edge {edge}")
+        writes = [(edge_of(0), "cfg", cfg()), (edge_of(50) + 3, "cfg", cfg(en=0))]
+        result = model.evaluate(xings, writes)
+        for edge, want in ((edge_of(51), 1), (edge_of(51) + 1, 0)):
+            expect(step_values(result.active, edge) == {want}, f"{nl} links: ACTIVE at the drop, edge {edge}")
 
 
 def main():
     for test in (test_layout, test_counts, test_one_orbit, test_two_orbits_and_link, test_meet_cycles, test_skipped,
-                 test_snap, test_hold_and_disable, test_disable_clears_snap, test_reset, test_saturation, test_flags):
+                 test_snap, test_hold_and_disable, test_disable_clears_snap, test_reset, test_saturation, test_flags,
+                 test_status_edges):
         test()
     for text in failures:
         print(f"self-test: {text}")

@@ -5,6 +5,7 @@ specification."""
 import sys
 
 from smp_model import TX1_PLAYBACK, Build, tx_frames
+from smp_spy_check import PLAY_END_EDGES, RECORD_END_EDGES, SpyRun
 from smp_spy_model import (DEPTH, IDLE, PLAYING, RECORDING, SRC_BCID, SRC_CMD, SRC_ERR, WAITING, SpyUnit,
                            pattern_cands, record_word)
 from smp_xchg_model import (GOOD, LOWER, UPPER, XCH_A_MASK, XCH_PLAYED, XchSettings, cross_chip, send_word,
@@ -167,7 +168,24 @@ def test_exchange():
     expect((tx1[0] >> TX1_PLAYBACK) & 1 == 1, "TX1 bit 47 of a played crossing")
 
 
+# STATE AND DONE TIMELINE
+def test_state_edges():
+    expect(RECORD_END_EDGES == 9 and PLAY_END_EDGES == 11, "a recording ends after cycle 8, a pass after cycle 10")
+    strobe = 200
+    changes = [(100, 100, RECORDING), (strobe + RECORD_END_EDGES, strobe + RECORD_END_EDGES, IDLE),
+               (300, 300, WAITING), (400, 401, PLAYING), (500, 511, IDLE)]
+    for edge, want in ((99, {IDLE}), (100, {RECORDING}), (208, {RECORDING}), (209, {IDLE}), (299, {IDLE}),
+                       (300, {WAITING}), (400, {WAITING, PLAYING}), (401, {PLAYING}), (500, {PLAYING, IDLE}),
+                       (510, {PLAYING, IDLE}), (511, {IDLE})):
+        got = SpyRun.values_at(changes, edge)
+        expect(got == want, f"STATE in the cycle of edge {edge}: {sorted(got)}, expected {sorted(want)}")
+    done = [(209, 209, True), (150, 150, False), (250, 250, False)]
+    expect(SpyRun.values_at(done, 209) == {1} and SpyRun.values_at(done, 250) == {0},
+           "DONE placed in edge order")
+
+
 def main():
+    test_state_edges()
     test_window()
     test_registers()
     test_snapshot()

@@ -132,6 +132,11 @@ endfunction
 // Cycle-0 edge of the next crossing whose bunch counter equals BC_LOAD, at least min_cycles ahead.
 // A TIM_STATUS read shows the bunch counter of the cycle before its log edge.
 task rate_next_boundary(input longint min_cycles, output longint at_edge);
+  next_crossing_at_bc(reg_bc_load, min_cycles, at_edge);
+endtask
+
+// Cycle-0 edge of the next crossing whose bunch counter equals bc, at least min_cycles ahead.
+task next_crossing_at_bc(input int bc, input longint min_cycles, output longint at_edge);
   logic [31:0] data;
   longint crossing;
   int distance;
@@ -140,7 +145,7 @@ task rate_next_boundary(input longint min_cycles, output longint at_edge);
   // grid_crossing counts from 1100 crossings before the grid origin, to keep its division off
   // negative cycles
   crossing = grid_crossing(sys_edge - 2) - 1100;
-  distance = pos_mod(reg_bc_load - int'(data[27:16]), orbit_len);
+  distance = pos_mod(bc - int'(data[27:16]), orbit_len);
   at_edge = rate_crossing_edge(crossing + longint'(distance));
   while (at_edge < sys_edge + min_cycles) at_edge += longint'(orbit_len) * CYC;
 endtask
@@ -155,6 +160,57 @@ task rate_write_at(input logic [15:0] addr, input logic [31:0] value, input long
   if (slverr) tb_error($sformatf("write %04h = %08h refused", addr, value));
   if (sys_edge - 1 != at_edge)
     tb_error($sformatf("write %04h completed in the cycle of edge %0d, not %0d", addr, sys_edge - 1, at_edge));
+endtask
+
+// Edge of the publish after an ending boundary: the end of cycle 8 of the 11th crossing (large) or
+// of cycle 7 of the 4th (small).
+function longint rate_publish_offset();
+  return (nl > 24) ? longint'(11 * CYC + 9) : longint'(4 * CYC + 8);
+endfunction
+
+// Status reads in the cycles on both sides of each edge at which ACTIVE, DRAIN, SNAP_PEND, SEQ and
+// READY change. One APB master cannot read in two consecutive cycles, so each boundary carries one
+// side of an edge. The model checks every value.
+task rate_status_edges();
+  longint boundary;
+  longint publish;
+  int link;
+  link = tb_rand(nl);
+  log_point("rate status at its edges");
+  rate_set(1'b1, 1'b0, link, 1);
+  rate_wait_ready(4 * RATE_ORBIT);
+  for (int step = 0; step < 4; step++) begin
+    rate_next_boundary(4 * CYC, boundary);
+    publish = boundary + rate_publish_offset();
+    while (sys_edge < boundary - 3 * CYC) @(posedge vif.clk_sys);
+    rate_write(REG_RATE_STICKY, 32'h1);
+    if (step == 0) rate_write(REG_RATE_CMD, 32'h1);
+    case (step)
+      0: begin
+        reg_read_at(REG_RATE_STATUS, boundary);
+        reg_read_at(REG_RATE_STICKY, publish - 1);
+      end
+      1: begin
+        reg_read_at(REG_RATE_STATUS, boundary + 1);
+        reg_read_at(REG_RATE_STATUS, publish - 1);
+      end
+      2: reg_read_at(REG_RATE_STATUS, publish);
+      default: reg_read_at(REG_RATE_STICKY, publish);
+    endcase
+  end
+
+  // ACTIVE at a drop and at the start after the enable
+  for (int step = 0; step < 2; step++) begin
+    rate_next_boundary(4 * CYC, boundary);
+    boundary += 3 * CYC;
+    rate_write_at(REG_RATE_CFG, rate_cfg_value(1'b0, 1'b0, link, 1), boundary - 4);
+    reg_read_at(REG_RATE_STATUS, boundary + longint'(step));
+    rate_write(REG_RATE_CFG, rate_cfg_value(1'b1, 1'b0, link, 1));
+    rate_next_boundary(4 * CYC, boundary);
+    reg_read_at(REG_RATE_STATUS, boundary + longint'(step));
+  end
+  rate_cfg_shadow = rate_cfg_value(1'b1, 1'b0, link, 1);
+  rate_wait_ready(4 * RATE_ORBIT);
 endtask
 
 // SETUP
@@ -235,6 +291,8 @@ task test_rate();
   rate_write(REG_RATE_STICKY, 32'h1);
   for (int n = 0; n < 3; n++) rate_wait_ready(4 * RATE_ORBIT);
   rate_read_held();
+
+  rate_status_edges();
 
   // a LINK beyond the build is refused
   reg_write_refused(REG_RATE_CFG, rate_cfg_value(1'b1, 1'b0, nl, 1));

@@ -98,6 +98,16 @@ task reg_read(input logic [15:0] addr, output logic [31:0] data);
   if (slverr) tb_error($sformatf("read %04h has PSLVERR", addr));
 endtask
 
+// A read with one wait state whose first access cycle starts at first_edge.
+task reg_read_at(input logic [15:0] addr, input longint first_edge);
+  logic [31:0] data;
+  if (sys_edge > first_edge - 1) tb_error($sformatf("read %04h placed too late for edge %0d", addr, first_edge));
+  while (sys_edge < first_edge - 1) @(posedge vif.clk_sys);
+  reg_read(addr, data);
+  if (sys_edge - 2 != first_edge)
+    tb_error($sformatf("read %04h had its first access cycle at edge %0d, not %0d", addr, sys_edge - 2, first_edge));
+endtask
+
 task set_global(input int orbit, input int bc_load, input int trig_age);
   if (orbit != reg_orbit) begin
     reg_write(REG_ORBIT_LEN, 32'(orbit));

@@ -294,6 +294,32 @@ task test_spy_snap();
   wait_xings(3);
 endtask
 
+// Single passes of two entries from a BCID, with a read in the cycle on each side of the edge at
+// which STATE reads 3 and of the edge that ends the pass. The model checks every value.
+task spy_play_edges();
+  logic [31:0] data;
+  longint start;
+  longint pass_end;
+  int bcid;
+  spy_write_pattern(0, 2);
+  for (int step = 0; step < 4; step++) begin
+    log_point($sformatf("spy STATE and DONE at their edges, pass %0d", step));
+
+    // start at least three crossings after the PLAY write
+    reg_read(REG_TIM_STATUS, data);
+    bcid = (int'(data[27:16]) + 6 + tb_rand(4)) % reg_orbit;
+    reg_write(REG_SPY_BCID, 32'(bcid));
+    reg_write(REG_SPY_CFG, 32'(spy_cfg(0, 1'b0, 1'b0, 1'b1, 1'b0, 0)));
+    spy_cmd(SPY_CMD_PLAY);
+    next_crossing_at_bc(bcid, longint'(CYC), start);
+    pass_end = start + 3 * CYC;
+    if (step < 3) reg_read_at(REG_SPY_STATUS, (step == 0) ? start : (step == 1) ? start + 1 : start - 1);
+    reg_read_at((step % 2 == 0) ? REG_SPY_STATUS : REG_SPY_STICKY, (step < 2) ? pass_end - 1 : pass_end);
+    spy_wait_idle(3, "pass of two entries");
+    spy_clear_done();
+  end
+endtask
+
 // PLAYBACK TESTS
 task test_spy_play();
   int age;
@@ -331,6 +357,7 @@ task test_spy_play();
   // one entry, played once from a BCID
   spy_write_pattern(0, 1);
   spy_play(0, 1, 1'b1, tb_rand(reg_orbit), 1'b0, 0);
+  spy_play_edges();
 
   // Exchange with a neighbour model that marks some of its words PLAYED, while group 0, which
   // holds the lower edge link of boundary 0, is played.
