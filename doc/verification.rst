@@ -2792,6 +2792,9 @@ Model
   crossing being written, and a ``STOP`` in the start crossing up to its
   end. A window read may be refused on the ``STATE`` of either access
   cycle, and a write is refused on that of its first.
+- A ``STOP`` applied at the strobe edge of a played crossing (first access
+  in cycle 10) lets that crossing play whole, and the mode ends at its end.
+  An earlier ``STOP`` keeps the next crossing from being played.
 - The model makes every other change at the strobe of its crossing. A write
   or window read that meets a ``STATE`` it holds otherwise is reported as an
   error, because the model would then go on from the wrong state.
@@ -2842,17 +2845,21 @@ Tests
        ``STOP`` while recording after the window, ``SPY_CFG``, ``SPY_LEN``,
        ``ARM`` and ``PLAY`` were refused. The stopped recording and entry 7,
        which the refused writes aimed at, are read back, and the unit is
-       armed again. Every recorded entry is read back and compared with the
-       frames sent. ``irq`` is checked high with ``DONE`` set and
-       unmasked, and low after its W1C
+       armed again. Three recordings of group 0 are then triggered by a
+       ``TRIG`` whose first access cycle is cycle 0, 9 or 10 of a crossing,
+       and only their ``SPY_STATUS`` is read. Every entry of the other
+       recordings is read back and compared with the frames sent.
+       ``irq`` is checked high with ``DONE`` set and unmasked, and low after
+       its W1C
    * - ``test-top-spy-play``, ``test-top-spy-play-large``
      - a barrel and an endcap group, each played once from an orbit boundary
        and in a loop from a BCID, with the equal-pT pair in entry 0, window
        and register accesses refused while waiting and while playing, a
        single entry played once from a BCID, four passes of two entries
        with ``SPY_STATUS`` or ``SPY_STICKY`` read in the cycle before and
-       the cycle of the start and of the end of the pass, then group 0 in
-       a loop while the
+       the cycle of the start and of the end of the pass, three loops
+       stopped by a ``STOP`` whose first access cycle is cycle 0, 9 or 10 of
+       a played crossing, then group 0 in a loop while the
        exchange runs against a neighbour model that marks some words
        ``PLAYED``. TX frames and readout, drained at the end
    * - ``test-top-spy-play-links``, ``test-top-spy-play-links-large``
@@ -2937,6 +2944,14 @@ A target fails when a point it requires stays at zero.
    * - ``spy_cmd_stop_playing``
      - ``STOP`` was accepted while playing
      - the playback, links and ring targets
+   * - ``spy_cmd_trig_recording_cycle_0``, ``_cycle_9``, ``_cycle_10``
+     - a ``TRIG`` while recording had its first access cycle in that cycle
+       of a crossing
+     - ``test-top-spy-snap``, ``test-top-spy-snap-large``
+   * - ``spy_cmd_stop_playing_cycle_0``, ``_cycle_9``, ``_cycle_10``
+     - a ``STOP`` while playing had its first access cycle in that cycle of
+       a crossing
+     - ``test-top-spy-play``, ``test-top-spy-play-large``
    * - ``spy_cfg_refused``, ``spy_len_refused``, ``spy_cmd_refused``
      - a write of that register was refused
      - ``test-top-spy-snap``, ``test-top-spy-snap-large``
@@ -3014,20 +3029,20 @@ Verilator reports it. The testbench builds are not included.
      - -, 4
    * - ``test-top-spy-snap``
      - pass
-     - 970 crossings checked, 1,958 window reads exact
-     - 5, 16
+     - 999 crossings checked, 1,958 window reads exact
+     - 4, 6
    * - ``test-top-spy-snap-large``
      - pass
-     - 2,843 crossings checked, 5,889 window reads exact
-     - 64, 209
+     - 2,872 crossings checked, 5,889 window reads exact
+     - 68, 81
    * - ``test-top-spy-play``
      - pass
-     - 801 crossings checked, 186 played, 300 events
-     - 4, 6
+     - 994 crossings checked, 250 played, 343 events
+     - 5, 7
    * - ``test-top-spy-play-large``
      - pass
-     - 798 crossings checked, 189 played, 500 events
-     - 34, 49
+     - 992 crossings checked, 315 played, 542 events
+     - 39, 48
    * - ``test-top-spy-play-links``
      - pass
      - 1,005 crossings checked, 362 played, 495 events
@@ -3068,11 +3083,10 @@ Open points
   we read the model against it afterwards. ``STATE`` 3 at the start, a
   ``STOP`` while recording and the status fields other than ``STATE`` keep
   the windows above.
-- The tests write every command in cycle 4, so the rules for a ``TRIG`` or
-  ``STOP`` at the edges of cycles 0 and 9 are not tested at the top level.
-  The model ends a playback at a ``STOP`` applied at a cycle-0 edge before
-  that crossing, where the specification plays it whole. The checker
-  reports such a write as an error instead of checking it.
+- ``TRIG`` while recording and ``STOP`` while playing are written with
+  their first access cycle in cycles 0, 9 and 10 once each per build. A
+  ``STOP`` while recording and a ``STOP`` while waiting are written in
+  cycle 4 only.
 - The playback tests do not compare the exchange-used counters of the rate
   unit.
 - A group link held in reset while played is not compared with a run

@@ -11,7 +11,8 @@ SPY_COVER_SNAP_POINTS := spy_done_cmd spy_done_bcid spy_done_err spy_post_0 spy_
                          spy_trigger_from_status spy_window_read_exact spy_window_read_refused \
                          spy_window_write_recording_refused spy_cmd_stop_recording spy_cmd_trig_idle \
                          spy_cfg_refused spy_len_refused spy_cmd_refused spy_err_bad_frame spy_rearm \
-                         spy_window_read_recording_refused
+                         spy_window_read_recording_refused spy_cmd_trig_recording_cycle_0 \
+                         spy_cmd_trig_recording_cycle_9 spy_cmd_trig_recording_cycle_10
 SPY_COVER_SNAP := $(call SPY_LIST,$(SPY_COVER_SNAP_POINTS) $(call SPY_GROUPS,0 1 2))
 SPY_COVER_SNAP_LARGE := $(call SPY_LIST,$(SPY_COVER_SNAP_POINTS) $(call SPY_GROUPS,0 1 2 3 4 5 6 7 8 9 10 11 12))
 SPY_COVER_PLAY := $(call SPY_LIST,spy_played_link_valid spy_played_link_invalid spy_tx1_playback \
@@ -19,7 +20,8 @@ SPY_COVER_PLAY := $(call SPY_LIST,spy_played_link_valid spy_played_link_invalid 
                   spy_play_once spy_play_loop spy_start_orbit spy_start_bcid spy_window_read_exact \
                   spy_window_read_refused spy_window_write_waiting_refused spy_window_write_playing_refused \
                   spy_cmd_stop_playing spy_played_sent spy_playback_from_neighbour spy_window_read_waiting_refused \
-                  spy_window_read_playing_refused header_playback record_compared event_checked)
+                  spy_window_read_playing_refused spy_cmd_stop_playing_cycle_0 spy_cmd_stop_playing_cycle_9 \
+                  spy_cmd_stop_playing_cycle_10 header_playback record_compared event_checked)
 SPY_COVER_LINKS := $(call SPY_LIST,spy_played_link_valid spy_played_link_calibrating spy_played_link_dontcare \
                    spy_played_link_prbs spy_tx1_playback spy_cmd_stop_playing calibrated_link_used header_playback \
                    record_compared event_checked)

@@ -109,6 +109,7 @@ class SpyRun:
         self.hints = []  # (edge, TRIG_ENTRY) of STATUS reads with TRIGGERED set
         self.runs_since_reset = 0
         self.start_seen = False  # the start crossing of a playback has passed
+        self.deferred_stop = None  # edge of a STOP applied at the strobe edge of a played crossing
 
     def events(self):
         checker = self.checker
@@ -163,8 +164,6 @@ class SpyRun:
             self.done_changes.append((edge, edge, unit.done))
         if unit.state == state:
             return
-        if stop and state == PLAYING and last_strobe is not None and edge == last_strobe:
-            self.checker.error("spy-reg", f"STOP applied at the cycle-0 edge {edge}, which the model does not place")
         end = None if last_strobe is None else last_strobe + PLAY_END_EDGES
         if stop and state == RECORDING and end is not None:
             self.state_changes.append((edge, end, unit.state))
@@ -209,6 +208,13 @@ class SpyRun:
                 if (state != IDLE) not in running:
                     checker.error("spy-reg", f"write {addr:#06x} at edge {log_edge} meets a change of STATE that "
                                   f"the model places at the strobe of its crossing")
+                # A STOP applied at the strobe edge of a crossing comes after that crossing was
+                # admitted, so the crossing is played whole and the mode ends after it.
+                command = merge(0, data, strb) if addr & 0xFFFC == REG_SPY_CMD else 0
+                if state == PLAYING and (command >> CMD_STOP) & 1 and edge in checker.strobes:
+                    self.deferred_stop = edge
+                    data, strb = command & ~(1 << CMD_STOP), 0xF
+                self.command_cover(edge, command, state, last_strobe)
                 expect = unit.write(addr, data, strb)
                 if expect != slverr and len(running) == 1:
                     checker.error("spy-reg", f"write {addr:#06x} data {data:#010x} strb {strb:x} at edge {log_edge}: "
@@ -271,6 +277,13 @@ class SpyRun:
                     # from that cycle or the next.
                     self.state_changes.append((edge, edge + 1, PLAYING))
                     self.start_seen = True
+                if self.deferred_stop == edge:
+                    self.deferred_stop = None
+                    if unit.state != IDLE:
+                        unit.state = IDLE
+                        unit.play_next = None
+                        self.state_changes.append((edge + PLAY_END_EDGES, edge + PLAY_END_EDGES, IDLE))
+                        self.start_seen = False
                 if written is not None:
                     self.runs[-1][2].append(payload)
                     last_written = (payload, written)
@@ -307,6 +320,16 @@ class SpyRun:
         low = bisect.bisect_left(edges, edge - CHANGE_MARGIN)
         high = bisect.bisect_right(edges, edge + CHANGE_MARGIN)
         return self.history[max(0, low - 1):high]
+
+    def command_cover(self, edge, command, state, last_strobe):
+        """TRIG and STOP by the cycle of the crossing that holds their first access cycle."""
+        if last_strobe is None or not command & ((1 << CMD_TRIG) | (1 << CMD_STOP)):
+            return
+        cycle = (edge - 1 - last_strobe) % CYC_PER_XING
+        if (command >> CMD_TRIG) & 1:
+            self.checker.cover[f"spy_cmd_trig_{MODE_NAMES[state]}_cycle_{cycle}"] += 1
+        if (command >> CMD_STOP) & 1:
+            self.checker.cover[f"spy_cmd_stop_{MODE_NAMES[state]}_cycle_{cycle}"] += 1
 
     def write_cover(self, addr, data, slverr, state):
         cover = self.checker.cover

@@ -47,6 +47,13 @@ task spy_cmd(input int value);
   reg_write(REG_SPY_CMD, 32'(value));
 endtask
 
+// A command whose first access cycle is the given cycle of the crossing after next.
+task spy_cmd_in_cycle(input int value, input int cycle);
+  longint first;
+  first = l1_xing_edge(l1_xing(sys_edge) + 2, cycle);
+  rate_write_at(REG_SPY_CMD, 32'(value), first + 1);
+endtask
+
 task spy_status(output logic [31:0] status);
   reg_read(REG_SPY_STATUS, status);
 endtask
@@ -258,6 +265,23 @@ task spy_snapshot(input int group, input int source, input int post, input int l
   end
 endtask
 
+// TRIG with its first access cycle in cycle 0, 9 or 10 of a crossing. The model decides which
+// crossing it triggers, and the status read after the end shows TRIG_ENTRY.
+task spy_trig_cycles();
+  logic [31:0] status;
+  int cycles[3] = '{0, 9, 10};
+  foreach (cycles[i]) begin
+    log_point($sformatf("spy TRIG in cycle %0d", cycles[i]));
+    reg_write(REG_SPY_CFG, 32'(spy_cfg(0, 1'b0, 1'b0, 1'b0, 1'b0, 2)));
+    spy_cmd(SPY_CMD_ARM);
+    wait_xings(2);
+    spy_cmd_in_cycle(SPY_CMD_TRIG, cycles[i]);
+    spy_wait_idle(8, $sformatf("TRIG in cycle %0d", cycles[i]));
+    spy_status(status);
+    spy_clear_done();
+  end
+endtask
+
 // SNAPSHOT TESTS
 task test_spy_snap();
   int age;
@@ -290,6 +314,7 @@ task test_spy_snap();
   spy_read_snapshot("stopped recording", 1'b0, 8);
   spy_cmd(SPY_CMD_TRIG);
   spy_snapshot(1, SPY_SRC_CMD, 4, 5);
+  spy_trig_cycles();
   log_check(1'b0);
   wait_xings(3);
 endtask
@@ -359,6 +384,17 @@ task test_spy_play();
   spy_play(0, 1, 1'b1, tb_rand(reg_orbit), 1'b0, 0);
   spy_play_edges();
 
+  // STOP of a loop with its first access cycle in cycle 0, 9 or 10 of a played crossing
+  spy_write_pattern(0, 6);
+  for (int i = 0; i < 3; i++) begin
+    log_point($sformatf("spy STOP in cycle %0d", (i == 0) ? 0 : 8 + i));
+    reg_write(REG_SPY_CFG, 32'(spy_cfg(0, 1'b0, 1'b0, 1'b0, 1'b1, 0)));
+    spy_cmd(SPY_CMD_PLAY);
+    wait_xings(reg_orbit + 4);
+    spy_cmd_in_cycle(SPY_CMD_STOP, (i == 0) ? 0 : 8 + i);
+    spy_wait_idle(4, "STOP of a loop");
+  end
+
   // Exchange with a neighbour model that marks some of its words PLAYED, while group 0, which
   // holds the lower edge link of boundary 0, is played.
   log_point("spy exchange with a played neighbour");
@@ -379,7 +415,7 @@ task test_spy_play();
   xch_clear_errors();
   log_check(1'b1);
   spy_write_pattern(0, 6);
-  spy_play(0, 6, 1'b0, 0, 1'b1, 30);
+  spy_play(0, 6, 1'b0, 0, 1'b1, reg_orbit + 10);
   wait_xings(20);
   xch_expect_bad(1'b0, 1'b0, "played neighbour");
   l1_drain(60);
