@@ -429,13 +429,16 @@ bound checkers of ``dv/checkers``, and a cycle watchdog.
        in the first cycle after release, same output cycle after realignment
      - DR-05
    * - ``test-top-first-access``, ``test-top-first-access-large``
-     - 8 checked crossings, then 16 system resets. After each release one
+     - 8 checked crossings, then 22 system resets. After each release one
        register is written or read in the first cycle after it, a write in
        one and a read in the next: ``ISO_PT_MIN``, ``LNK_CFG`` of the last
        link, ``CAL_SEL`` word 0, ``L1_CFG``, an overlap entry, an entry of
-       each isolation table and a cross-chip entry. Each transfer must have
-       one wait state and no ``PSLVERR``, a write must read back as written
-       and a read must give the reset value
+       each isolation table, a cross-chip entry, ``RATE_CFG``, ``SPY_CFG``
+       and the flags word of spy entry 17. Each transfer must have one wait
+       state, two for the read of the spy window, and no ``PSLVERR``, since
+       the spy unit is idle. A write must read back as written and a read
+       must give the reset value. The spy window keeps its contents through
+       the reset, so its read gives bits 27:0 of the word written before
      - R-35
    * - ``test-top-stopclk``
      - ``ORBIT_LEN`` 16, four link clocks stopped in turn for 48 crossings at
@@ -624,15 +627,22 @@ one it requires stays at zero.
        ``first_access_after_reset_overlap``,
        ``first_access_after_reset_isolation``,
        ``first_access_after_reset_cross_chip``,
-       ``first_access_after_reset_rate``
+       ``first_access_after_reset_rate``,
+       ``first_access_after_reset_spy``,
+       ``first_access_after_reset_spy_window``, and each of these with
+       ``_read`` and ``_write`` appended
      - a transfer whose logged setup edge is the second edge after a
-       ``rsys 1`` record, completed with one wait state or, for a rate
-       counter read, two (more or fewer is a mismatch), to a register of
-       that region: global below ``0x1000``, then one region per ``0x1000``
-       up to the overlap table, isolation from ``0x5000``, cross-chip from
-       ``0x5C00`` and rate from ``0x6000``
+       ``rsys 1`` record, completed with one wait state or, for a read of
+       the rate counters or the spy memory window, two (more or fewer is a
+       mismatch), to a register of that region: global below ``0x1000``,
+       then one region per ``0x1000`` up to the overlap table, isolation
+       from ``0x5000``, cross-chip from ``0x5C00``, rate from ``0x6000``,
+       the spy registers from ``0x7000`` and the spy memory window from
+       ``0x8000``. The spy unit is idle after the release, so a window
+       access there is served without ``PSLVERR``, which the spy checker
+       verifies with the data read.
      - ``test-top-first-access``, ``test-top-first-access-large`` (every
-       region)
+       region, read and write)
 
 The testbench adds its own: every arm window position 0 to 7 for both link types
 and at least one calibration across the BCID wrap (``test-top-corner``), and at
@@ -2770,15 +2780,30 @@ Model
   and the header's ``PLAYBACK`` (bit 52) is the OR over the window's
   records. Unwritten records count as 0, and a record with an uncorrectable
   word 0 leaves the header bit unchecked.
-- The model makes every change of ``STATE``, ``DONE`` and the status fields
-  at the strobe of its crossing, while the unit makes them later in the
-  crossing, and the cycle of ``TRIG_ENTRY`` and ``LAST_ENTRY`` is not given.
-  Each field of a ``SPY_STATUS`` read, ``DONE``, and the refusal of a window
-  access may therefore show either side of a change within two crossings.
-  The fields are taken one by one, because a read in the trigger crossing
-  can show the new ``TRIG_ENTRY`` with the old ``LAST_ENTRY``. The last
-  crossing of a pass counts as ``PLAYING``, also for ``LEN`` 1. All other
-  reads are exact.
+- ``STATE`` and ``DONE`` are checked at the edges of the specification. A
+  recording ends, with ``DONE``, at the end of cycle 8 of its last crossing
+  and a single pass at the end of cycle 10 of the crossing that plays entry
+  ``LEN - 1``. ``ARM``, ``PLAY``, ``STOP`` while waiting and a ``DONE``
+  clear act at the edge that applies the write. A ``STOP`` while playing
+  ends the mode at the end of the crossing being played. These are exact.
+- Three changes are placed in a window because the specification does not
+  give their edge: ``STATE`` 3 in cycle 0 of the start crossing or from the
+  next cycle, a ``STOP`` while recording at any edge up to the end of the
+  crossing being written, and a ``STOP`` in the start crossing up to its
+  end. A window read may be refused on the ``STATE`` of either access
+  cycle, and a write is refused on that of its first.
+- A ``STOP`` applied at the strobe edge of a played crossing (first access
+  in cycle 10) lets that crossing play whole, and the mode ends at its end.
+  An earlier ``STOP`` keeps the next crossing from being played.
+- The model makes every other change at the strobe of its crossing. A write
+  or window read that meets a ``STATE`` it holds otherwise is reported as an
+  error, because the model would then go on from the wrong state.
+- ``TRIGGERED``, ``WRAPPED``, ``TRIG_ENTRY``, ``LAST_ENTRY`` and
+  ``TRIG_SRC`` change at a cycle that the specification does not give, so
+  each field may show either side of a change within two crossings. The
+  fields are taken one by one, because a read in the trigger crossing can
+  show the new ``TRIG_ENTRY`` with the old ``LAST_ENTRY``. All other reads
+  are exact.
 - ``test_smp_spy_model.py`` (run by ``test-top-model``) checks the staging
   rules, the refusals, each trigger source with ``POST`` 0, 2 and 31 and the
   wrap, a single pass from an orbit boundary, a loop from a BCID and
@@ -2820,14 +2845,21 @@ Tests
        ``STOP`` while recording after the window, ``SPY_CFG``, ``SPY_LEN``,
        ``ARM`` and ``PLAY`` were refused. The stopped recording and entry 7,
        which the refused writes aimed at, are read back, and the unit is
-       armed again. Every recorded entry is read back and compared with the
-       frames sent. ``irq`` is checked high with ``DONE`` set and
-       unmasked, and low after its W1C
+       armed again. Three recordings of group 0 are then triggered by a
+       ``TRIG`` whose first access cycle is cycle 0, 9 or 10 of a crossing,
+       and only their ``SPY_STATUS`` is read. Every entry of the other
+       recordings is read back and compared with the frames sent.
+       ``irq`` is checked high with ``DONE`` set and unmasked, and low after
+       its W1C
    * - ``test-top-spy-play``, ``test-top-spy-play-large``
      - a barrel and an endcap group, each played once from an orbit boundary
        and in a loop from a BCID, with the equal-pT pair in entry 0, window
        and register accesses refused while waiting and while playing, a
-       single entry played once from a BCID, then group 0 in a loop while the
+       single entry played once from a BCID, four passes of two entries
+       with ``SPY_STATUS`` or ``SPY_STICKY`` read in the cycle before and
+       the cycle of the start and of the end of the pass, three loops
+       stopped by a ``STOP`` whose first access cycle is cycle 0, 9 or 10 of
+       a played crossing, then group 0 in a loop while the
        exchange runs against a neighbour model that marks some words
        ``PLAYED``. TX frames and readout, drained at the end
    * - ``test-top-spy-play-links``, ``test-top-spy-play-links-large``
@@ -2912,6 +2944,14 @@ A target fails when a point it requires stays at zero.
    * - ``spy_cmd_stop_playing``
      - ``STOP`` was accepted while playing
      - the playback, links and ring targets
+   * - ``spy_cmd_trig_recording_cycle_0``, ``_cycle_9``, ``_cycle_10``
+     - a ``TRIG`` while recording had its first access cycle in that cycle
+       of a crossing
+     - ``test-top-spy-snap``, ``test-top-spy-snap-large``
+   * - ``spy_cmd_stop_playing_cycle_0``, ``_cycle_9``, ``_cycle_10``
+     - a ``STOP`` while playing had its first access cycle in that cycle of
+       a crossing
+     - ``test-top-spy-play``, ``test-top-spy-play-large``
    * - ``spy_cfg_refused``, ``spy_len_refused``, ``spy_cmd_refused``
      - a write of that register was refused
      - ``test-top-spy-snap``, ``test-top-spy-snap-large``
@@ -2989,20 +3029,20 @@ Verilator reports it. The testbench builds are not included.
      - -, 4
    * - ``test-top-spy-snap``
      - pass
-     - 970 crossings checked, 1,958 window reads exact
-     - 5, 16
+     - 999 crossings checked, 1,958 window reads exact
+     - 4, 6
    * - ``test-top-spy-snap-large``
      - pass
-     - 2,843 crossings checked, 5,889 window reads exact
-     - 64, 209
+     - 2,872 crossings checked, 5,889 window reads exact
+     - 68, 81
    * - ``test-top-spy-play``
      - pass
-     - 750 crossings checked, 168 played, 291 events
-     - 4, 14
+     - 994 crossings checked, 250 played, 343 events
+     - 5, 7
    * - ``test-top-spy-play-large``
      - pass
-     - 748 crossings checked, 171 played, 493 events
-     - 37, 164
+     - 992 crossings checked, 315 played, 542 events
+     - 39, 48
    * - ``test-top-spy-play-links``
      - pass
      - 1,005 crossings checked, 362 played, 495 events
@@ -3040,11 +3080,13 @@ Open points
 ~~~~~~~~~~~
 
 - The tests were written before the specification section of the unit and
-  we read the model against it afterwards. The edges at which a mode ends
-  (cycle 8 or 10) and at which ``STATE`` reads 3 (the start crossing) are
-  checked only to within two crossings, as above.
-- The tests write every command in cycle 4, so the rules for a ``TRIG`` or
-  ``STOP`` at the edges of cycles 0 and 9 are not tested at the top level.
+  we read the model against it afterwards. ``STATE`` 3 at the start, a
+  ``STOP`` while recording and the status fields other than ``STATE`` keep
+  the windows above.
+- ``TRIG`` while recording and ``STOP`` while playing are written with
+  their first access cycle in cycles 0, 9 and 10 once each per build. A
+  ``STOP`` while recording and a ``STOP`` while waiting are written in
+  cycle 4 only.
 - The playback tests do not compare the exchange-used counters of the rate
   unit.
 - A group link held in reset while played is not compared with a run
@@ -3081,16 +3123,19 @@ Model
   crossings (small) after the boundary that started the last drain. The
   drain is one pass of 128 or 50 words at one word a cycle, so a nearer
   boundary always meets it and a later one never does.
-- The publish is placed anywhere from the ending boundary to that bound,
-  because the specification does not give its cycle. A counter read inside
-  the window may return the old or the new snapshot, and must equal one of
-  them exactly. Counters read between two ``RATE_STATUS`` reads with the
-  same ``SEQ`` must all come from that snapshot. With different values each
-  must come from a snapshot published between the two, and a read of every
-  counter takes long enough to span two publishes with one-orbit intervals.
-- ``ACTIVE``, ``SNAP_PEND`` and ``SKIPPED`` may show a change up to 3 cycles
-  after the cycle 0 that decides it. ``READY`` and ``DRAIN`` follow the
-  publish window. A W1C write acts at the edge that ends its first access
+- The publish is placed at the publish edge, 130 edges after cycle 0 of
+  the ending boundary in the large build and 52 in the small one. A read
+  whose first access cycle starts at that edge or later sees the new
+  ``SEQ``, ``RATE_XINGS``, ``READY`` and counters, and ``DRAIN`` clear.
+  Counters read between two ``RATE_STATUS`` reads with the same ``SEQ``
+  must all come from that snapshot. With different values each must come
+  from a snapshot published between the two, and a read of every counter
+  takes long enough to span two publishes with one-orbit intervals.
+- ``ACTIVE``, ``SNAP_PEND``, ``DRAIN`` (set) and ``SKIPPED`` change at the
+  edge that ends the cycle 0 that decides them, so a read whose first
+  access cycle starts at that edge shows the new value and one a cycle
+  earlier the old. ``SNAP_PEND`` is set at the edge that applies the
+  ``SNAP`` write. A W1C write acts at the edge that ends its first access
   cycle, and a set in that cycle wins.
 - ``irq`` is compared at each logged change and once per crossing with the
   registered OR of the rate flags and ``IRQ_MASK``, one cycle either way,
@@ -3107,8 +3152,9 @@ Model
   layout, the ``LINK`` refusal, vetoes of empty slots, intervals of one and
   two orbits against a sum over the crossings, a write at each offset from
   -10 to 10 cycles around a boundary, a skipped boundary, ``SNAP`` merged
-  and ignored, ``HOLD``, a disable, a system reset, saturation at a small
-  counter width and the flag windows. ``test_smp_model.py`` checks two BCRs
+  and ignored, ``HOLD``, a disable, a disable that clears a pending
+  ``SNAP``, a system reset, saturation at a small
+  counter width, and the edge of every status bit and flag in both builds. ``test_smp_model.py`` checks two BCRs
   in consecutive crossings and the wait states of a rate counter read in the
   first cycle after a release.
 
@@ -3148,7 +3194,9 @@ Tests
        read under ``HOLD`` for each length, two reads of every counter
        without ``HOLD`` across publishes, a whole snapshot with one overlap
        entry left (which gives crossings with exactly one removal in the
-       large build too), ``LINK`` refused at ``NL`` and 127,
+       large build too), reads in the cycle before and the cycle of each
+       edge at which ``ACTIVE``, ``DRAIN``, ``SNAP_PEND``, ``SEQ`` and
+       ``READY`` change, ``LINK`` refused at ``NL`` and 127,
        counters beyond the build, unlisted addresses and writes to read-only
        registers
    * - ``test-top-rate-ring``
@@ -3164,8 +3212,11 @@ Tests
    * - ``test-top-rate-snap``
      - ``SNAP`` while disabled, ``ORBITS`` 0 ended by ``SNAP``, two ``SNAP``
        writes in consecutive crossings, ``SNAP`` on both sides of a boundary,
-       a ``SNAP`` that ends a three-orbit interval early, and a ``SNAP``
-       with ``HOLD`` set that waits for ``HOLD`` to clear
+       a ``SNAP`` that ends a three-orbit interval early, a ``SNAP``
+       with ``HOLD`` set that waits for ``HOLD`` to clear, and a ``SNAP``
+       with ``ORBITS`` 4 followed by ``EN`` cleared for one crossing before
+       the next boundary. The interval after the enable must then run all
+       four orbits
    * - ``test-top-rate-bcr``
      - an extra BCR one crossing after the regular one, a BCR three cycles
        out of phase in the boundary crossing in place of the regular one, no
@@ -3235,6 +3286,11 @@ requires.
        ``test-top-rate-meet-large`` (end)
    * - ``rate_orbits_zero``
      - an interval with ``ORBITS`` 0 is published
+     - ``test-top-rate-snap``
+   * - ``rate_disable_snap_cleared``, ``rate_cleared_snap_full_interval``
+     - a crossing that sees ``EN`` clear clears a pending ``SNAP``, and the
+       first interval after the next enable, with ``ORBITS`` above 1, is
+       published at its own end and not by ``SNAP``
      - ``test-top-rate-snap``
    * - ``rate_link_change``
      - a published interval has another ``LINK`` than the one before
@@ -3321,11 +3377,12 @@ Open points
 
 - Saturation at 32 bits is not reached in simulation. The model saturates
   at ``CNT_W`` and its self-test runs it at 3 bits.
-- The cycle of the publish, and the cycles in which ``ACTIVE``,
-  ``SNAP_PEND`` and ``SKIPPED`` change, are not specified, so the checks
-  accept either value inside the windows above.
-- A ``SNAP`` pending when ``EN`` is cleared is kept by the model, which is
-  one reading of the specification, and no test covers it.
+- One APB master cannot place a read in the cycle after a write, so a
+  ``SNAP_PEND`` set up to two cycles after the ``SNAP`` write would pass
+  unseen.
+- No test reads ``RATE_STICKY`` in the cycle of a skip, so the edge of
+  ``SKIPPED`` is checked by the model but not met by a read.
+- ``irq`` is still compared one cycle either way.
 - Boundaries 2 to 11 (large) or 2 to 4 (small) crossings apart are not
   produced. The out-of-phase BCR gives boundaries one crossing apart.
 - The specification gives one wait state to a setup phase in the first
@@ -3343,6 +3400,10 @@ We ran the targets below one at a time on this tree, each on its fixed seed,
 with the testbench already built. The large targets ran two at a time. The
 time is the wall time of the make target without the build. ``make test``
 and ``make ci`` were not run for them. Every required cover point was hit.
+The rows of ``test-top-rate``, ``test-top-rate-large``,
+``test-top-rate-snap`` and the first-access targets were measured again
+after the status edge reads and the disable case were added, two targets at
+a time on a shared machine with a load of about 15.
 
 .. list-table::
    :header-rows: 1
@@ -3355,12 +3416,12 @@ and ``make ci`` were not run for them. Every required cover point was hit.
      - self-tests of the model and checker, 5 s
    * - ``test-top-rate``
      - pass
-     - 644 crossings checked, 16 snapshots published, 5 read whole and
-       compared in full, 696 counter reads, 4 s
+     - 856 crossings checked, 23 snapshots published, 5 read whole and
+       compared in full, 696 counter reads, 7 s
    * - ``test-top-rate-large``
      - pass
-     - 1,179 crossings checked, 24 snapshots, 5 compared in full, 1,816
-       counter reads, 46 s
+     - 1,383 crossings checked, 31 snapshots, 5 compared in full, 1,816
+       counter reads, 53 s
    * - ``test-top-rate-ring``
      - pass, both chips
      - 520 crossings checked per chip, 7 snapshots, 4 compared in full,
@@ -3373,7 +3434,7 @@ and ``make ci`` were not run for them. Every required cover point was hit.
      - 4,996 crossings checked, 237 snapshots, 2,208 counter reads, 108 s
    * - ``test-top-rate-snap``
      - pass
-     - 658 crossings checked, 8 snapshots, 5 compared in full, 4 s
+     - 850 crossings checked, 10 snapshots, 6 compared in full, 8 s
    * - ``test-top-rate-bcr``
      - pass
      - 373 crossings checked, 11 snapshots (5 with unchecked crossings), 3
@@ -3393,7 +3454,8 @@ and ``make ci`` were not run for them. Every required cover point was hit.
      - 510 crossings checked, 5 snapshots, 2 compared in full, 35 s
    * - ``test-top-first-access``, ``test-top-first-access-large``
      - pass
-     - every region including ``rate``, 2 s and 24 s
+     - every region including ``rate``, ``spy`` and ``spy_window``, each
+       read and written, 3 s and 26 s
    * - ``test-regs-header``
      - fail (known issue)
      - the register map declares the counter indices as integers, which
