@@ -250,6 +250,29 @@ were not run for this release.
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
 | CI run (`bash .ci/run`) | passed on a clean clone of 6755492 with an empty HOME and an empty compiler cache, beside the end of the release runs, in 1,533 s: lint, test and elab 637 s (83 tests), coverage 100% of lines (331) and branches (532) with every required cover point hit, formal 14 of 14, mutants 63 killed, 7 proved, 2 waived (72 rows). An earlier run on 03f3f5a passed in 1,697 s | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
+### Rate counters and snapshot memory
+
+The rate counters and the snapshot and playback memory came after release
+1.2 and are not part of a release yet. Their figures were measured on the
+commits that each row names. The RTL of `smp_rate` and `smp_spy` changed
+after those commits only in the names of localparams and include files.
+
+| Figure | Measured | Target | Make target |
+|---|---|---|---|
+| Flip-flops of receivers, buffers and monitors, large build, with both units | 80,000, no flop added to a link (011eadc) | at most 80,000 | `make synth` (flop count step, `synth-flops`) |
+| Trigger-path latency with both units, both functions off and while a group is played | 22 cycles large, 18 small, strobe to first TX0 word, on every TX frame of every top-level test | at most 22 cycles | `make test` (`test-top-e2e-large`, `test-top-e2e`, `test-top-spy-play-large`, `test-top-spy-play`) |
+| TX frames, exchange words and level-1 records with both functions off | equal to the model, with the playback and played bits clear, on both builds and on the two-chip ring | unchanged from release 1.2 | `make test` (`test-top-e2e`, `test-top-e2e-large`, `test-top-xchg-ring`) |
+| Rate counters against the model, intervals of one and two orbits, `ORBITS`, `LINK`, `HOLD`, `EN` and `SNAP` completing in each of the 11 cycles, BCRs out of phase, late and missing, idle admitted links beside enabled entries, system reset in an interval, every link full in every crossing | every counter of every snapshot read equal to the model, status bits and flags at the edges of the specification, no count lost in the worst case | exact | `make test` (`test-top-rate`, `-large`, `-ring`, `-meet`, `-meet-large`, `-snap`, `-bcr`, `-idle`, `-reset`, `-full`, `-full-large`) |
+| Rate counters at a counter width of 10 bits | every counter saturates and holds across boundaries and bank swaps, against the unit testbench's model | saturating, never wrapping | `make test` (`test-rate`, `test-rate-large`) |
+| Snapshot and playback against the model | recorded words equal to the frames the link models sent for every group of both builds and every trigger source; played crossings through overlap removal, isolation, the exchange, the sorter, both TX frames and the readout equal to the model, also on the two-chip ring | exact | `make test` (`test-top-spy-snap`, `-large`, `test-top-spy-play`, `-large`, `test-top-spy-play-links`, `-large`, `test-top-spy-reset`, `-large`, `test-top-spy-ring`) |
+| `smp_rate`, unit synthesis | large 27,796 cells, 4,456 um2 with two `fakeregfile_128x64` (550 um2); small 9,433 cells, 1,769 um2 with two `fakeregfile_64x64` (459 um2) (a3bac9f). Estimates of other structures are in `doc/design.rst` | least area | `make synth` and `make synth-small` (`synth-unit-large-rate`, `synth-unit-small-rate`) |
+| `smp_spy`, unit synthesis | large 8,813 cells, 2,047 um2; small 5,842 cells, 1,662 um2; both with one `fakeram_256x64` and one `fakeram7_64x28` (763 um2, against 1,376 um2 for one `fakeram_256x128`) (dc9587d) | least area | `make synth` and `make synth-small` (`synth-unit-large-spy`, `synth-unit-small-spy`) |
+| Small build, ASAP7 synthesis with the rate counters, before the snapshot memory | 227,934 cells, 36,201 um2 (70dcdd5; release 1.2 216,608 cells, 34,220 um2) | least area | `make synth-small` |
+| Layout of `smp_rate`, small build | 10,025 cells, 1,853 um2, 37%, WC setup +58 ps, WC hold +48 ps, BC setup +121 ps, BC hold +19 ps, no DRC violation (a3bac9f) | no negative slack, no DRC violation | `make pnr-rate` |
+| Layout of `smp_spy`, small build | 7,740 cells, 1,859 um2, 39%, WC setup +205 ps, WC hold +41 ps, BC setup +317 ps, BC hold +7 ps, no DRC violation (39b15a6) | no negative slack, no DRC violation | `make pnr-spy` |
+| Layout of `smp_xchg` with the played bit, small build | WC setup +34 ps, WC hold +35 ps, BC setup +175 ps, BC hold +6 ps, no DRC violation (b7a2c6e) | no negative slack, no DRC violation | `make pnr-xchg` |
+| Rate counter proof | no increment lost or counted twice for any one counter across a held boundary, a skipped boundary in the next crossing and the first bank swap, bounded at 62 cycles from reset (4 barrel and 4 endcap links, 4-bit counters) | proved | `make formal` (`formal-rate`) |
+
 ## Layout and area per unit
 
 The small build is laid out unit by unit (`make pnr`), because its 216,600
