@@ -509,6 +509,42 @@ it. None of the lines below is data corruption or a hang.
   and the `RATE_CFG` fields from the unit's registers, so it checks neither
   the increment logic nor the register decode. `test-rate` checks both
   against its own model.
+- Release 1.3 is not made. The rate counters and the snapshot memory are on
+  this tree without the release runs: the whole large build was not timed
+  with them (`make synth`), `make pnr` did not run over every unit, and
+  `make gls` and the sweeps did not run. The `ID` register still reads
+  release 1.2. Of the units whose ports changed, `smp_rate`, `smp_spy` and
+  `smp_xchg` were laid out again (see Measured results).
+- The playback substitution adds one AND-OR gate per bit on the slot read
+  between the links and `smp_overlap`, whose layout met WC setup by 9 ps in
+  release 1.2. The gate is paid for by the 5% allowance between units of
+  `syn/unit/unit.sdc` and was not timed after layout with the units around
+  it, since `make pnr` times each unit alone.
+- The snapshot tests read `SPY_STATUS.TRIGGERED`, `WRAPPED`, `TRIG_ENTRY`,
+  `LAST_ENTRY` and `TRIG_SRC` within two crossings of their change, because
+  the specification gives no edge for them. `STATE` reads 2 in cycle 0 of
+  the crossing that starts a playback and 3 from cycle 1, where the
+  specification says 3 "from the start crossing on", and the check accepts
+  either value in that cycle. A `STOP` while recording is accepted at any
+  edge up to the end of the crossing being written.
+- At the top level `STOP` while recording and while waiting for the start is
+  written only in cycle 4 of a crossing. `test-spy` writes `TRIG` and `STOP`
+  in each of the 11 cycles at the unit.
+- A link reset that triggers a snapshot is checked through the trigger entry
+  that `SPY_STATUS` names, because the model cannot tell from the logs in
+  which crossing the link left the trigger. A group link held in reset while
+  its group is played is checked against the model and the spy checker but
+  not against a run without playback, as the links under calibration and in
+  PRBS mode are.
+- The playback tests do not read the rate counters. Played crossings are
+  counted like live ones by design, and the rate tests check the counters on
+  live traffic only.
+- `RATE_STICKY.SKIPPED` is checked by the model at the edge that ends the
+  skipped boundary's cycle 0, but no test reads it in that cycle, only later.
+  The `irq` pin is checked to within one cycle of the flags.
+- `scripts/coverage.py` takes every cover point with a non-empty third
+  column of a cover table as required, so the points that the tables mark
+  as reported only are required too.
 - `make pnr` times each unit alone. Paths between units are checked only by
   the port budgets of `doc/design.rst` after layout and by `make synth`
   before placement.
