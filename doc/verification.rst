@@ -4070,6 +4070,60 @@ datapath lines. Each was run against ``test-rate`` with
      - ``rtl/smp_rate_acc.v`` 352
      - killed, ``a_xings_conserved`` in ``smp_rate_chk``
 
+Mutant rows of the snapshot and playback unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/mutants.py draw --unit spy --count 4 --seed spy --test
+test-spy`` over ``rtl/smp_spy.v`` gave four rows, two on control lines and
+two on datapath lines, which were committed before any run. Each was run
+against ``test-spy`` with ``scripts/mutants.py run --ids``, two copies at a
+time. The time is that of one copy, build and test, in the first run, as
+the script reports it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Result
+     - Time
+   * - M080 (``spy_wrd_pend_q`` dropped from ``spy_ack``)
+     - ``rtl/smp_spy.v`` 193
+     - killed, ``a_win_read_two_waits`` in ``smp_spy_chk``
+     - 26 s
+   * - M081 (``spy_arm`` inverted in the trigger registers)
+     - ``rtl/smp_spy.v`` 502
+     - killed, ``SPY_STATUS`` read against the testbench
+     - 12 s
+   * - M082 (reset value of ``spy_cmd_hit_q`` set to 1)
+     - ``rtl/smp_spy.v`` 499
+     - survived
+     - 12 s
+   * - M083 (reset value of ``spy_wrd_refuse_q`` set to 1)
+     - ``rtl/smp_spy.v`` 213
+     - survived
+     - 11 s
+
+M082 and M083 have neither a killing test nor an equivalence proof, so they
+are listed in ``dv/known_issues.txt`` and ``make mutants`` reports them as
+known survivors. We expect both to be equivalent for the reasons below, but
+neither has been proved.
+
+- M082. ``spy_cmd_hit_q`` is read only when a trigger is taken, which needs
+  ``spy_cap_on_q``, and that is set only in ``RECORDING``. Only an ``ARM``
+  write enters ``RECORDING``, and the same write clears the flag, so its
+  reset value should never reach an output.
+- M083. ``spy_wrd_refuse_q`` reaches ``rbus_spy_refuse`` in the first cycle
+  of a window read, where ``spy_ack`` is low, and that cycle loads it for the
+  acknowledged second cycle. ``smp_regs`` takes the refusal of a read only
+  with ``spy_ack``, so the difference is seen only at the port of
+  ``smp_spy``. A proof must therefore cover ``smp_regs`` with ``smp_spy``,
+  or compare the refusal only where ``spy_ack`` is high.
+
+Note that a proof of either row on a miter of two ``smp_spy`` copies must
+start ``spy_shift_q`` and ``spy_pat_r`` equal in both copies, because these
+registers have no reset.
+
 Open failures
 ~~~~~~~~~~~~~
 

@@ -373,9 +373,10 @@ Proofs (`make formal`):
 
 ## Known issues
 
-`dv/known_issues.txt` lists no test and no mutant on this tree. A test or
-mutant listed there runs in every CI run and is reported without failing
-it. None of the lines below is data corruption or a hang.
+`dv/known_issues.txt` lists no test on this tree. It lists mutants M082
+and M083 of the snapshot and playback unit, which survive `test-spy` and
+have no equivalence proof yet (see doc/verification.rst). A test or mutant
+listed there runs in every CI run and is reported without failing it. None of the lines below is data corruption or a hang.
 
 - CI misses its ten-minute aim for lint, test and elab. On clean clones
   with an empty HOME and an empty compiler cache, beside the last layouts
