@@ -239,8 +239,14 @@ module smp_regs #(
   wire apb_access = apb_psel & apb_penable & apb_taken_r;
   wire apb_wait = apb_access & ~apb_ready_r;  // not yet acted
   wire apb_act = apb_wait & (~sel_rate_r | rate_ack) & (~sel_spy_r | spy_ack);  // acts in this cycle
-  wire apb_wr = apb_act & apb_write_r;
+  wire apb_wr_act = apb_act & apb_write_r;
   wire apb_rd_act = apb_act & ~apb_write_r;
+
+  // Only the rate and spy units hold a transfer, and every other write acts
+  // in its first access cycle. Their strobes take apb_wait, so the late ack
+  // of a holding unit reaches PREADY, PRDATA and PSLVERR only and never the
+  // requests to the other units.
+  wire apb_wr = apb_wait & apb_write_r;
   wire apb_done = apb_access & apb_ready_r;
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
@@ -557,7 +563,7 @@ module smp_regs #(
 
   always @(posedge clk_sys or negedge rst_sys_n) begin
     if (!rst_sys_n) apb_slverr_r <= 1'b0;
-    else apb_slverr_r <= (apb_wr & refuse) | (apb_rd_act & sel_spy_r & rbus_spy_refuse);
+    else apb_slverr_r <= (apb_wr_act & refuse) | (apb_rd_act & sel_spy_r & rbus_spy_refuse);
   end
 
   // GLOBAL REGISTER UPDATE
