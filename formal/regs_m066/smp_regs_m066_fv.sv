@@ -37,11 +37,19 @@ module smp_regs_m066_fv (
     input logic [2:0] cal_cfg_wr_delay,
     input logic [2:0] cal_cfg_rd_offset,
     input logic [11:0] cal_cfg_bcid_ofs,
-    input logic [23:0] cal_active
+    input logic [23:0] cal_active,
+    input logic rate_ack,
+    input logic [31:0] rbus_rate_rdata,
+    input logic rbus_rate_refuse,
+    input logic [1:0] rate_irq,
+    input logic spy_ack,
+    input logic [31:0] rbus_spy_rdata,
+    input logic rbus_spy_refuse,
+    input logic spy_irq
 );
 
   localparam int OUT_W = 32 + 1 + 1 + 1 + 4 + 5 * 12 + 4 + 5 * 24 + 2 * 3 * 24 + 12 * 24 + 4 +
-      3 * 24 + 4 * 24 + 24 + 1 + 1 + 10 + 17 + 3 + 10 + 32 + 32 + 1 + 1 + 1 + 2;
+      3 * 24 + 4 * 24 + 24 + 1 + 1 + 10 + 17 + 3 + 10 + 32 + 32 + 1 + 1 + 1 + 2 + 4;
 
   // RESET
   // The proof starts from reset, as the chip does, and reset is free later.
@@ -135,7 +143,19 @@ module smp_regs_m066_fv (
       .cal_cfg_wr_delay  (cal_cfg_wr_delay), \
       .cal_cfg_rd_offset (cal_cfg_rd_offset), \
       .cal_cfg_bcid_ofs  (cal_cfg_bcid_ofs), \
-      .cal_active        (cal_active) \
+      .cal_active        (cal_active), \
+      .rbus_write        (OUT[962]), \
+      .rbus_rate_req     (OUT[963]), \
+      .rate_ack          (rate_ack), \
+      .rbus_rate_rdata   (rbus_rate_rdata), \
+      .rbus_rate_refuse  (rbus_rate_refuse), \
+      .rate_irq          (rate_irq), \
+      .rbus_spy_req      (OUT[964]), \
+      .rbus_spy_win      (OUT[965]), \
+      .spy_ack           (spy_ack), \
+      .rbus_spy_rdata    (rbus_spy_rdata), \
+      .rbus_spy_refuse   (rbus_spy_refuse), \
+      .spy_irq           (spy_irq) \
   );
 
   `SMP_M066_COPY(smp_regs, u_gold, gold_out)
@@ -148,6 +168,7 @@ module smp_regs_m066_fv (
       u.apb_taken_r, u.apb_ready_r, u.apb_slverr_r, u.apb_write_r, \
       u.apb_wdata_r, u.apb_strb_r, u.apb_addr_r, u.apb_prdata_r, \
       u.sel_glb_r, u.sel_lnk_r, u.sel_ovl_r, u.sel_xch_r, u.sel_cal_r, u.sel_l1_r, \
+      u.sel_rate_r, u.sel_spy_r, u.sel_spy_win_r, \
       u.phase_adj_r, u.orbit_len_r, u.bc_load_r, u.trig_age_r, u.lock_loss_r, \
       u.iso_pt_min_r, u.irq_mask_r, u.prbs_time_snap_r, u.sticky_r, u.irq_r, \
       u.xch_en_r, u.xch_cnt_r, \
