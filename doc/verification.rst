@@ -4124,6 +4124,21 @@ Note that a proof of either row on a miter of two ``smp_spy`` copies must
 start ``spy_shift_q`` and ``spy_pat_r`` equal in both copies, because these
 registers have no reset.
 
+Rows moved with the third round
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rate counters and the snapshot memory moved lines under 29 earlier rows
+in ``smp_cand_dec``, ``smp_out_fmt``, ``smp_regs``, ``smp_l1``,
+``smp_l1_rec``, ``smp_l1_copy``, ``smp_l1_ro``, ``smp_xchg`` and
+``smp_rate_acc``. Their line numbers were moved with their text, which is
+unchanged. M072 follows ``edge_cand`` into ``rtl/include/smp_slice_map.vh``,
+where the function now lives. M065 left the table, because the line it
+mutated (the word 0 concatenation of ``smp_l1_rec`` without the playback
+bit) no longer exists. The proof of M066 gained the rate and spy ports and
+selects of ``smp_regs`` in its miter and still passes (k-induction at depth
+2, 11 s in ``make formal-regs-m066``). Every row runs again in ``make
+mutants`` against its own test.
+
 Open failures
 ~~~~~~~~~~~~~
 
