@@ -270,7 +270,9 @@ after those commits only in the names of localparams and include files.
 | Small build, ASAP7 synthesis with the rate counters, before the snapshot memory | 227,934 cells, 36,201 um2 (70dcdd5; release 1.2 216,608 cells, 34,220 um2) | least area | `make synth-small` |
 | Layout of `smp_rate`, small build | 10,025 cells, 1,853 um2, 37%, WC setup +58 ps, WC hold +48 ps, BC setup +121 ps, BC hold +19 ps, no DRC violation (a3bac9f) | no negative slack, no DRC violation | `make pnr-rate` |
 | Layout of `smp_spy`, small build | 7,740 cells, 1,859 um2, 39%, WC setup +205 ps, WC hold +41 ps, BC setup +317 ps, BC hold +7 ps, no DRC violation (39b15a6) | no negative slack, no DRC violation | `make pnr-spy` |
-| Layout of `smp_xchg` with the played bit, small build | WC setup +34 ps, WC hold +35 ps, BC setup +175 ps, BC hold +6 ps, no DRC violation (b7a2c6e) | no negative slack, no DRC violation | `make pnr-xchg` |
+| Layout of `smp_xchg` with the played bit, small build | 7,396 cells, 958 um2, 32%, WC setup +34 ps, WC hold +35 ps, BC setup +175 ps, BC hold +6 ps, no DRC violation (b7a2c6e) | no negative slack, no DRC violation | `make pnr-xchg` |
+| Layout of `smp_cand_dec` with the removed bits, small build | 4,491 cells, 548 um2, 15%, WC setup +180 ps, WC hold +37 ps, BC setup +302 ps, BC hold +21 ps, no DRC violation (b7a2c6e) | no negative slack, no DRC violation | `make pnr-cand_dec` |
+| Layout of `smp_out_fmt` with the playback bit, small build | 2,506 cells, 292 um2, 65%, WC setup +693 ps, WC hold +27 ps, BC setup +1,217 ps, BC hold +10 ps, no DRC violation (b7a2c6e) | no negative slack, no DRC violation | `make pnr-out_fmt` |
 | Rate counter proof | no increment lost or counted twice for any one counter across a held boundary, a skipped boundary in the next crossing and the first bank swap, bounded at 62 cycles from reset (4 barrel and 4 endcap links, 4-bit counters) | proved | `make formal` (`formal-rate`) |
 
 ## Layout and area per unit
