@@ -881,14 +881,17 @@ work on it started. The table carries every row of that review.
      - A boundary is taken only when the previous drain has ended. A
        boundary in the 11 crossings (large build) or 4 crossings (small
        build) after the one that ended an interval is skipped. It neither
-       ends nor starts an interval and sets ``RATE_STICKY.SKIPPED``.
+       ends nor starts an interval and sets ``RATE_STICKY.SKIPPED``. A
+       ``SNAP`` moves no boundary, so a second ``SNAP`` is merged while the
+       first is pending, and one written after the ending boundary ends the
+       next interval at the following boundary, at least 16 crossings later.
      - ``test-top-rate-bcr`` (a BCR one crossing late and one out of
        phase), ``test-top-rate-snap`` (two ``SNAP`` writes in consecutive
        crossings with ``ORBITS`` 0), ``test-rate`` and ``test-rate-large``
        (boundaries and ``SNAP`` writes in consecutive crossings at the unit).
-       The proof that no increment is lost or counted twice across
-       boundaries in consecutive crossings (``formal-rate``) is not yet in
-       the project.
+       ``formal-rate`` proves for any one counter that no increment is lost
+       or counted twice across a held boundary, a skipped boundary in the
+       next crossing and the first bank swap, bounded at 62 cycles.
    * - DR-28
      - Played words substituted inside the slot read multiplexer of
        ``smp_link`` also reach the frame monitor, which checks the CRC of the
@@ -920,7 +923,9 @@ work on it started. The table carries every row of that review.
        ``fakeram_256x64`` for the candidate words and ``fakeram7_64x28`` for
        the flags and the bunch counter, and ``smp_ram_sp`` gains these
        shapes.
-     - ``synth-unit-large-rate`` and ``synth-unit-small-rate`` (cells and
-       area of ``smp_rate``, in the unit tables of ``make synth`` and ``make
-       synth-small``), with the estimate of the alternatives in
-       ``doc/design.rst``. The snapshot memory has no run yet.
+     - ``synth-unit-large-rate``, ``synth-unit-small-rate``,
+       ``synth-unit-large-spy`` and ``synth-unit-small-spy`` (cells and area
+       of ``smp_rate`` and ``smp_spy`` with their macros, steps of ``make
+       synth`` and ``make synth-small``), ``pnr-rate`` and ``pnr-spy``, with
+       the estimates of the alternatives in ``doc/design.rst`` and the
+       figures in the README
