@@ -629,8 +629,27 @@ one it requires stays at zero.
        ``first_access_after_reset_cross_chip``,
        ``first_access_after_reset_rate``,
        ``first_access_after_reset_spy``,
-       ``first_access_after_reset_spy_window``, and each of these with
-       ``_read`` and ``_write`` appended
+       ``first_access_after_reset_spy_window``,
+       ``first_access_after_reset_global_read``,
+       ``first_access_after_reset_link_read``,
+       ``first_access_after_reset_calib_read``,
+       ``first_access_after_reset_l1_read``,
+       ``first_access_after_reset_overlap_read``,
+       ``first_access_after_reset_isolation_read``,
+       ``first_access_after_reset_cross_chip_read``,
+       ``first_access_after_reset_rate_read``,
+       ``first_access_after_reset_spy_read``,
+       ``first_access_after_reset_spy_window_read``,
+       ``first_access_after_reset_global_write``,
+       ``first_access_after_reset_link_write``,
+       ``first_access_after_reset_calib_write``,
+       ``first_access_after_reset_l1_write``,
+       ``first_access_after_reset_overlap_write``,
+       ``first_access_after_reset_isolation_write``,
+       ``first_access_after_reset_cross_chip_write``,
+       ``first_access_after_reset_rate_write``,
+       ``first_access_after_reset_spy_write``,
+       ``first_access_after_reset_spy_window_write``
      - a transfer whose logged setup edge is the second edge after a
        ``rsys 1`` record, completed with one wait state or, for a read of
        the rate counters or the spy memory window, two (more or fewer is a
@@ -2944,11 +2963,15 @@ A target fails when a point it requires stays at zero.
    * - ``spy_cmd_stop_playing``
      - ``STOP`` was accepted while playing
      - the playback, links and ring targets
-   * - ``spy_cmd_trig_recording_cycle_0``, ``_cycle_9``, ``_cycle_10``
+   * - ``spy_cmd_trig_recording_cycle_0``,
+       ``spy_cmd_trig_recording_cycle_9``,
+       ``spy_cmd_trig_recording_cycle_10``
      - a ``TRIG`` while recording had its first access cycle in that cycle
        of a crossing
      - ``test-top-spy-snap``, ``test-top-spy-snap-large``
-   * - ``spy_cmd_stop_playing_cycle_0``, ``_cycle_9``, ``_cycle_10``
+   * - ``spy_cmd_stop_playing_cycle_0``,
+       ``spy_cmd_stop_playing_cycle_9``,
+       ``spy_cmd_stop_playing_cycle_10``
      - a ``STOP`` while playing had its first access cycle in that cycle of
        a crossing
      - ``test-top-spy-play``, ``test-top-spy-play-large``
