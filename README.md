@@ -550,6 +550,13 @@ listed there runs in every CI run and is reported without failing it. None of th
 - `RATE_STICKY.SKIPPED` is checked by the model at the edge that ends the
   skipped boundary's cycle 0, but no test reads it in that cycle, only later.
   The `irq` pin is checked to within one cycle of the flags.
+- Line coverage fell from 100% in release 1.2 to 94.0% (404 of 430) and
+  branch coverage to 97.1% (713 of 734) in the CI run of 9818a8c, inside the
+  90% of the requirements. The missed lines are the constant functions of
+  `rtl/include/smp_rate.vh`, `rtl/include/smp_slice_map.vh` and
+  `rtl/smp_rate_acc.v`, which run only during elaboration and have no
+  exclusion yet, and the missed branches, one in `smp_rate` and two in
+  `smp_xchg`, were not analysed.
 - `scripts/coverage.py` takes every cover point with a non-empty third
   column of a cover table as required, so the points that the tables mark
   as reported only are required too.
