@@ -273,6 +273,7 @@ after those commits only in the names of localparams and include files.
 | Layout of `smp_xchg` with the played bit, small build | 7,396 cells, 958 um2, 32%, WC setup +34 ps, WC hold +35 ps, BC setup +175 ps, BC hold +6 ps, no DRC violation (b7a2c6e) | no negative slack, no DRC violation | `make pnr-xchg` |
 | Layout of `smp_cand_dec` with the removed bits, small build | 4,491 cells, 548 um2, 15%, WC setup +180 ps, WC hold +37 ps, BC setup +302 ps, BC hold +21 ps, no DRC violation (b7a2c6e) | no negative slack, no DRC violation | `make pnr-cand_dec` |
 | Layout of `smp_regs` with the rate and spy regions, small build | 12,831 cells, 1,368 um2, 30%, WC setup +42 ps, WC hold +26 ps, BC setup +235 ps, BC hold +8 ps, no DRC violation (3b2e342). The first layout, on b7a2c6e, missed WC setup by 993 ps, because the ack of a unit holding a transfer reached the write strobes of every other unit, and 3b2e342 strobes them from the first access cycle alone | no negative slack, no DRC violation | `make pnr-regs` |
+| Layout of `smp_l1` with the playback bit, small build | 12,772 cells, 6,106 um2 with its two macros, 36%, WC setup +74 ps, WC hold +27 ps, BC setup +281 ps, BC hold +10 ps, no DRC violation (3b2e342) | no negative slack, no DRC violation | `make pnr-l1` |
 | Layout of `smp_out_fmt` with the playback bit, small build | 2,506 cells, 292 um2, 65%, WC setup +693 ps, WC hold +27 ps, BC setup +1,217 ps, BC hold +10 ps, no DRC violation (b7a2c6e) | no negative slack, no DRC violation | `make pnr-out_fmt` |
 | Rate counter proof | no increment lost or counted twice for any one counter across a held boundary, a skipped boundary in the next crossing and the first bank swap, bounded at 62 cycles from reset (4 barrel and 4 endcap links, 4-bit counters) | proved | `make formal` (`formal-rate`) |
 
@@ -518,9 +519,8 @@ listed there runs in every CI run and is reported without failing it. None of th
   with them (`make synth`), `make pnr` did not run over every unit, and
   `make gls` and the sweeps did not run. The `ID` register still reads
   release 1.2. Of the units whose ports changed, `smp_rate`, `smp_spy`,
-  `smp_regs`, `smp_xchg`, `smp_cand_dec` and `smp_out_fmt` were laid out
-  again (see Measured results). A layout of `smp_l1` with the playback bit
-  was stopped for memory beside the other runs and has no result. The unit
+  `smp_regs`, `smp_xchg`, `smp_cand_dec`, `smp_out_fmt` and `smp_l1` were
+  laid out again (see Measured results). The unit
   synthesis tables above are those of release 1.2 and do not hold the
   changed units.
 - The playback substitution adds one AND-OR gate per bit on the slot read
