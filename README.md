@@ -507,9 +507,9 @@ listed there runs in every CI run and is reported without failing it. None of th
   so it is left to the same properties in `smp_rate_chk`, which run in
   `test-rate`, `test-rate-large` and the top-level tests. A system reset
   during an interval is not in the proof either.
-- `formal-rate` took 545 s (`make formal-rate`, on a shared machine),
-  nearly all of it in the bounded prove task. That is longer than any formal
-  target took in the last recorded `make ci`.
+- `formal-rate` took 545 s alone (`make formal-rate`, on a shared machine)
+  and 623 s in the CI run of 9818a8c, nearly all of it in the bounded prove
+  task, longer than any other formal target.
 - The rate proof takes its increments from a second copy of `smp_rate_acc`
   and the `RATE_CFG` fields from the unit's registers, so it checks neither
   the increment logic nor the register decode. `test-rate` checks both
