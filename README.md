@@ -275,6 +275,7 @@ after those commits only in the names of localparams and include files.
 | Layout of `smp_regs` with the rate and spy regions, small build | 12,831 cells, 1,368 um2, 30%, WC setup +42 ps, WC hold +26 ps, BC setup +235 ps, BC hold +8 ps, no DRC violation (3b2e342). The first layout, on b7a2c6e, missed WC setup by 993 ps, because the ack of a unit holding a transfer reached the write strobes of every other unit, and 3b2e342 strobes them from the first access cycle alone | no negative slack, no DRC violation | `make pnr-regs` |
 | Layout of `smp_l1` with the playback bit, small build | 12,772 cells, 6,106 um2 with its two macros, 36%, WC setup +74 ps, WC hold +27 ps, BC setup +281 ps, BC hold +10 ps, no DRC violation (3b2e342) | no negative slack, no DRC violation | `make pnr-l1` |
 | Layout of `smp_out_fmt` with the playback bit, small build | 2,506 cells, 292 um2, 65%, WC setup +693 ps, WC hold +27 ps, BC setup +1,217 ps, BC hold +10 ps, no DRC violation (b7a2c6e) | no negative slack, no DRC violation | `make pnr-out_fmt` |
+| CI run (`bash .ci/run`) on a clean clone of 9818a8c with an empty HOME, beside layouts on the same machine | lint, test and elab 1,277 s (108 test targets, all passed; slowest `test-top-rate-meet-large` 281 s), formal 15 of 15 (`formal-rate` 969 s). The coverage report failed on two rows of the test plan's cover table that gave cover points by a suffix alone, and after those rows were written in full (9013577) it passed on the same coverage data with 94.0% of lines and 97.1% of branches and every required cover point hit. The mutant step had not ended when this page was written. Each of the 29 rows moved with the third round was run, in that step or alone with `scripts/mutants.py run`: all killed, except M005, which is waived as before, and M066, which its proof accepts | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 | Rate counter proof | no increment lost or counted twice for any one counter across a held boundary, a skipped boundary in the next crossing and the first bank swap, bounded at 62 cycles from reset (4 barrel and 4 endcap links, 4-bit counters) | proved | `make formal` (`formal-rate`) |
 
 ## Layout and area per unit
@@ -508,7 +509,7 @@ listed there runs in every CI run and is reported without failing it. None of th
   `test-rate`, `test-rate-large` and the top-level tests. A system reset
   during an interval is not in the proof either.
 - `formal-rate` took 545 s alone (`make formal-rate`, on a shared machine)
-  and 623 s in the CI run of 9818a8c, nearly all of it in the bounded prove
+  and 969 s in the CI run of 9818a8c, nearly all of it in the bounded prove
   task, longer than any other formal target.
 - The rate proof takes its increments from a second copy of `smp_rate_acc`
   and the `RATE_CFG` fields from the unit's registers, so it checks neither
