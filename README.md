@@ -417,7 +417,10 @@ listed there runs in every CI run and is reported without failing it. None of th
   `test-top-l1-ecc-inj-large` 128 s, `test-top-recal-large` 121 s and
   `test-top-cfg-meet-large` 114 s in the run on 03f3f5a. The whole run
   stays inside the half hour (1,697 s on 03f3f5a, 1,533 s on 6755492). CI was
-  not timed on an idle machine for this release.
+  not timed on an idle machine for this release. With the rate counters and
+  the snapshot memory the step took 1,277 s on 9818a8c (108 tests) beside
+  two layouts, and `formal-rate` alone took 969 s of the formal step, so the
+  half hour is not kept either.
 - The worst setup slack of `clk_sys` in the large build before placement
   fell from +717 ps (release 1.1) to +482 ps at the slow corner (`make
   synth`). The worst path starts at the exchange input `xl_rx_data`, whose
