@@ -320,7 +320,6 @@ module smp_link_rx #(
   reg lrx_snap_ack_r;
   reg [15:0] lrx_hold_r;
   wire lrx_snap = lrx_live_r && (lrx_snap_req_s != lrx_snap_ack_r);
-  wire hold_rst_n = rst_n && xing_rst_n;
 
   always @(posedge lnk_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,8 +344,11 @@ module smp_link_rx #(
     end
   end
 
-  always @(posedge lnk_clk or negedge hold_rst_n) begin
-    if (!hold_rst_n) begin
+  // The hold register is read in the system domain without a synchronizer,
+  // so only the system reset, which also holds the register file, clears it.
+  // A link reset leaves the last snapshot in place.
+  always @(posedge lnk_clk or negedge xing_rst_n) begin
+    if (!xing_rst_n) begin
       lrx_hold_r <= 16'h0000;
     end else if (lrx_snap) begin
       lrx_hold_r <= {lrx_frame_cnt_r, lrx_code_cnt_r};

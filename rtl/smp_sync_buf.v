@@ -21,6 +21,7 @@ module smp_sync_buf #(
     input rst_sys_n,
     input tim_last,
     input tim_tick,
+    input tim_status_valid,
     input tim_align_pulse,
     input tim_align_start,
     input tim_align_pend,
@@ -230,6 +231,11 @@ module smp_sync_buf #(
 
   wire sbf_in_reset = !sbf_live_s;
 
+  // A system reset clears the synchronizer, so RESET reads 1 until the first
+  // sample of the link arrives. Only a sample taken after the release counts
+  // as a link reset.
+  wire sbf_reset_seen = sbf_in_reset && tim_status_valid;
+
   // PULSE ACKNOWLEDGE
   // The write side echoes the pulse it detected. A pulse without echo was
   // lost to a stopped clock, and the write side did not restart from it.
@@ -296,7 +302,7 @@ module smp_sync_buf #(
   // busy and tick inputs reach the port through one gate tree.
   reg sbf_issued_r;
   wire sbf_running = sbf_run_s && !sbf_missed_s && sbf_acked_r;
-  wire sbf_down = sbf_in_reset || (sbf_quiet && (sbf_alive_r || sbf_issued_r)) ||
+  wire sbf_down = sbf_reset_seen || (sbf_quiet && (sbf_alive_r || sbf_issued_r)) ||
                   (sbf_issued_r && !sbf_busy && !sbf_running);
   wire sbf_drop = sbf_down || cfg_prbs;
   wire sbf_up_now = sbf_issued_r && sbf_running && sbf_alive_r && !sbf_busy && !sbf_in_reset &&

@@ -19,6 +19,7 @@ module smp_timing #(
     output [11:0] tim_bc,
     output tim_bcr_xing,
     output tim_tick,
+    output tim_status_valid,
     output [NUM_BARREL+NUM_ENDCAP-1:0] tim_align_pulse,
     output [NUM_BARREL+NUM_ENDCAP-1:0] tim_align_start,
     output [NUM_BARREL+NUM_ENDCAP-1:0] tim_align_pend,
@@ -157,6 +158,20 @@ module smp_timing #(
     end
   endgenerate
 
+  // LINK STATUS SETTLE
+  // The link status synchronizers leave reset with this unit and give a
+  // sample of the link from their second edge on. Until then a link reads as
+  // in reset, which must not count as a reset event.
+  reg [1:0] tim_settle_r;
+
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) begin
+      tim_settle_r <= 2'b00;
+    end else begin
+      tim_settle_r <= {tim_settle_r[0], 1'b1};
+    end
+  end
+
   // TTC PASS-THROUGH
   reg tim_ecr_r;
   reg tim_l1a_r;
@@ -179,6 +194,7 @@ module smp_timing #(
   assign tim_bc = tim_bc_r;
   assign tim_bcr_xing = tim_bcr_xing_r;
   assign tim_tick = tim_tick_r;
+  assign tim_status_valid = tim_settle_r[1];
   assign tim_align_pend = align_pend_r;
   assign tim_align_pulse = align_pulse_r;
   assign tim_bcr_phase_err = tim_bcr_phase_err_r;

@@ -135,6 +135,7 @@ module smp_top #(
   wire [                     11:0] tim_bc;
   wire                             tim_bcr_xing;
   wire                             tim_tick;
+  wire                             tim_status_valid;
   wire [               SMP_NL-1:0] tim_align_pulse;
   wire [               SMP_NL-1:0] tim_align_start;
   wire [               SMP_NL-1:0] tim_align_pend;
@@ -315,6 +316,7 @@ module smp_top #(
       .tim_bc           (tim_bc),
       .tim_bcr_xing     (tim_bcr_xing),
       .tim_tick         (tim_tick),
+      .tim_status_valid (tim_status_valid),
       .tim_align_pulse  (tim_align_pulse),
       .tim_align_start  (tim_align_start),
       .tim_align_pend   (tim_align_pend),
@@ -340,47 +342,48 @@ module smp_top #(
       smp_link #(
           .LINK_TYPE(LinkType)
       ) u_link (
-          .lnk_clk        (lnk_clk[link]),
-          .lnk_rst_n      (lnk_rst_n[link]),
-          .lnk_data       (lnk_data[16*link+:16]),
-          .lnk_charisk    (lnk_charisk[2*link+:2]),
-          .lnk_code_err   (lnk_code_err[2*link+:2]),
-          .lnk_disp_err   (lnk_disp_err[2*link+:2]),
-          .clk_sys        (clk_sys),
-          .rst_sys_n      (sys_rst_n),
-          .tim_run        (tim_run),
-          .tim_strobe     (tim_strobe),
-          .tim_last       (tim_last),
-          .tim_phase      (tim_phase),
-          .tim_bc         (tim_bc),
-          .tim_bcr_xing   (tim_bcr_xing),
-          .tim_tick       (tim_tick),
-          .tim_align_pulse(tim_align_pulse[link]),
-          .tim_align_start(tim_align_start[link]),
-          .tim_align_pend (tim_align_pend[link]),
-          .cfg_wr_delay   (cfg_wr_delay[3*link+:3]),
-          .cfg_rd_offset  (cfg_rd_offset[3*link+:3]),
-          .cfg_bcid_ofs   (cfg_bcid_ofs[12*link+:12]),
-          .cfg_orbit_len  (cfg_xing_orbit_len),
-          .cfg_lock_loss  (cfg_lock_loss),
-          .cfg_auto       (cfg_auto[link]),
-          .cfg_prbs       (cfg_prbs[link]),
-          .cfg_prbs15     (cfg_prbs15[link]),
-          .reg_snap_req   (reg_snap_req[link]),
-          .reg_cnt_clr    (reg_cnt_clr[link]),
-          .reg_sticky_clr (reg_sticky_clr[4*link+:4]),
-          .reg_prbs_clr   (reg_prbs_clr[link]),
-          .lnk_align_req  (lnk_align_req[link]),
-          .lnk_rd_cand    (rd_cand),
-          .lnk_frame_good (lnk_frame_good[link]),
-          .lnk_frame_pass (lnk_frame_pass[link]),
-          .lnk_err_evt    (lnk_err_evt[3*link+:3]),
-          .lnk_up         (lnk_up[link]),
-          .lnk_status     (lnk_status[9*link+:9]),
-          .lnk_prbs_status(lnk_prbs_status[2*link+:2]),
-          .lnk_sticky     (lnk_sticky[4*link+:4]),
-          .lnk_count      (lnk_count[16*link+:16]),
-          .lnk_bcid       (lnk_bcid[14*link+:14])
+          .lnk_clk         (lnk_clk[link]),
+          .lnk_rst_n       (lnk_rst_n[link]),
+          .lnk_data        (lnk_data[16*link+:16]),
+          .lnk_charisk     (lnk_charisk[2*link+:2]),
+          .lnk_code_err    (lnk_code_err[2*link+:2]),
+          .lnk_disp_err    (lnk_disp_err[2*link+:2]),
+          .clk_sys         (clk_sys),
+          .rst_sys_n       (sys_rst_n),
+          .tim_run         (tim_run),
+          .tim_strobe      (tim_strobe),
+          .tim_last        (tim_last),
+          .tim_phase       (tim_phase),
+          .tim_bc          (tim_bc),
+          .tim_bcr_xing    (tim_bcr_xing),
+          .tim_tick        (tim_tick),
+          .tim_status_valid(tim_status_valid),
+          .tim_align_pulse (tim_align_pulse[link]),
+          .tim_align_start (tim_align_start[link]),
+          .tim_align_pend  (tim_align_pend[link]),
+          .cfg_wr_delay    (cfg_wr_delay[3*link+:3]),
+          .cfg_rd_offset   (cfg_rd_offset[3*link+:3]),
+          .cfg_bcid_ofs    (cfg_bcid_ofs[12*link+:12]),
+          .cfg_orbit_len   (cfg_xing_orbit_len),
+          .cfg_lock_loss   (cfg_lock_loss),
+          .cfg_auto        (cfg_auto[link]),
+          .cfg_prbs        (cfg_prbs[link]),
+          .cfg_prbs15      (cfg_prbs15[link]),
+          .reg_snap_req    (reg_snap_req[link]),
+          .reg_cnt_clr     (reg_cnt_clr[link]),
+          .reg_sticky_clr  (reg_sticky_clr[4*link+:4]),
+          .reg_prbs_clr    (reg_prbs_clr[link]),
+          .lnk_align_req   (lnk_align_req[link]),
+          .lnk_rd_cand     (rd_cand),
+          .lnk_frame_good  (lnk_frame_good[link]),
+          .lnk_frame_pass  (lnk_frame_pass[link]),
+          .lnk_err_evt     (lnk_err_evt[3*link+:3]),
+          .lnk_up          (lnk_up[link]),
+          .lnk_status      (lnk_status[9*link+:9]),
+          .lnk_prbs_status (lnk_prbs_status[2*link+:2]),
+          .lnk_sticky      (lnk_sticky[4*link+:4]),
+          .lnk_count       (lnk_count[16*link+:16]),
+          .lnk_bcid        (lnk_bcid[14*link+:14])
       );
 
       // PLAYBACK SUBSTITUTION
@@ -397,10 +400,10 @@ module smp_top #(
       assign lnk_trig_ok[link] = (~play_next & lnk_ok[link]) | (play_next & spy_next_valid_q[Member]);
 
       if (link < NUM_BARREL) begin : g_barrel
-        assign lnk_rd_cand_b[32*link+:32] = rd_cand;
+        assign lnk_rd_cand_b[32*link+:32]   = rd_cand;
         assign lnk_trig_cand_b[32*link+:32] = trig_cand;
       end else begin : g_endcap
-        assign lnk_rd_cand_e[64*(link-NUM_BARREL)+:64] = rd_cand;
+        assign lnk_rd_cand_e[64*(link-NUM_BARREL)+:64]   = rd_cand;
         assign lnk_trig_cand_e[64*(link-NUM_BARREL)+:64] = trig_cand;
       end
     end

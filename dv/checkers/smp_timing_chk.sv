@@ -17,6 +17,7 @@ module smp_timing_chk #(
     input logic [11:0] tim_bc,
     input logic tim_bcr_xing,
     input logic tim_tick,
+    input logic tim_status_valid,
     input logic [NUM_BARREL+NUM_ENDCAP-1:0] tim_align_pulse,
     input logic [NUM_BARREL+NUM_ENDCAP-1:0] tim_align_start,
     input logic [NUM_BARREL+NUM_ENDCAP-1:0] tim_align_pend,
@@ -45,6 +46,18 @@ module smp_timing_chk #(
       else if (since_tick >= 0) since_tick <= since_tick + 1;
     end
   end
+
+  // STATUS SETTLE
+  int since_release;
+
+  always_ff @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) since_release <= 0;
+    else if (since_release < 2) since_release <= since_release + 1;
+  end
+
+  a_status_valid :
+  assert property (@(posedge clk_sys) disable iff (!rst_sys_n)
+    tim_status_valid == (since_release >= 2));
 
   a_stopped :
   assert property (@(posedge clk_sys) disable iff (!rst_sys_n)

@@ -311,6 +311,7 @@ module tb_timing #(
     output logic [11:0] tim_bc,
     output logic tim_bcr_xing,
     output logic tim_tick,
+    output logic tim_status_valid,
     output logic [NLINK-1:0] tim_align_pulse,
     output logic [NLINK-1:0] tim_align_start,
     output logic [NLINK-1:0] tim_align_pend
@@ -350,6 +351,14 @@ module tb_timing #(
     longint n = now_fs();
     if (t > n) #((t - n) / 1000.0);
   endtask
+
+  // The link status is a real sample from the second edge after the release.
+  int settle_edges = 0;
+  always @(posedge clk_sys or negedge rst_sys_n) begin
+    if (!rst_sys_n) settle_edges <= 0;
+    else if (settle_edges < 2) settle_edges <= settle_edges + 1;
+  end
+  assign tim_status_valid = settle_edges >= 2;
 
   // Edge 0 is at time zero, so every eleventh edge is on the 25 ns grid.
   initial begin

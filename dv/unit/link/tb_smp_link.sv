@@ -56,6 +56,7 @@ module tb_smp_link;
   wire [11:0] tim_bc;
   wire tim_bcr_xing;
   wire tim_tick;
+  wire tim_status_valid;
   wire [NLINK-1:0] tim_align_pulse;
   wire [NLINK-1:0] tim_align_start;
   wire [NLINK-1:0] tim_align_pend;
@@ -93,6 +94,7 @@ module tb_smp_link;
       .tim_bc         (tim_bc),
       .tim_bcr_xing   (tim_bcr_xing),
       .tim_tick     (tim_tick),
+      .tim_status_valid(tim_status_valid),
       .tim_align_pulse(tim_align_pulse),
       .tim_align_start(tim_align_start),
       .tim_align_pend (tim_align_pend)
@@ -137,6 +139,7 @@ module tb_smp_link;
       .tim_bc         (tim_bc),
       .tim_bcr_xing   (tim_bcr_xing),
       .tim_tick     (tim_tick),
+      .tim_status_valid(tim_status_valid),
       .tim_align_pulse(tim_align_pulse[0]),
       .tim_align_start(tim_align_start[0]),
       .tim_align_pend (tim_align_pend[0]),
@@ -183,6 +186,7 @@ module tb_smp_link;
       .tim_bc         (tim_bc),
       .tim_bcr_xing   (tim_bcr_xing),
       .tim_tick     (tim_tick),
+      .tim_status_valid(tim_status_valid),
       .tim_align_pulse(tim_align_pulse[1]),
       .tim_align_start(tim_align_start[1]),
       .tim_align_pend (tim_align_pend[1]),

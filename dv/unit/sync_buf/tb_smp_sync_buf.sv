@@ -52,6 +52,7 @@ module tb_smp_sync_buf;
   wire [11:0] tim_bc;
   wire tim_bcr_xing;
   wire tim_tick;
+  wire tim_status_valid;
   wire [NLINK-1:0] tim_align_pulse;
   wire [NLINK-1:0] tim_align_start;
   wire [NLINK-1:0] tim_align_pend;
@@ -89,6 +90,7 @@ module tb_smp_sync_buf;
       .tim_bc         (tim_bc),
       .tim_bcr_xing   (tim_bcr_xing),
       .tim_tick     (tim_tick),
+      .tim_status_valid(tim_status_valid),
       .tim_align_pulse(tim_align_pulse),
       .tim_align_start(tim_align_start),
       .tim_align_pend (tim_align_pend)
@@ -133,6 +135,7 @@ module tb_smp_sync_buf;
       .tim_bc         (tim_bc),
       .tim_bcr_xing   (tim_bcr_xing),
       .tim_tick     (tim_tick),
+      .tim_status_valid(tim_status_valid),
       .tim_align_pulse(tim_align_pulse[0]),
       .tim_align_start(tim_align_start[0]),
       .tim_align_pend (tim_align_pend[0]),
@@ -179,6 +182,7 @@ module tb_smp_sync_buf;
       .tim_bc         (tim_bc),
       .tim_bcr_xing   (tim_bcr_xing),
       .tim_tick     (tim_tick),
+      .tim_status_valid(tim_status_valid),
       .tim_align_pulse(tim_align_pulse[1]),
       .tim_align_start(tim_align_start[1]),
       .tim_align_pend (tim_align_pend[1]),

@@ -34,6 +34,7 @@ module tb_smp_timing #(
   logic [11:0] tim_bc;
   logic tim_bcr_xing;
   logic tim_tick;
+  logic tim_status_valid;
   logic [NL-1:0] tim_align_pulse;
   logic [NL-1:0] tim_align_start;
   logic [NL-1:0] tim_align_pend;
@@ -67,6 +68,7 @@ module tb_smp_timing #(
       .tim_bc           (tim_bc),
       .tim_bcr_xing     (tim_bcr_xing),
       .tim_tick       (tim_tick),
+      .tim_status_valid(tim_status_valid),
       .tim_align_pulse  (tim_align_pulse),
       .tim_align_start  (tim_align_start),
       .tim_align_pend   (tim_align_pend),
@@ -94,6 +96,7 @@ module tb_smp_timing #(
       .tim_bc           (tim_bc),
       .tim_bcr_xing     (tim_bcr_xing),
       .tim_tick       (tim_tick),
+      .tim_status_valid(tim_status_valid),
       .tim_align_pulse  (tim_align_pulse),
       .tim_align_start  (tim_align_start),
       .tim_align_pend   (tim_align_pend),
