@@ -161,6 +161,7 @@ module smp_sync_buf_fv #(
       .rst_sys_n      (rst_n),
       .tim_last       (tim_last),
       .tim_tick       (1'b0),
+      .tim_status_valid(1'b1),
       .tim_align_pulse(pulse_to_design),
       .tim_align_start(tim_align_start),
       .tim_align_pend (1'b0),
