@@ -193,23 +193,55 @@ set slot_max_delay [expr {$sys_period - $pulse_budget - $slot_uncertainty - $slo
 # wide and assume the pulse reaches every link at the same time.
 set pulse_max_delay $pulse_budget
 
+# WR_DELAY, LOCK_LOSS and PRBS15 leave clk_sys registers of the register file
+# and reach the link domain without a synchronizer. WR_DELAY changes at the
+# latest at the strobe edge that issues a pulse and is sampled when the link
+# detects that pulse, at least two word periods later. LOCK_LOSS and PRBS15
+# are specified to reach every link within one word period. All three get
+# one word period, data path only, which leaves a word period of the
+# WR_DELAY margin for the pulse path and the clock uncertainty.
+set config_max_delay $link_period
+set config_patterns {*lnk_wr_delay_r* *lock_loss_r* *lnk_prbs15_r*}
+
+# The LNK_COUNT hold register (lrx_hold_r) is read through the register
+# file's link multiplexer without a synchronizer. It changes at the link edge
+# that toggles the snapshot acknowledge, and SNAP_PEND clears at the earliest
+# two clk_sys edges later, so a read that finds SNAP_PEND clear samples the
+# hold register more than two system periods after it changed. The path gets
+# one system period, data path only, and the other period is margin for the
+# capture setup, the clock uncertainty and a late first synchronizer stage.
+set hold_max_delay $sys_period
+
+set sys_sources [all_registers -cells -clock [get_clocks clk_sys]]
+set config_cells {}
+foreach pattern $config_patterns {
+  lassign [smp_split_cells $sys_sources $pattern] matching sys_sources
+  if {[llength $matching] == 0} {
+    error "smp.sdc: no configuration registers ($pattern) found in clk_sys"
+  }
+  set config_cells [concat $config_cells $matching]
+}
+
 set slot_cells {}
 set pulse_sync_cells {}
+set hold_cells {}
 foreach clock $link_clocks {
   set registers [all_registers -cells -clock $clock]
-  lassign [smp_split_cells $registers *ram2c_word_r*] slots others
-  lassign [smp_split_cells $registers *pulse*sync_meta_r*] pulse_syncs link_targets
+  lassign [smp_split_cells $registers *ram2c_word_r*] slots registers
+  lassign [smp_split_cells $registers *lrx_hold_r*] holds others
+  lassign [smp_split_cells $others *pulse*sync_meta_r*] pulse_syncs link_targets
 
-  # Every other crossing passes an smp_sync or a handshake with quasi-static
-  # data, so it is left untimed.
+  # Every other crossing passes an smp_sync or a handshake, so it is left
+  # untimed.
   if {[llength $others] > 0} {
     set_false_path -from $others -to [get_clocks clk_sys]
   }
   if {[llength $link_targets] > 0} {
-    set_false_path -from [get_clocks clk_sys] -to $link_targets
+    set_false_path -from $sys_sources -to $link_targets
   }
   set slot_cells [concat $slot_cells $slots]
   set pulse_sync_cells [concat $pulse_sync_cells $pulse_syncs]
+  set hold_cells [concat $hold_cells $holds]
 }
 
 # A missing group means that the design no longer matches these exceptions.
@@ -219,5 +251,10 @@ if {[llength $slot_cells] == 0} {
 if {[llength $pulse_sync_cells] == 0} {
   error "smp.sdc: no pulse synchronizer registers (*pulse*sync_meta_r) found"
 }
+if {[llength $hold_cells] == 0} {
+  error "smp.sdc: no count hold registers (lrx_hold_r) found in the link domains"
+}
 set_max_delay -ignore_clock_latency -from $slot_cells -to [get_clocks clk_sys] $slot_max_delay
 set_max_delay -ignore_clock_latency -from [get_clocks clk_sys] -to $pulse_sync_cells $pulse_max_delay
+set_max_delay -ignore_clock_latency -from $config_cells -to $link_clocks $config_max_delay
+set_max_delay -ignore_clock_latency -from $hold_cells -to [get_clocks clk_sys] $hold_max_delay

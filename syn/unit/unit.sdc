@@ -293,28 +293,66 @@ proc smp_split_cells { cells pattern } {
 # so the output delay of that port is taken off the same limit.
 set slot_max_delay [expr {$sys_period - 300.0 - 100.0 - 100.0}]
 
+# WR_DELAY, LOCK_LOSS and PRBS15 come from registers of the register file and
+# have one word period to the link registers in the block. Their ports keep
+# the input delay of a registered output, which counts against the same
+# limit. The LNK_COUNT hold register has one system period to the read data
+# register of the register file. Its port keeps the output delay of a
+# registered output, which counts against that limit, so the link takes the
+# 20% of the period that a registered output gets.
+set config_ports {cfg_wr_delay cfg_lock_loss cfg_prbs15}
+set config_max_delay $link_period
+set hold_port lnk_count
+set hold_max_delay $sys_period
+
 if {[llength $link_clocks] > 0} {
   set registers [all_registers -cells -clock [get_clocks lnk_clk]]
-  lassign [smp_split_cells $registers *ram2c_word_r*] slot_cells others
-  lassign [smp_split_cells $registers *pulse*sync_meta_r*] pulse_sync_cells link_targets
+  lassign [smp_split_cells $registers *ram2c_word_r*] slot_cells registers
+  lassign [smp_split_cells $registers *lrx_hold_r*] hold_cells others
+  lassign [smp_split_cells $others *pulse*sync_meta_r*] pulse_sync_cells link_targets
   if {[llength $slot_cells] == 0} {
     error "unit.sdc: no slot registers (ram2c_word_r) found in the link domain"
   }
   if {[llength $pulse_sync_cells] == 0} {
     error "unit.sdc: no pulse synchronizer registers (*pulse*sync_meta_r) found"
   }
+  if {[llength $hold_cells] == 0} {
+    error "unit.sdc: no count hold registers (lrx_hold_r) found in the link domain"
+  }
+  set config_inputs {}
+  foreach name $config_ports {
+    set ports [get_ports -quiet $name]
+    if {[llength $ports] == 0} {
+      error "unit.sdc: no configuration port $name on the link unit"
+    }
+    set config_inputs [concat $config_inputs $ports]
+  }
+  if {[llength [get_ports -quiet $hold_port]] == 0} {
+    error "unit.sdc: no count port $hold_port on the link unit"
+  }
 
-  # Every other crossing passes an smp_sync or a handshake with quasi-static
-  # data, so it is left untimed.
+  # Every other crossing passes an smp_sync or a handshake, so it is left
+  # untimed.
   set sys_clocks [get_clocks clk_sys]
+  set sys_sources [all_registers -cells -clock $sys_clocks]
+  foreach name $grouped_inputs {
+    if {[lsearch -exact $link_inputs $name] < 0 && [lsearch -exact $config_ports $name] < 0} {
+      set sys_sources [concat $sys_sources [get_ports $name]]
+    }
+  }
   set_false_path -from $others -to $sys_clocks
-  set_false_path -from $sys_clocks -to $link_targets
+  set_false_path -from $sys_sources -to $link_targets
   set_max_delay -ignore_clock_latency -from $slot_cells -to $sys_clocks $slot_max_delay
+  set_max_delay -ignore_clock_latency -from $config_inputs -to $link_targets $config_max_delay
+  set_max_delay -ignore_clock_latency -from $hold_cells -to [get_ports $hold_port] $hold_max_delay
 
-  # Both limited crossings join unrelated clocks, where a hold check has no
-  # meaning. The pointer distance and the synchronizer cover them instead.
+  # The limited crossings join unrelated clocks, where a hold check has no
+  # meaning. The pointer distance, the synchronizers and the handshake cover
+  # them instead.
   set_false_path -hold -from $slot_cells -to $sys_clocks
   set_false_path -hold -from [get_ports tim_align_pulse] -to $pulse_sync_cells
+  set_false_path -hold -from $config_inputs -to $link_targets
+  set_false_path -hold -from $hold_cells -to [get_ports $hold_port]
 
   set_input_delay 0.0 -clock [get_clocks clk_sys] [get_ports tim_align_pulse]
   set_max_delay -ignore_clock_latency -from [get_ports tim_align_pulse] -to $pulse_sync_cells \

@@ -240,15 +240,22 @@ module tb_smp_timing #(
     end
   endtask
 
+  // Cycles out of reset, counting the cycle of the release, which has no edge
+  // after it yet.
+  int m_out_of_reset = 0;
+
   task automatic check_outputs(bit in_reset);
     if (in_reset) begin
-      if ({tim_run, tim_phase, tim_strobe, tim_last, tim_bc, tim_bcr_xing, tim_tick,
+      m_out_of_reset = 0;
+      if ({tim_run, tim_phase, tim_strobe, tim_last, tim_bc, tim_bcr_xing, tim_tick, tim_status_valid,
            tim_bcr_phase_err, tim_bcr_orbit_err, tim_ecr, tim_l1a} != '0)
         mismatch("scalar outputs in reset", "active", "zero");
       if (tim_align_pulse != '0 || tim_align_start != '0 || tim_align_pend != '0)
         mismatch("link outputs in reset", "active", "zero");
       return;
     end
+    m_out_of_reset++;
+    `CHECK("tim_status_valid", tim_status_valid, m_out_of_reset >= 3)
     `CHECK("tim_run", tim_run, e_run)
     `CHECK("tim_phase", tim_phase, 4'(e_phase))
     `CHECK("tim_strobe", tim_strobe, e_run && e_phase == 0)
