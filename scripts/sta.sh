@@ -46,7 +46,7 @@ echo "source $root/syn/sta.tcl" | SMP_STA_REPORT=$report SMP_STA_STAGE=$stage \
   SMP_ROOT="$root" SMP_UNIT="$unit" GUI_TIMING=1 "open_$odb" > "${report%.txt}-paths.txt" 2>&1
 status=$?
 
-if [ $status -ne 0 ] || [ "$(grep -c ' wns ' "$report" 2> /dev/null)" != 4 ] ||
+if [ $status -ne 0 ] || [ "$(grep -c '^[WB]C .* wns ' "$report" 2> /dev/null)" != 4 ] ||
   [ "$(grep -c '^design ' "$report" 2> /dev/null)" != 3 ]; then
   echo "sta $name: FAIL no slack report (see ${report%.txt}-paths.txt)"
   exit 1
@@ -67,7 +67,7 @@ while read -r corner check _ wns _ tns; do
   else
     echo "sta $name $stage $corner $check: PASS wns $wns ps, tns $tns ps"
   fi
-done < <(grep ' wns ' "$report")
+done < <(grep '^[WB]C .* wns ' "$report")
 
 # A count that must be zero: $1 step, $2 count, $3 what it counts, $4 where it comes from.
 check_zero() {
@@ -81,6 +81,35 @@ check_zero() {
     echo "sta $name $1: PASS 0 $3"
   fi
 }
+
+# LIMITED CROSSINGS
+# The whole builds and the link units carry the four max-delay crossings of
+# the SDC. Each must be timed as a max delay at both corners.
+crossings=
+case $name in
+  large | small | link_*) crossings="slot pulse config hold" ;;
+esac
+for corner in WC BC; do
+  for crossing in $crossings; do
+    line=$(awk -v c="$corner" -v x="$crossing" '$1 == "cdc" && $2 == c && $3 == x' "$report")
+    read -r _ _ _ _ paths _ other _ wns <<< "$line"
+    if [ -z "$line" ] || [ -z "$wns" ]; then
+      echo "sta $name $stage $corner cdc $crossing: FAIL no report line"
+      failed=1
+    elif [ "$paths" -eq 0 ]; then
+      echo "sta $name $stage $corner cdc $crossing: FAIL no timed path"
+      failed=1
+    elif [ "$other" -ne 0 ]; then
+      echo "sta $name $stage $corner cdc $crossing: FAIL $other of $paths paths without the max delay"
+      failed=1
+    elif awk "BEGIN { exit !($wns < 0) }"; then
+      echo "sta $name $stage $corner cdc $crossing: FAIL wns $wns ps over $paths paths"
+      failed=1
+    else
+      echo "sta $name $stage $corner cdc $crossing: PASS wns $wns ps over $paths paths"
+    fi
+  done
+done
 
 unconstrained=$(awk '$1 == "unconstrained" { print $2 }' "$report")
 check_zero "$stage" "$unconstrained" "unconstrained endpoints" "$report"

@@ -200,16 +200,19 @@ set pulse_max_delay $pulse_budget
 # are specified to reach every link within one word period. All three get
 # one word period, data path only, which leaves a word period of the
 # WR_DELAY margin for the pulse path and the clock uncertainty.
+# Synthesis names a register after the unit port that it drives, so these
+# are the cfg_wr_delay, cfg_lock_loss and cfg_prbs15 registers of u_regs.
 set config_max_delay $link_period
-set config_patterns {*lnk_wr_delay_r* *lock_loss_r* *lnk_prbs15_r*}
+set config_patterns {*u_regs.cfg_wr_delay* *u_regs.cfg_lock_loss* *u_regs.cfg_prbs15*}
 
-# The LNK_COUNT hold register (lrx_hold_r) is read through the register
-# file's link multiplexer without a synchronizer. It changes at the link edge
-# that toggles the snapshot acknowledge, and SNAP_PEND clears at the earliest
-# two clk_sys edges later, so a read that finds SNAP_PEND clear samples the
-# hold register more than two system periods after it changed. The path gets
-# one system period, data path only, and the other period is margin for the
-# capture setup, the clock uncertainty and a late first synchronizer stage.
+# The LNK_COUNT hold register (lrx_hold_r, named lrx_count_hold after its
+# port) is read through the register file's link multiplexer without a
+# synchronizer. It changes at the link edge that toggles the snapshot
+# acknowledge, and SNAP_PEND clears at the earliest two clk_sys edges later,
+# so a read that finds SNAP_PEND clear samples the hold register more than
+# two system periods after it changed. The path gets one system period, data
+# path only, and the other period is margin for the capture setup, the clock
+# uncertainty and a late first synchronizer stage.
 set hold_max_delay $sys_period
 
 set sys_sources [all_registers -cells -clock [get_clocks clk_sys]]
@@ -228,7 +231,7 @@ set hold_cells {}
 foreach clock $link_clocks {
   set registers [all_registers -cells -clock $clock]
   lassign [smp_split_cells $registers *ram2c_word_r*] slots registers
-  lassign [smp_split_cells $registers *lrx_hold_r*] holds others
+  lassign [smp_split_cells $registers *lrx_count_hold*] holds others
   lassign [smp_split_cells $others *pulse*sync_meta_r*] pulse_syncs link_targets
 
   # Every other crossing passes an smp_sync or a handshake, so it is left
@@ -252,7 +255,7 @@ if {[llength $pulse_sync_cells] == 0} {
   error "smp.sdc: no pulse synchronizer registers (*pulse*sync_meta_r) found"
 }
 if {[llength $hold_cells] == 0} {
-  error "smp.sdc: no count hold registers (lrx_hold_r) found in the link domains"
+  error "smp.sdc: no count hold registers (lrx_count_hold) found in the link domains"
 }
 set_max_delay -ignore_clock_latency -from $slot_cells -to [get_clocks clk_sys] $slot_max_delay
 set_max_delay -ignore_clock_latency -from [get_clocks clk_sys] -to $pulse_sync_cells $pulse_max_delay

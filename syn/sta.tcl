@@ -13,6 +13,79 @@ foreach corner {WC BC} {
   }
 }
 
+# LIMITED CROSSINGS
+# Every max-delay crossing of the SDC must reach the design: its worst path at
+# each corner is written as "cdc <corner> <crossing> paths <n> wns <slack>",
+# and a crossing without a timed path or with another check on it fails in
+# scripts/sta.sh. The groups are found by the names the SDC uses.
+proc smp_cells_matching { cells pattern } {
+  set matching {}
+  foreach cell $cells {
+    if {[string match $pattern [get_full_name $cell]]} {
+      lappend matching $cell
+    }
+  }
+  return $matching
+}
+
+set sys_clock [get_clocks clk_sys]
+set link_clock_list {}
+foreach clock [all_clocks] {
+  if {[get_name $clock] ne "clk_sys"} {
+    lappend link_clock_list $clock
+  }
+}
+set link_registers {}
+foreach clock $link_clock_list {
+  set link_registers [concat $link_registers [all_registers -cells -clock $clock]]
+}
+set sys_registers [all_registers -cells -clock $sys_clock]
+set crossings {}
+if {[llength $link_clock_list] > 0} {
+  set slot_from [smp_cells_matching $link_registers *ram2c_word_r*]
+  set pulse_to [smp_cells_matching $link_registers *pulse*sync_meta_r*]
+  set hold_from [smp_cells_matching $link_registers *lrx_count_hold*]
+  if {$::env(SMP_UNIT) eq ""} {
+    set config_from {}
+    foreach pattern {*u_regs.cfg_wr_delay* *u_regs.cfg_lock_loss* *u_regs.cfg_prbs15*} {
+      set config_from [concat $config_from [smp_cells_matching $sys_registers $pattern]]
+    }
+    lappend crossings slot $slot_from $sys_clock
+    lappend crossings pulse $sys_clock $pulse_to
+    lappend crossings config $config_from $link_clock_list
+    lappend crossings hold $hold_from $sys_clock
+  } else {
+    lappend crossings slot $slot_from $sys_clock
+    lappend crossings pulse [get_ports tim_align_pulse] $pulse_to
+    lappend crossings config [get_ports {cfg_wr_delay* cfg_lock_loss* cfg_prbs15*}] $link_clock_list
+    lappend crossings hold $hold_from [get_ports lnk_count*]
+  }
+}
+foreach corner {WC BC} {
+  foreach {name from to} $crossings {
+    set paths 0
+    set other 0
+    set wns ""
+    if {[llength $from] > 0 && [llength $to] > 0} {
+      foreach path_end [find_timing_paths -from $from -to $to -path_delay max -corner $corner \
+                          -group_path_count 100000 -endpoint_path_count 1] {
+        incr paths
+        if {![$path_end is_path_delay]} {
+          incr other
+        }
+        set slack [sta::time_sta_ui [$path_end slack]]
+        if {$wns eq "" || $slack < $wns} {
+          set wns $slack
+        }
+      }
+    }
+    if {$wns eq ""} {
+      set wns 0.0
+    }
+    puts $report [format "cdc %s %s paths %d other %d wns %.1f" $corner $name $paths $other $wns]
+  }
+}
+
 # Size from the database: instances, their area and the share of the core.
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]

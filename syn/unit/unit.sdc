@@ -296,7 +296,8 @@ set slot_max_delay [expr {$sys_period - 300.0 - 100.0 - 100.0}]
 # WR_DELAY, LOCK_LOSS and PRBS15 come from registers of the register file and
 # have one word period to the link registers in the block. Their ports keep
 # the input delay of a registered output, which counts against the same
-# limit. The LNK_COUNT hold register has one system period to the read data
+# limit. The LNK_COUNT hold register (lrx_hold_r, named lrx_count_hold after
+# the port that it drives) has one system period to the read data
 # register of the register file. Its port keeps the output delay of a
 # registered output, which counts against that limit, so the link takes the
 # 20% of the period that a registered output gets.
@@ -308,7 +309,7 @@ set hold_max_delay $sys_period
 if {[llength $link_clocks] > 0} {
   set registers [all_registers -cells -clock [get_clocks lnk_clk]]
   lassign [smp_split_cells $registers *ram2c_word_r*] slot_cells registers
-  lassign [smp_split_cells $registers *lrx_hold_r*] hold_cells others
+  lassign [smp_split_cells $registers *lrx_count_hold*] hold_cells others
   lassign [smp_split_cells $others *pulse*sync_meta_r*] pulse_sync_cells link_targets
   if {[llength $slot_cells] == 0} {
     error "unit.sdc: no slot registers (ram2c_word_r) found in the link domain"
@@ -317,7 +318,7 @@ if {[llength $link_clocks] > 0} {
     error "unit.sdc: no pulse synchronizer registers (*pulse*sync_meta_r) found"
   }
   if {[llength $hold_cells] == 0} {
-    error "unit.sdc: no count hold registers (lrx_hold_r) found in the link domain"
+    error "unit.sdc: no count hold registers (lrx_count_hold) found in the link domain"
   }
   set config_inputs {}
   foreach name $config_ports {
