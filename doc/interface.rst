@@ -246,11 +246,14 @@ domain after two clock edges.
        BCR), register file (every register to its reset value), read
        pointers, link status in the system domain (every link leaves the
        trigger), trigger path and output frames. The link domains keep
-       running, including frame lock and event counters. A link rejoins the
-       trigger only after a new alignment pulse.
+       running, including frame lock and event counters, and only the hold
+       register of ``LNK_COUNT`` is cleared there. No sticky flag is set by
+       this reset alone. A link rejoins the trigger only after a new
+       alignment pulse.
    * - ``lnk_rst_n[l]``
      - Resets link ``l``'s receive side: input register, frame lock, write
-       side, event counters and their hold register. Link ``l`` leaves the
+       side and event counters. The hold register of ``LNK_COUNT`` keeps the
+       last snapshot. Link ``l`` leaves the
        trigger from the cycle in which its synchronized reset is seen in the
        system domain until a new alignment pulse has restarted both pointers.
        Every other link keeps running.
@@ -424,13 +427,17 @@ Frame lock
    7:0) has been seen at the same position in four consecutive frame periods.
    Once locked, the end-of-frame word is expected every eight words at the
    locked position. A frame period whose end-of-frame word is missing or
-   misplaced is marked bad (its slot error bit is set). Lock is lost only after ``LOCK_LOSS`` consecutive frame
-   periods with a missing or misplaced end-of-frame word (register
-   ``LINK_CFG``, default 4). A single bit error that turns a data byte into
-   K29.7 therefore costs one frame.
+   misplaced is marked bad (its slot error bit is set). A K29.7 in bits 7:0
+   at any other position of the period counts as a misplaced end-of-frame
+   word, also when the locked position holds one. Lock is lost only after
+   ``LOCK_LOSS`` consecutive frame periods with a missing or misplaced
+   end-of-frame word (register ``LINK_CFG``, default 4). A single bit error
+   that turns a data byte into K29.7 therefore costs one frame, except that
+   with ``LOCK_LOSS`` 1 one in bits 7:0 loses lock.
 
    A ``LOCK_LOSS`` write reaches the link domain without a synchronizer,
-   within a few link cycles. The bad periods that a link has already counted
+   within one word period of the edge that ends its completing cycle (see
+   Clock-domain crossings). The bad periods that a link has already counted
    are kept and compared with the new value at its next bad period. A bad
    period judged in the link cycle in which the value changes can be compared
    with either value or with a mix of their bits, so that link can lose lock
@@ -505,7 +512,10 @@ Running write side
    Every field is written into the current slot as its word arrives. At each
    locked end-of-frame position the write pointer advances, whether or not a
    good frame arrived, and the slot's error bit records any fault of the frame
-   period. The write side stops when lock is lost or the link is reset.
+   period. The write side stops when lock is lost or the link is reset. A
+   running write side stops when it detects a pulse, so ``RUN`` reads 0 from
+   that detection until the arming word starts it again, or until the next
+   pulse when the window passes without one.
 
 Read side
    The read pointer advances at every strobe edge, so crossing ``P + n`` after
@@ -712,21 +722,31 @@ Clock-domain crossings
      - false path into a two-register synchronizer
      - Single bits or toggles, resolved by the synchronizer.
    * - ``WR_DELAY``, ``LOCK_LOSS`` to the link domain
-     - false path
+     - max delay 3.125 ns (one word period), data path only
      - Quasi-static. Apart from software pulses of a link under
        calibration (see Calibration), ``WR_DELAY`` changes at the latest at
        the strobe edge that issues a pulse, and the link samples it once,
-       when it detects that pulse at least two word periods later.
+       when it detects that pulse at least two word periods later. The
+       other word period is left for the pulse path and clock uncertainty.
        ``LOCK_LOSS`` is covered under Frame lock.
    * - ``LNK_CFG.PRBS`` to the link domain
      - false path into a two-register synchronizer
      - A level, resolved by the synchronizer. The link acts on the change
        one or two cycles after the synchronizer output (see PRBS test).
    * - ``LNK_CFG.PRBS15`` to the link domain
-     - false path
-     - Quasi-static. A change is used from the next word on, and the word
+     - max delay 3.125 ns (one word period), data path only
+     - Quasi-static. A change arrives within one word period of the edge
+       that writes it and is used from the next word on, and the word
        checked in the cycle of the change can see a mix of both patterns
        (see PRBS test).
+   * - ``LNK_COUNT`` hold register (``lnk_clk``) to the read data register
+     - max delay 2.273 ns (one system period), data path only
+     - The hold register changes at the link edge that toggles the
+       snapshot acknowledge, and ``SNAP_PEND`` clears at the earliest two
+       ``clk_sys`` edges later, so a read that finds ``SNAP_PEND`` clear
+       samples it more than two periods after the change. The other period
+       is margin for setup, clock uncertainty and a late first synchronizer
+       stage. Only ``rst_sys_n`` clears the register (see ``LNK_COUNT``).
 
 PRBS test
 ---------
@@ -899,8 +919,8 @@ words and synchronizes again. Every word until it locks again is counted.
 Resets
 ~~~~~~
 
-``lnk_rst_n[l]`` clears the checker, the count, the snapshot hold register
-and the link's copy of the mode. After the release the link changes to PRBS
+``lnk_rst_n[l]`` clears the checker, the count and the link's copy of the
+mode, and leaves the snapshot hold register. After the release the link changes to PRBS
 mode again as above, so its first checked word comes a few cycles after the
 first word taken from ``lnk_data``, and it starts unlocked. The time base
 and the other links are not affected, and ``LINK_DOWN`` is not set.
@@ -983,6 +1003,8 @@ is going down. ``LINK_DOWN`` is set while the link's reset is seen, at a
 watchdog tick without a pointer toggle for a link that is alive or has a
 pulse issued, and once when alignment stops being busy if a link that had a
 pulse issued then shows ``RUN`` low, ``START_MISSED`` set or no pulse echo.
+A system reset alone sets no flag, because ``LINK_DOWN`` is not taken from
+the two cycles in which ``RESET`` reads 1 while the status crosses again.
 It is never set while the link's ``LNK_CFG.PRBS`` is set.
 
 In the crossing that starts at the first strobe after a BCR, the monitor
@@ -1009,9 +1031,12 @@ Valid candidates
    whose ``UP`` rises therefore contributes from the crossing after the one in
    which it rose, one crossing later than ``UP`` alone would allow.
 
-   ``ADMITTED`` is taken from the ``MASK``, ``BCID_OFS`` and ``TRIG_AGE`` held
-   in cycle 9, while the frame check of the crossing uses the ``BCID_OFS`` of
-   its cycle 0. An ``LNK_CFG`` write with ``PSTRB[2]`` or ``PSTRB[3]`` set
+   ``ADMITTED`` is taken from ``TRIG_AGE`` and from the link configuration's
+   ``MASK`` and ``BCID_OFS`` held in cycle 9, while the frame check of the
+   crossing uses the link configuration's ``BCID_OFS`` of its cycle 0. An
+   ``LNK_CFG`` write reaches the link configuration at the edge that ends its
+   completing cycle (see Register file), so a ``MASK`` write that completes
+   in cycle 9 or 10 is used from the crossing after next. An ``LNK_CFG`` write with ``PSTRB[2]`` or ``PSTRB[3]`` set
    (the bytes of ``BCID_OFS``) therefore holds the link's admission low in its
    completing cycle and in the cycle after it, and ``ADMITTED`` reads 0 in
    that next cycle. A write that completes in cycle 9 or 10 leaves the link
@@ -1686,11 +1711,13 @@ APB4 slave on ``clk_sys`` with 32-bit registers at byte addresses;
   read zero and ignore writes without error. Writes to read-only fields are
   ignored.
 - ``PPROT`` is ignored. ``PRDATA`` keeps the last read value between reads.
-- A transfer whose setup phase fell into reset takes its address in its
-  first access cycle after the release and then has two wait states, or
-  three for a read of the rate counter or spy memory window. It is applied
-  or sampled at the end of its second access cycle after the release (its
-  third for a read of either window) and completes in the next cycle.
+- A transfer whose setup or access phase fell into reset takes its address
+  in its first access cycle after the release and then has two wait states,
+  or three for a read of the rate counter or spy memory window. It is
+  applied or sampled at the end of its second access cycle after the
+  release (its third for a read of either window) and completes in the next
+  cycle. A write whose access phase was cut is applied after the release in
+  this way, whether or not it was applied before the reset.
 - ``irq`` is the registered OR of ``IRQ_STATUS & IRQ_MASK``.
 
 Global registers
@@ -1891,8 +1918,11 @@ the request until the acknowledge arrives, and ``LNK_COUNT`` is valid while it
 is clear. A link whose clock has stopped leaves ``SNAP_PEND`` set, and no
 register access ever waits for a link clock. A snapshot pending across a link
 reset completes after the reset with the counter values after the reset. The
-hold register is cleared by either reset, so ``LNK_COUNT`` reads 0 after
-``rst_sys_n`` alone while the counters keep counting. A clear wins over an
+hold register is cleared by ``rst_sys_n`` alone, so ``LNK_COUNT`` reads 0
+after a system reset while the counters keep counting. A link reset clears
+the counters and leaves the hold register, so ``LNK_COUNT`` reads the last
+snapshot, the count before the reset, until the next snapshot completes. A
+read that meets a link reset therefore returns the count before the reset. A clear wins over an
 event in the same link cycle, and a clear requested during a link reset is
 absorbed by it.
 
@@ -2883,15 +2913,18 @@ transferred since reset before cycle ``c``. Then ``ro_tvalid`` is high in
 cycle ``c`` whenever, in cycle ``c - 2``, the events copied by then have
 more than ``n`` beats in all, unless cycle ``c - 2`` is a copy cycle of a
 written record and the next beat (beat ``n + 1``) is a record beat of a
-written record. It is low when they have ``n`` beats or fewer. This holds for
+written record that was not read before cycle ``c - 2``. It is low when they have ``n`` beats or fewer. This holds for
 any ``ro_tready``. With ``ro_tready`` held high a beat therefore transfers in
 every cycle while copied beats remain, and each copy cycle can cost at most
 one beat, so a copy costs at most ``2W`` beats. Header beats and the zero
 beats of unwritten records are never held back by a copy cycle.
 
-A record beat of a written record is read from the derandomizer data memory
-two cycles before the first cycle in which it can be offered. It is read
-once, whatever ``ro_tready`` does afterwards.
+Beats are issued in order, one per cycle at most, in a cycle that starts
+with at most two issued beats not yet transferred. A record beat of a
+written record is not issued in a copy cycle of a written record, and it is
+read from the derandomizer data memory once, when it is issued, two cycles
+before the first cycle in which it can be offered. While a beat waits, the
+readout therefore reads up to two beats beyond it.
 
 The header of an event is offered two cycles after the event is copied at
 the earliest, in cycle ``2W + 6`` of crossing ``t + 1`` (cycle 1 of crossing
@@ -2962,10 +2995,12 @@ cycles large.
    * - 10 (large only)
      - TX1 word 2 (used-link map, links 64 to 127)
 
-An unwritten record is sent as ``RB`` zero beats. A beat of a written record
-is taken from the record word that holds its data: in the small build beats
-0 to 2, 8 and 9 from word 0 and beats 3 to 7 from word 1, in the large build
-beats 0 to 8 from word 0 and beats 9 and 10 from word 1.
+An unwritten record is sent as ``RB`` zero beats. A candidate record whose
+``pt`` is 0 is sent as an empty (all-zero) field, whatever its other bits
+hold. A beat of a written record is taken from the record word that holds
+its data: in the small build beats 0 to 2, 8 and 9 from word 0 and beats 3
+to 7 from word 1, in the large build beats 0 to 8 from word 0 and beats 9
+and 10 from word 1.
 
 Error protection
 ~~~~~~~~~~~~~~~~
@@ -3050,9 +3085,9 @@ column 1 is recorded.
 
 An error is counted in its *counting cycle*. For a codeword this is the cycle
 after its derandomizer write, cycle ``5 + 2r + w`` of crossing ``t + 1`` for
-word ``w`` of record ``r``. For a parity error it is the cycle after the
-data memory read lands, two cycles after the read, which is the first cycle
-in which the beat can be offered. Counters, sticky flags and ``L1_ECC_ADDR``
+word ``w`` of record ``r``. For a parity error it is two cycles after the read (see Readout), which is
+the cycle in which the beat is offered while ``ro_tready`` keeps up, and can
+be up to two beats before it while beats wait. Counters, sticky flags and ``L1_ECC_ADDR``
 change at the end of the counting cycle, so a register read whose first
 access cycle is the counting cycle returns the values before.
 
@@ -3082,7 +3117,8 @@ window reaches a written record shows it. Unwritten records are not read or
 written and take no flip. The pipeline memory itself is not changed. A
 single flip is corrected, so the event carries the record unchanged. With
 ``DOUBLE`` the codeword is uncorrectable and the flipped data bits are sent
-in the record beats. A parity flip is reported as one parity error when the
+in the record beats, except in a candidate position whose ``pt`` then reads
+0, which is sent empty. A parity flip is reported as one parity error when the
 word is read out, and the beat is sent unchanged.
 
 Each command uses ``L1_INJ`` as held in its completing cycle. ``L1_INJ``
