@@ -281,6 +281,25 @@ Every per-link flip-flop lives in ``smp_link_rx``, ``smp_sync_buf`` or
 ``smp_frame_mon``, including the reset synchronizer and all synchronizers,
 so the flip-flop count of ``make synth`` covers the whole link path.
 
+The status synchronizers of every link leave a system reset together,
+reading each link as in reset until their second edge. Taken as a link
+reset, those two cycles set ``LINK_DOWN`` on every link. ``smp_timing``
+therefore gives one settle flag, set at the second edge after the release,
+and the down event of the buffer takes the reset term only with it. This
+costs two flip-flops for the block and none per link. The other events
+formed from the same outputs need no such flag: the pulse request and the
+up flag need ``LOCK`` and ``RUN``, which read 0 in those cycles, the
+watchdog waits a cycle after ``RESET`` clears before it takes a pointer
+toggle, and the calibration engine leaves reset idle and reads the link
+reset only in a step, which a ``START`` written in the first cycle after
+the release reaches several cycles after those samples have passed through
+its view registers.
+
+The ``LNK_COUNT`` hold register is read in the system domain without a
+synchronizer. Only ``rst_sys_n`` clears it, because that reset also holds
+the register file, so no read can meet the clear. A link reset leaves the
+last snapshot in place.
+
 PRBS checker
 ~~~~~~~~~~~~
 
@@ -1470,7 +1489,7 @@ receiver counts on exactly that. The system reset of a unit comes from
 the reset synchronizer of ``smp_top`` and is timed as a 25% signal, with
 recovery and removal checked on the routed design.
 
-Two crossing limits of the block are split between units:
+Four crossing limits of the block are split between units:
 
 - The alignment pulse keeps its 300 ps from the pulse register in
   ``smp_timing`` to the first synchronizer register of each link. The timing
@@ -1483,8 +1502,21 @@ Two crossing limits of the block are split between units:
   the limit too. The frame error events (``lnk_err_evt``) leave
   from the held check results in cycle 1, so the calibration engine is not
   at the end of the slot path.
-- Neither crossing has a hold check, because it joins unrelated clocks. The
-  pointer distance and the synchronizer cover them.
+- ``WR_DELAY``, ``LOCK_LOSS`` and ``PRBS15`` keep one word period
+  (3,125 ps) from their registers in ``smp_regs`` to the link registers.
+  Their link ports keep the 25% input delay of a registered output, and the
+  link counts the rest of the word period from there.
+- The ``LNK_COUNT`` hold register keeps one system period to the read data
+  register of ``smp_regs``. Its link port keeps the output delay of a
+  registered output, so the link has 20% of the period and ``smp_regs``
+  the 75% of any 25% input.
+- No limited crossing has a hold check, because each joins unrelated
+  clocks. The pointer distance, the synchronizers and the snapshot
+  handshake cover them.
+- ``syn/sta.tcl`` writes the worst path of each limited crossing at both
+  corners, and ``scripts/sta.sh`` fails a crossing with no timed path, a
+  path without its max delay, or negative slack, for the whole builds and
+  both link units.
 
 Floorplan
 ~~~~~~~~~
