@@ -200,27 +200,56 @@ set pulse_max_delay $pulse_budget
 # are specified to reach every link within one word period. All three get
 # one word period, data path only, which leaves a word period of the
 # WR_DELAY margin for the pulse path and the clock uncertainty.
-# Synthesis names a register after the unit port that it drives, so these
-# are the cfg_wr_delay, cfg_lock_loss and cfg_prbs15 registers of u_regs.
+# Synthesis names a register after one of the nets that it drives, so each
+# bus is found by its register name or by the name of the port or wire that
+# carries it (cfg_*, which no other clk_sys register drives).
 set config_max_delay $link_period
-set config_patterns {*u_regs.cfg_wr_delay* *u_regs.cfg_lock_loss* *u_regs.cfg_prbs15*}
+set config_groups {
+  WR_DELAY {*.lnk_wr_delay_r* *.cfg_wr_delay* cfg_wr_delay*}
+  LOCK_LOSS {*.lock_loss_r* *.cfg_lock_loss* cfg_lock_loss*}
+  PRBS15 {*.lnk_prbs15_r* *.cfg_prbs15* cfg_prbs15*}
+}
 
-# The LNK_COUNT hold register (lrx_hold_r, named lrx_count_hold after its
-# port) is read through the register file's link multiplexer without a
-# synchronizer. It changes at the link edge that toggles the snapshot
-# acknowledge, and SNAP_PEND clears at the earliest two clk_sys edges later,
-# so a read that finds SNAP_PEND clear samples the hold register more than
-# two system periods after it changed. The path gets one system period, data
-# path only, and the other period is margin for the capture setup, the clock
+# The LNK_COUNT hold register (lrx_hold_r, or a net that it drives) is read
+# through the register file's link multiplexer without a synchronizer. It
+# changes at the link edge that toggles the snapshot acknowledge, and
+# SNAP_PEND clears at the earliest two clk_sys edges later, so a read that
+# finds SNAP_PEND clear samples the hold register more than two system
+# periods after it changed. The path gets one system period, data path only,
+# and the other period is margin for the capture setup, the clock
 # uncertainty and a late first synchronizer stage.
 set hold_max_delay $sys_period
 
+set hold_patterns {*lrx_hold_r* *lrx_count_hold* *.lnk_count* lnk_count*}
+
+# Split a cell list by a list of name patterns into {matching other}.
+proc smp_split_cells_any { cells patterns } {
+  set matching {}
+  set other {}
+  foreach cell $cells {
+    set name [get_full_name $cell]
+    set hit 0
+    foreach pattern $patterns {
+      if {[string match $pattern $name]} {
+        set hit 1
+        break
+      }
+    }
+    if {$hit} {
+      lappend matching $cell
+    } else {
+      lappend other $cell
+    }
+  }
+  return [list $matching $other]
+}
+
 set sys_sources [all_registers -cells -clock [get_clocks clk_sys]]
 set config_cells {}
-foreach pattern $config_patterns {
-  lassign [smp_split_cells $sys_sources $pattern] matching sys_sources
+foreach {bus patterns} $config_groups {
+  lassign [smp_split_cells_any $sys_sources $patterns] matching sys_sources
   if {[llength $matching] == 0} {
-    error "smp.sdc: no configuration registers ($pattern) found in clk_sys"
+    error "smp.sdc: no $bus registers ($patterns) found in clk_sys"
   }
   set config_cells [concat $config_cells $matching]
 }
@@ -231,7 +260,7 @@ set hold_cells {}
 foreach clock $link_clocks {
   set registers [all_registers -cells -clock $clock]
   lassign [smp_split_cells $registers *ram2c_word_r*] slots registers
-  lassign [smp_split_cells $registers *lrx_count_hold*] holds others
+  lassign [smp_split_cells_any $registers $hold_patterns] holds others
   lassign [smp_split_cells $others *pulse*sync_meta_r*] pulse_syncs link_targets
 
   # Every other crossing passes an smp_sync or a handshake, so it is left
@@ -255,7 +284,7 @@ if {[llength $pulse_sync_cells] == 0} {
   error "smp.sdc: no pulse synchronizer registers (*pulse*sync_meta_r) found"
 }
 if {[llength $hold_cells] == 0} {
-  error "smp.sdc: no count hold registers (lrx_count_hold) found in the link domains"
+  error "smp.sdc: no count hold registers ($hold_patterns) found in the link domains"
 }
 set_max_delay -ignore_clock_latency -from $slot_cells -to [get_clocks clk_sys] $slot_max_delay
 set_max_delay -ignore_clock_latency -from [get_clocks clk_sys] -to $pulse_sync_cells $pulse_max_delay

@@ -18,11 +18,14 @@ foreach corner {WC BC} {
 # each corner is written as "cdc <corner> <crossing> paths <n> wns <slack>",
 # and a crossing without a timed path or with another check on it fails in
 # scripts/sta.sh. The groups are found by the names the SDC uses.
-proc smp_cells_matching { cells pattern } {
+proc smp_cells_matching { cells patterns } {
   set matching {}
   foreach cell $cells {
-    if {[string match $pattern [get_full_name $cell]]} {
-      lappend matching $cell
+    foreach pattern $patterns {
+      if {[string match $pattern [get_full_name $cell]]} {
+        lappend matching $cell
+        break
+      }
     }
   }
   return $matching
@@ -44,12 +47,10 @@ set crossings {}
 if {[llength $link_clock_list] > 0} {
   set slot_from [smp_cells_matching $link_registers *ram2c_word_r*]
   set pulse_to [smp_cells_matching $link_registers *pulse*sync_meta_r*]
-  set hold_from [smp_cells_matching $link_registers *lrx_count_hold*]
+  set hold_from [smp_cells_matching $link_registers {*lrx_hold_r* *lrx_count_hold* *.lnk_count* lnk_count*}]
   if {$::env(SMP_UNIT) eq ""} {
-    set config_from {}
-    foreach pattern {*u_regs.cfg_wr_delay* *u_regs.cfg_lock_loss* *u_regs.cfg_prbs15*} {
-      set config_from [concat $config_from [smp_cells_matching $sys_registers $pattern]]
-    }
+    set config_from [smp_cells_matching $sys_registers {*.lnk_wr_delay_r* *.cfg_wr_delay* cfg_wr_delay*
+      *.lock_loss_r* *.cfg_lock_loss* cfg_lock_loss* *.lnk_prbs15_r* *.cfg_prbs15* cfg_prbs15*}]
     lappend crossings slot $slot_from $sys_clock
     lappend crossings pulse $sys_clock $pulse_to
     lappend crossings config $config_from $link_clock_list
