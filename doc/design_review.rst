@@ -11,7 +11,8 @@ proofs and the pulse path budget added R-10 to R-16, and a review of the
 requests that meet on one register added R-17 and R-18. A review of main
 before release added R-19 to R-32, covering the overlap read-back timing,
 the slot-to-system constraint, CI time and the verification holes, and one
-before release 1.2 added R-33 to R-36 (at the end of this page). Every
+before release 1.2 added R-33 to R-36, and one after the third round of
+later work added R-37 to R-40 (both at the end of this page). Every
 finding below changed the plan, the specification, the constraints or the
 tests, and each row names the test or run that covers it.
 
@@ -929,3 +930,74 @@ work on it started. The table carries every row of that review.
        synth`` and ``make synth-small``), ``pnr-rate`` and ``pnr-spy``, with
        the estimates of the alternatives in ``doc/design.rst`` and the
        figures in the README
+
+Review after the third round
+----------------------------
+
+Main was read against the specification and the requirements after the rate
+counters and the snapshot memory landed. The findings are in the link
+status after a system reset, the constraints of the quasi-static crossings
+and the coverage exclusions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R-37
+     - Every link locked, up and used, every sticky flag cleared, then
+       ``rst_sys_n`` asserted and released with the links untouched.
+       ``IRQ_STATUS`` reads ``0x20``, and ``LINK_FLAGGED`` and
+       ``LNK_STICKY.LINK_DOWN`` are set on every link, because the status
+       synchronizers read every link as in reset for two cycles after the
+       release and the buffer took that as a link reset. The same happens at
+       power-up when the link resets are released first.
+     - medium
+     - ``smp_timing`` gives one settle flag from the second edge after the
+       release, and the buffer takes the reset term of its down event only
+       with it. A link whose own reset is still asserted at the release
+       still sets ``LINK_DOWN``. The specification says that a system reset
+       alone sets no flag.
+     - ``test-top-sysreset-flags``, ``test-top-sysreset-flags-large``,
+       ``test-timing`` (the flag against the cycle model and
+       ``a_status_valid``)
+   * - R-38
+     - ``WR_DELAY``, ``LOCK_LOSS`` and ``PRBS15`` into the link domain and
+       the ``LNK_COUNT`` hold register into the read data were false paths,
+       although the reasons given for them hold only with a bound. A slow
+       ``WR_DELAY`` path arms the write side with the old delay, and a slow
+       hold bus returns a wrong count after ``SNAP_PEND`` has cleared.
+       Neither ``make synth`` nor ``make pnr`` could show it.
+     - medium
+     - Max delays, data path only: one word period for the three
+       configuration buses and one system period for the hold bus, in the
+       whole-build SDC and as link port budgets, with the margin of each
+       stated in the clock-domain crossing table. The run stops when a
+       group is not found, and the timing check fails a limited crossing
+       without a timed path.
+     - ``make synth`` (``synth-timing``) and ``make pnr-link_barrel``,
+       ``make pnr-link_endcap`` (the ``cdc`` lines of ``scripts/sta.sh``)
+   * - R-39
+     - The hold register of ``LNK_COUNT`` was cleared asynchronously by
+       ``lnk_rst_n``, so a read whose sampling edge met that clear captured
+       a partly cleared count with no synchronizer.
+     - medium
+     - Only ``rst_sys_n``, which also holds the register file, clears the
+       hold register. A link reset leaves the last snapshot, and a read that
+       meets it returns the count before the reset.
+     - ``test-top-sysreset-flags``, ``test-top-sysreset-flags-large`` (reads
+       swept across a link reset)
+   * - R-40
+     - Two coverage exclusions had drifted onto live logic: the slice
+       select, the admission sample and the used-link map of
+       ``smp_cand_dec``, and the ports and one function body of
+       ``smp_xchg``. ``scripts/coverage.py`` checked only that a range held
+       some point.
+     - medium
+     - An exclusion names the construct it leaves out, and the script fails
+       when the construct is not found where the row says.
+     - ``make coverage`` (``coverage-report``)
