@@ -4212,6 +4212,16 @@ endpoint is unconstrained. ``scripts/pnr_table.py`` collects the results of
 all units into one table and fails on a missing report or a line it cannot
 parse.
 
+For the two link units, and for the whole build in ``make synth``, the
+timing check also reads the worst path of each limited crossing of the
+specification (slot, alignment pulse, the quasi-static ``WR_DELAY``,
+``LOCK_LOSS`` and ``PRBS15`` buses, and the ``LNK_COUNT`` hold bus) at both
+corners. A crossing fails when it has no timed path, when a path on it is
+timed by another check than its max delay, or when its slack is negative. A
+false path over one of these buses therefore fails the run. The constraints
+of release 1.2, synthesized on the link unit, fail it on the configuration
+and hold crossings at both corners ("no timed path").
+
 Every unit was laid out on the RTL and constraints of release 1.1 and passes.
 The table of the README gives the figures of every unit.
 
