@@ -7,6 +7,7 @@ from pathlib import Path
 PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+CROSSINGS = ("slot", "pulse", "config", "hold")  # limited crossings of a link unit
 
 
 class ReportError(Exception):
@@ -80,12 +81,17 @@ def layout_report(work, unit):
                 figures["unconstrained"] = int(words[1])
             elif len(words) == 3 and words[0] == "route" and words[1] in ("unrouted", "drc"):
                 figures[words[1]] = int(words[2])
+            elif len(words) == 9 and words[0] == "cdc" and words[1] in CORNERS \
+                    and words[3] == "paths" and words[5] == "other" and words[7] == "wns":
+                figures[("cdc", words[1], words[2])] = (int(words[4]), int(words[6]), float(words[8]))
             else:
                 raise ValueError
         except ValueError:
             raise ReportError(f"{path}: cannot parse '{line}'") from None
     needed = [(corner, check) for corner in CORNERS for check in CHECKS]
     needed += ["cells", "area", "utilization", "unconstrained", "unrouted", "drc"]
+    if unit.startswith("link_"):
+        needed += [("cdc", corner, crossing) for corner in CORNERS for crossing in CROSSINGS]
     missing = [str(key) for key in needed if key not in figures]
     if missing:
         raise ReportError(f"{path}: no line for {', '.join(missing)}")
@@ -94,7 +100,9 @@ def layout_report(work, unit):
 
 def layout_passes(figures):
     slack_ok = all(figures[(corner, check)][0] >= 0.0 for corner in CORNERS for check in CHECKS)
-    return slack_ok and figures["drc"] == 0 and figures["unrouted"] == 0 and figures["unconstrained"] == 0
+    crossings_ok = all(value[0] > 0 and value[1] == 0 and value[2] >= 0.0
+                       for key, value in figures.items() if key[0] == "cdc")
+    return slack_ok and crossings_ok and figures["drc"] == 0 and figures["unrouted"] == 0 and figures["unconstrained"] == 0
 
 
 def pnr_table(args):
