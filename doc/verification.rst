@@ -4404,10 +4404,8 @@ usual. ``scripts/coverage.py`` then:
   fewer data files than its recipe names (read from ``make -pq``)
 - merges the points of ``rtl/`` from every data file by file, line, column
   and kind, so the two builds and the unit testbenches add up
-- removes the points listed in ``dv/coverage/exclusions.txt``, and fails when
-  a listed range no longer matches a point. A point is matched by its line or
-  by the lines of the arm it counts, because Verilator counts an ``else`` arm
-  on the line of its ``if``
+- removes the points named in ``dv/coverage/exclusions.txt``, and fails when
+  a row no longer finds its construct (see Exclusions below)
 - writes ``merged.dat``, annotates the sources with ``verilator_coverage``
   into ``annotate/`` and fails unless its line and branch totals equal the
   table
@@ -4430,30 +4428,85 @@ instances and assignments and have no points.
 Exclusions
 ~~~~~~~~~~
 
+An exclusion names the construct that it leaves out, and the script finds
+that construct in the RTL as it stands, so a row cannot drift onto other
+lines when the code around it moves. A row has one of two forms:
+
+- ``<file> function <name>[,<name>...] <reason>`` names functions. Each one
+  is found by its ``function`` line and the next ``endfunction``, and the
+  points between the two are removed.
+- ``<file> <line>[-<last>] [<kind>] "<text>" <reason>`` names lines, with the
+  text of the first line as it reads in the file (indentation aside) and,
+  where only one arm is meant, the kind of point (``else``, ``cond_then``,
+  ``cond_else``).
+
+A point belongs to a row when its line lies inside the construct, or when
+every line that it counts does, because Verilator counts an ``else`` arm on
+the line of its ``if``. The report fails when a function is not found or is
+declared more than once in the file, when the first line reads differently,
+when a row removes no point, and when a point that a row would remove counts
+a line outside the construct.
+
+Every function below is called only for localparams, generate conditions or
+from another listed function, so it runs during elaboration and simulation
+cannot reach its points.
+
 .. list-table::
    :header-rows: 1
 
-   * - Lines
+   * - File
+     - Construct
      - Reason
-   * - ``rtl/smp_sort_net.v`` 30 to 312
-     - constant functions that build the comparator tables, called only for
-       localparams, so they run during elaboration (``test-sort-tables``
-       checks the tables)
-   * - ``rtl/smp_out_fmt.v`` 81 to 116
-     - constant functions that build ``CRC_MATRIX``, called only for that
-       localparam, so they run during elaboration
-   * - ``rtl/smp_out_fmt.v`` 180
-     - ``?:`` on a localparam, with ``TX1_BCID_AGE`` 1 in both builds
-       (``LOAD_START`` 16 and 21), so the else arm is removed during
-       elaboration
-   * - ``rtl/smp_out_fmt.v`` 181
-     - ``?:`` on a localparam, with ``TX0_BCID_AGE`` 2 in both builds, so
-       the then arm is removed during elaboration
-   * - ``rtl/smp_calib.v`` 184 and 185
-     - clearing arm of the second view register of the engine's link
-       multiplexer (large build). ``cal_link_r`` stops at the last link,
-       because both of its increments are guarded by ``link_last``, so the
-       group index is always below ``NUM_GROUPS``
+   * - ``rtl/smp_sort_net.v``
+     - functions ``snet_stage``, ``snet_pair``, ``mnet_stage``,
+       ``mnet_pair``, ``snet_partner``, ``mnet_partner``,
+       ``slice_partner``, ``mx_partner``, ``partner``, ``empty_table``,
+       ``live_table``
+     - build the comparator tables (``test-sort-tables`` checks the tables)
+   * - ``rtl/smp_out_fmt.v``
+     - functions ``crc8_word``, ``crc8_matrix``
+     - build ``CRC_MATRIX``
+   * - ``rtl/smp_out_fmt.v``
+     - else arms of the ``?:`` on lines 193 to 195
+     - the select is on ``TX1_BCID_AGE``, a localparam that is 1 in both
+       builds (``LOAD_START`` 17 and 21)
+   * - ``rtl/smp_out_fmt.v``
+     - then arm of the ``?:`` on line 196
+     - the select is on ``TX0_BCID_AGE``, a localparam that is 2 in both
+       builds
+   * - ``rtl/smp_calib.v``
+     - else arm on lines 199 and 200, the clearing arm of the second view
+       register
+     - ``cal_link_r`` stops at the last link, because both of its increments
+       are guarded by ``link_last``, so the group index is always below
+       ``NUM_GROUPS``
+   * - ``rtl/smp_link_rx.v``
+     - function ``prbs_table``
+     - builds the PRBS prediction tables
+   * - ``rtl/include/smp_secded_code.vh``
+     - functions ``smp_secded_width``, ``smp_secded_position``,
+       ``smp_secded_row``
+     - give the width, positions and masks of the code (``formal-secded``
+       proves the code)
+   * - ``rtl/include/smp_slice_map.vh``
+     - functions ``slice_link``, ``edge_cand``
+     - give the slice order to ``smp_cand_dec`` and ``smp_rate_acc``. The
+       hits of ``slice_link`` come from the unit testbench of ``smp_rate``,
+       which includes the file
+   * - ``rtl/smp_xchg.v``
+     - functions ``edge_link``, ``bound_slots``, ``bound_first``,
+       ``link_base``
+     - give the edge link, slots, first edge candidate and first candidate
+       index of a boundary
+   * - ``rtl/include/smp_rate.vh``
+     - function ``rate_bits``
+     - sizes the counters and accumulators
+   * - ``rtl/smp_rate_acc.v``
+     - functions ``max_increment``, ``acc_width``, ``link_slice``,
+       ``link_first_pos``, ``pos_link``
+     - size the accumulators and place the keys of each link. The other two
+       functions of the file, ``pos_slot`` and ``ones4``, are called in the
+       logic and stay measured
 
 Results
 ~~~~~~~

@@ -15,6 +15,8 @@ KNOWN_NAME = "coverage"
 COVER_LINE = re.compile(r"^cover: (\S+) (\d+)$")
 DAT_LINE = re.compile(r"^C '(.*)' (\d+)$")
 TOOL_FIGURE = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)% \(\s*(\d+)/\s*(\d+)\)")
+EXCLUSION_FUNCTION = re.compile(r"^(\S+)\s+function\s+([\w,]+)\s+(\S.*)$")
+EXCLUSION_LINES = re.compile(r'^(\S+)\s+(\d+)(?:-(\d+))?\s+(?:([a-z_]+)\s+)?"(.*?)"\s+(\S.*)$')
 
 
 class CoverageError(Exception):
@@ -127,50 +129,114 @@ def read_filelists(paths, errors):
     return sources
 
 
+def line_span(first, last):
+    return f"{first}" if first == last else f"{first}-{last}"
+
+
+def function_lines(source, name):
+    """Lines of every function NAME ... endfunction in the source, counted from 1."""
+    found = []
+    declaration = re.compile(r"^\s*function\b[^;]*?\b" + re.escape(name) + r"\s*[;(]")
+    for index, text in enumerate(source):
+        if declaration.match(text):
+            end = next((i for i in range(index + 1, len(source))
+                        if re.match(r"^\s*endfunction\b", source[i])), None)
+            found.append((index + 1, end + 1 if end is not None else None))
+    return found
+
+
 def read_exclusions(path, errors):
-    """Lines of <file> <line>[-<line>] <reason>."""
+    """Rows of <file> function <name>[,<name>...] <reason>, or of
+    <file> <line>[-<line>] [<point kind>] "<text of the first line>" <reason>.
+    Each row becomes the line ranges it names, found in the file as it stands."""
     exclusions = []
     if not os.path.exists(path):
         errors.append(f"exclusion file {path} does not exist")
         return exclusions
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
-            text = text.split("#", 1)[0].strip()
-            if not text:
+            text = text.strip()
+            if not text or text.startswith("#"):
                 continue
-            fields = text.split(None, 2)
-            match = re.match(r"^(\d+)(?:-(\d+))?$", fields[1]) if len(fields) > 1 else None
-            if len(fields) < 3 or not match:
-                errors.append(f"{path}:{number}: expected <file> <line>[-<line>] <reason>")
+            where = f"{path}:{number}"
+            function = EXCLUSION_FUNCTION.match(text)
+            lines = None if function else EXCLUSION_LINES.match(text)
+            if not function and not lines:
+                errors.append(f'{where}: expected <file> function <name>[,<name>...] <reason>, or '
+                              f'<file> <line>[-<line>] [<kind>] "<text of the line>" <reason>')
                 continue
-            first = int(match.group(1))
-            last = int(match.group(2) or first)
-            if not os.path.exists(fields[0]) or last < first:
-                errors.append(f"{path}:{number}: no file {fields[0]} or an empty range")
+            name = os.path.normpath(text.split(None, 1)[0])
+            if not os.path.exists(name):
+                errors.append(f"{where}: no file {name}")
                 continue
-            exclusions.append((os.path.normpath(fields[0]), first, last, fields[2], number))
+            source = open(name).read().splitlines()
+            ranges = []
+            if function:
+                label = "function " + function.group(2).replace(",", ", ")
+                kind, reason = None, function.group(3)
+                for item in function.group(2).split(","):
+                    found = function_lines(source, item)
+                    if not found:
+                        errors.append(f"{where}: function {item} not found in {name}")
+                    elif len(found) > 1:
+                        errors.append(f"{where}: function {item} declared {len(found)} times in {name}")
+                    elif found[0][1] is None:
+                        errors.append(f"{where}: function {item} has no endfunction in {name}")
+                    else:
+                        ranges.append(found[0])
+            else:
+                first, last = int(lines.group(2)), int(lines.group(3) or lines.group(2))
+                kind, expected, reason = lines.group(4), lines.group(5), lines.group(6)
+                label = line_span(first, last) + (f" {kind}" if kind else "")
+                if last < first or last > len(source):
+                    errors.append(f"{where}: lines {line_span(first, last)} are not in {name}, "
+                                  f"which has {len(source)}")
+                    continue
+                if source[first - 1].strip() != expected:
+                    errors.append(f'{where}: {name}:{first} reads "{source[first - 1].strip()}", '
+                                  f'the exclusion names "{expected}"')
+                    continue
+                ranges.append((first, last))
+            if ranges:
+                exclusions.append((name, ranges, kind, label, reason, number))
     return exclusions
 
 
-def span_within(span, first, last):
-    """Whether the source lines of a point (its S field, such as 184-185) lie in the range."""
-    match = re.match(r"^(\d+)(?:-(\d+))?$", span or "")
-    if not match:
-        return False
-    return first <= int(match.group(1)) and int(match.group(2) or match.group(1)) <= last
+def span_lines(span):
+    """Source lines of a point from its S field (such as 37,39-41,43), or None."""
+    lines = set()
+    for part in (span or "").split(","):
+        match = re.match(r"^(\d+)(?:-(\d+))?$", part)
+        if not match:
+            return None if part else lines
+        lines.update(range(int(match.group(1)), int(match.group(2) or match.group(1)) + 1))
+    return lines
 
 
 def apply_exclusions(points, exclusions, errors):
     # A point is named by its line, or by its span where the arm it counts lies
     # below the line of its condition (an else arm is counted on the if line).
+    # Every line that a point counts must lie inside the construct.
     excluded = {}
-    for name, first, last, reason, number in exclusions:
-        keys = [k for k in points
-                if k[0] == name and (first <= k[1] <= last or span_within(points[k][1], first, last))]
-        if not keys:
-            errors.append(f"exclusion of {name} {first}-{last} matches no coverage point")
-        for key in keys:
-            excluded[key] = points.pop(key)
+    for name, ranges, kind, label, _, number in exclusions:
+        for first, last in ranges:
+            inside = set(range(first, last + 1))
+            keys = []
+            for key in points:
+                if key[0] != name or (kind and key[4] != kind):
+                    continue
+                counted = span_lines(points[key][1])
+                if key[1] in inside or (counted and counted <= inside):
+                    keys.append(key)
+                    if counted is None or not counted <= inside:
+                        errors.append(f"exclusion {name} {label} (row {number}) takes the {key[4]} point "
+                                      f"of line {key[1]}, which counts lines {points[key][1]} outside "
+                                      f"{line_span(first, last)}")
+            if not keys:
+                errors.append(f"exclusion {name} {label} (row {number}) matches no coverage point "
+                              f"in lines {line_span(first, last)}")
+            for key in keys:
+                excluded[key] = points.pop(key)
     return excluded
 
 
@@ -301,9 +367,9 @@ def report(table, total, excluded, exclusions, plan, counts):
     out.append(f"{'total':34} {cells[0]:>15} {cells[1]:>15}")
     out.append("")
     out.append(f"exclusions: {len(exclusions)} listed, {len(excluded)} points removed")
-    for name, first, last, reason, _ in exclusions:
-        span = f"{first}" if first == last else f"{first}-{last}"
-        out.append(f"  {name} {span}: {reason}")
+    for name, ranges, _, label, reason, _ in exclusions:
+        spans = ", ".join(line_span(first, last) for first, last in ranges)
+        out.append(f"  {name} {label} (lines {spans}): {reason}")
     out.append("")
     out.append("cover points of the test plan:")
     for name, required in plan:
