@@ -4511,11 +4511,10 @@ cannot reach its points.
 Results
 ~~~~~~~
 
-Measured by the coverage step of ``make ci`` on a clean clone of this tree,
-from the test step's own run, with every test on its fixed seed and every
-test passing. Files without a row have no points (``smp_top`` and
-``smp_link`` only connect instances, and ``smp_secded_enc`` holds only
-continuous assignments).
+Measured by ``make coverage`` on 8637897, with every test on its fixed seed
+and all 108 test targets passing. Files without a row have no points
+(``smp_top`` and ``smp_link`` only connect instances, and ``smp_secded_enc``
+holds only continuous assignments).
 
 .. list-table::
    :header-rows: 1
@@ -4539,7 +4538,7 @@ continuous assignments).
      - 6 of 6
      - 14 of 14
    * - ``rtl/smp_l1.v``
-     - 31 of 31
+     - 29 of 29
      - 70 of 70
    * - ``rtl/smp_l1_copy.v``
      - 6 of 6
@@ -4558,19 +4557,28 @@ continuous assignments).
      - 12 of 12
    * - ``rtl/smp_out_fmt.v``
      - 12 of 12
-     - 16 of 16
+     - 20 of 20
    * - ``rtl/smp_overlap.v``
-     - 19 of 19
-     - 14 of 14
+     - 33 of 33
+     - 22 of 22
    * - ``rtl/smp_ram_2c.v``
      - 1 of 1
      - 2 of 2
+   * - ``rtl/smp_ram_2p.v``
+     - 3 of 3
+     - 6 of 6
    * - ``rtl/smp_ram_sp.v``
      - 1 of 1
      - 4 of 4
+   * - ``rtl/smp_rate.v``
+     - 22 of 22
+     - 55 of 56
+   * - ``rtl/smp_rate_acc.v``
+     - 11 of 11
+     - 36 of 36
    * - ``rtl/smp_regs.v``
-     - 47 of 47
-     - 56 of 56
+     - 55 of 55
+     - 66 of 66
    * - ``rtl/smp_rst_sync.v``
      - 1 of 1
      - 2 of 2
@@ -4583,6 +4591,9 @@ continuous assignments).
    * - ``rtl/smp_sort_net.v``
      - 1 of 1
      - 2 of 2
+   * - ``rtl/smp_spy.v``
+     - 31 of 31
+     - 90 of 90
    * - ``rtl/smp_sync.v``
      - 1 of 1
      - 2 of 2
@@ -4590,22 +4601,28 @@ continuous assignments).
      - 24 of 24
      - 38 of 38
    * - ``rtl/smp_timing.v``
-     - 12 of 12
-     - 24 of 24
+     - 13 of 13
+     - 26 of 26
+   * - ``rtl/smp_xchg.v``
+     - 21 of 21
+     - 36 of 36
    * - total
-     - 292 of 292 (100%)
-     - 478 of 478 (100%)
+     - 401 of 401 (100%)
+     - 725 of 726 (99.9%)
 
+The one branch left is the saturation arm of the orbit count of
+``smp_rate`` (``rate_orbit_inc[16]``, line 157). It is live logic and is
+not excluded. It is reached only when one interval runs past 65,535 orbit
+boundaries, with ``HOLD`` held set or with ``ORBITS`` at 0 and no ``SNAP``
+write, which no test runs.
 
-No point is left. The clearing arm of the second view register of the
-engine's link multiplexer is excluded because it cannot be reached, and the
-clearing arm of the first is hit by ``test-top-cal-large``, whose links 31
-and 95 sit at positions that the last group of the large build (eight links)
-does not have. The constant functions that build the PRBS prediction
-tables and the masks of the code run only at elaboration and are excluded,
-as those of the sorter and the output formatter are.
+The clearing arm of the first view register of the calibration engine's
+link multiplexer is hit by ``test-top-cal-large``, whose links 31 and 95 sit
+at positions that the last group of the large build (eight links) does not
+have.
 
-Every cover point that a target requires was hit in that run. The lowest
-counts were ``lost_after_saturation`` and ``ovf_cleared_at_max`` (1 each)
-among the readout's points and ``prbs_change_crossing`` (11) among those of
-the PRBS checker, and ``damaged_frame_dropped`` reached 29.
+Every cover point that a target requires was hit in that run. Ten of them
+were hit once, among them ``lost_after_saturation``, ``ovf_cleared_at_max``
+and ``l1a_refused_last_cycle_before_reset`` of the readout and seven points
+of the rate counter intervals (``rate_snap_merged``, the three
+``rate_skipped_*`` points and others).
