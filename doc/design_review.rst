@@ -998,6 +998,9 @@ and the coverage exclusions.
        ``smp_xchg``. ``scripts/coverage.py`` checked only that a range held
        some point.
      - medium
-     - An exclusion names the construct it leaves out, and the script fails
-       when the construct is not found where the row says.
+     - An exclusion names the functions it leaves out, which the report
+       finds between ``function`` and ``endfunction``, or its lines with the
+       text of the first line. The report fails when a function or the text
+       is not found, when a row removes no point, or when a point it would
+       remove counts a line outside the construct.
      - ``make coverage`` (``coverage-report``)

@@ -241,7 +241,7 @@ were not run for this release.
 | PRBS errored-word counts against the words the sender made | equal on every link in PRBS mode while locked (24 of 24 on each small-build link, 12 of 12 large), every unlocked word counted on a lock loss, time base equal to eight words per crossing run, other links used in every crossing with their counts kept | every single line error counted once | `make test` (`test-top-prbs`, `test-top-prbs-large`) |
 | Recalibration of one link in operation | `DONE` at the running `TRIG_AGE` on both builds, and after a one-word PHY move each way `TARGET_OUTSIDE` with the previous `LNK_CFG` restored and the link back in the trigger; no other link missing from the used-link map in any poll, every TX frame and level-1 record against the model | other links undisturbed | `make test` (`test-top-recal`, `test-top-recal-large`, `test-top-recal-down`) |
 | Recalibration of each of the 104 links in turn in operation, large build | all 104 `DONE`, longest run 279 crossings (bound 2,603), no other link missing from the used-link map in any poll, 32,778 crossings and 35,993 TX frames checked, 10,658 events stored (786 L1As refused while the derandomizer was full) | within the bound, other links undisturbed | `make sweep-cal-large` (`sweep-recal-large`) |
-| Line and branch coverage of `rtl/` | 100% of lines (331 of 331), 100% of branches (532 of 532), seven exclusions with reasons in `dv/coverage/exclusions.txt`, every cover point of the test plan hit | at least 90% | `make ci` (coverage step) |
+| Line and branch coverage of `rtl/` | 100% of lines (401 of 401) and 99.9% of branches (725 of 726) on 8637897, 13 exclusions with reasons in `dv/coverage/exclusions.txt`, each naming the functions or the text of the lines that it leaves out, every required cover point of the test plan hit | at least 90% | `make coverage` |
 | Large build, ASAP7 synthesis | 858,818 cells, 126,206 um2 (two fakeram7_256x256 and two fakeram7_64x256; release 1.1 752,125 cells, 111,458 um2). The isolation flags and the exchange add 14,748 um2 (13.2%), most of it in `smp_overlap` | least area | `make synth` |
 | Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps), the worst of every group, on the pulse path of the crossing limits (0.30 ns max delay) as in release 1.1; at the slow corner +482 ps in `clk_sys` (on the exchange input `xl_rx_data` into the cross-chip isolation mark, release 1.1 +717 ps) and +1,360 ps in the link domains; no unconstrained endpoint | no negative slack at 440 and 320 MHz | `make synth` |
 | Small build, ASAP7 synthesis | 216,608 cells, 34,220 um2 (one fakeram7_256x256 and one fakeram7_64x256; release 1.1 188,356 cells, 30,270 um2) | least area | `make synth-small` |
@@ -554,13 +554,16 @@ listed there runs in every CI run and is reported without failing it. None of th
 - `RATE_STICKY.SKIPPED` is checked by the model at the edge that ends the
   skipped boundary's cycle 0, but no test reads it in that cycle, only later.
   The `irq` pin is checked to within one cycle of the flags.
-- Line coverage fell from 100% in release 1.2 to 94.0% (404 of 430) and
-  branch coverage to 97.1% (713 of 734) in the CI run of 9818a8c, inside the
-  90% of the requirements. The missed lines are the constant functions of
-  `rtl/include/smp_rate.vh`, `rtl/include/smp_slice_map.vh` and
-  `rtl/smp_rate_acc.v`, which run only during elaboration and have no
-  exclusion yet, and the missed branches, one in `smp_rate` and two in
-  `smp_xchg`, were not analysed.
+- The one branch that coverage misses (`make coverage`) is the saturation
+  arm of the orbit count in `smp_rate`, because no test runs an interval
+  past 65,535 orbit boundaries.
+- `scripts/coverage.py` finds the functions and lines that an exclusion
+  names, but cannot tell whether a named function is really used only
+  during elaboration. That is checked by reading the call sites. The
+  `smp_rate` unit testbench includes `rtl/include/smp_slice_map.vh` and
+  places its stimulus with `slice_link`, so its slice order is not
+  independent of the design (the top-level rate tests check against the
+  model).
 - `scripts/coverage.py` takes every cover point with a non-empty third
   column of a cover table as required, so the points that the tables mark
   as reported only are required too.
