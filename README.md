@@ -250,12 +250,19 @@ were not run for this release.
 | Top-level test on the synthesized small build (Verilator) | `test-top-l1` passes on the netlist with the same figures as on the RTL: 1,189 crossings and 1,785 TX frames, 237 readout events checked by the model | one top-level test passes | `make gls` (`gls-top`) |
 | CI run (`bash .ci/run`) | passed on a clean clone of 6755492 with an empty HOME and an empty compiler cache, beside the end of the release runs, in 1,533 s: lint, test and elab 637 s (83 tests), coverage 100% of lines (331) and branches (532) with every required cover point hit, formal 14 of 14, mutants 63 killed, 7 proved, 2 waived (72 rows). An earlier run on 03f3f5a passed in 1,697 s | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 
-### Rate counters and snapshot memory
+### After release 1.2
 
 The rate counters and the snapshot and playback memory came after release
-1.2 and are not part of a release yet. Their figures were measured on the
-commits that each row names. The RTL of `smp_rate` and `smp_spy` changed
-after those commits only in the names of localparams and include files.
+1.2 and are not part of a release yet, nor are the settle flag of the link
+status after a system reset, the `LNK_COUNT` hold register that only
+`rst_sys_n` clears, and the max delays of the quasi-static crossings. Their
+figures were measured on the commits that each row names. The RTL of
+`smp_rate` and `smp_spy` changed after those commits only in the names of
+localparams and include files. The layouts of `link_endcap`, `link_barrel`
+and `timing` and the whole-build synthesis ran on 0b14d5d, whose RTL is
+that of this page and whose constraints differ only in how the whole-build
+SDC finds the configuration and hold registers (42e72d1, which the
+synthesis used).
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -275,6 +282,10 @@ after those commits only in the names of localparams and include files.
 | Layout of `smp_regs` with the rate and spy regions, small build | 12,831 cells, 1,368 um2, 30%, WC setup +42 ps, WC hold +26 ps, BC setup +235 ps, BC hold +8 ps, no DRC violation (3b2e342). The first layout, on b7a2c6e, missed WC setup by 993 ps, because the ack of a unit holding a transfer reached the write strobes of every other unit, and 3b2e342 strobes them from the first access cycle alone | no negative slack, no DRC violation | `make pnr-regs` |
 | Layout of `smp_l1` with the playback bit, small build | 12,772 cells, 6,106 um2 with its two macros, 36%, WC setup +74 ps, WC hold +27 ps, BC setup +281 ps, BC hold +10 ps, no DRC violation (3b2e342) | no negative slack, no DRC violation | `make pnr-l1` |
 | Layout of `smp_out_fmt` with the playback bit, small build | 2,506 cells, 292 um2, 65%, WC setup +693 ps, WC hold +27 ps, BC setup +1,217 ps, BC hold +10 ps, no DRC violation (b7a2c6e) | no negative slack, no DRC violation | `make pnr-out_fmt` |
+| Layout of `smp_link` as an endcap link with the settle flag, the hold register on `rst_sys_n` and the crossing limits, small build | 5,412 cells, 752 um2, 52%, WC setup +28 ps, WC hold +31 ps, BC setup +53 ps, BC hold +20 ps, no DRC violation; limited crossings at WC slot +28 ps (82 paths), pulse +29 ps, configuration +1,618 ps (40 paths), hold bus +316 ps (16 paths) (0b14d5d) | no negative slack, no DRC violation, every limited crossing timed | `make pnr-link_endcap` |
+| Layout of `smp_link` as a barrel link, same changes | 4,004 cells, 550 um2, 52%, WC setup +29 ps, WC hold +30 ps, BC setup +53 ps, BC hold +17 ps, no DRC violation; limited crossings at WC slot +243 ps (50 paths), pulse +29 ps, configuration +1,560 ps (40 paths), hold bus +314 ps (16 paths) (0b14d5d) | no negative slack, no DRC violation, every limited crossing timed | `make pnr-link_barrel` |
+| Layout of `smp_timing` with the settle flag | 766 cells, 87 um2, 61%, WC setup +22 ps, WC hold +30 ps, BC setup +108 ps, BC hold +19 ps, no DRC violation (0b14d5d) | no negative slack, no DRC violation | `make pnr-timing` |
+| Limited crossings of the link unit with the constraints of release 1.2, synthesized | the configuration and hold crossings fail at both corners with no timed path, the slot and pulse crossings pass | a false path over a bounded bus fails the check | `scripts/sta.sh` on `synth-unit-small-link_barrel` |
 | CI run (`bash .ci/run`) on a clean clone of 9818a8c with an empty HOME, beside layouts on the same machine | lint, test and elab 1,277 s (108 test targets, all passed; slowest `test-top-rate-meet-large` 281 s), formal 15 of 15 (`formal-rate` 969 s). The coverage report failed on two rows of the test plan's cover table that gave cover points by a suffix alone, and after those rows were written in full (9013577) it passed on the same coverage data with 94.0% of lines and 97.1% of branches and every required cover point hit. The mutant step had not ended when this page was written. Each of the 29 rows moved with the third round was run, in that step or alone with `scripts/mutants.py run`: all killed, except M005, which is waived as before, and M066, which its proof accepts | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 | Rate counter proof | no increment lost or counted twice for any one counter across a held boundary, a skipped boundary in the next crossing and the first bank swap, bounded at 62 cycles from reset (4 barrel and 4 endcap links, 4-bit counters) | proved | `make formal` (`formal-rate`) |
 
