@@ -9,8 +9,9 @@ from collections import defaultdict
 
 from smp_model import (Build, T_SYS_FS, TX1_PLAYBACK, TX_START_LIMIT, TX_WORDS, XING_FS, CYC_PER_XING,
                        crc8, isolation_marks, valid_candidates, word_bytes, sys_edge_fs, tx_frames)
-from smp_regs import (LNK_CFG, LNK_CFG_MASK, LNK_CMD, LNK_STATUS, REG_CAL_AGES, REG_CAL_CMD, REG_CAL_SEL,
-                      REG_CAL_STATUS, REG_CMD, REG_LINK_UP, REG_TRIG_AGE, RegModel)
+from smp_regs import (CMD_PRBS_SNAP, CMD_SNAP_ALL, LNK_CFG, LNK_CFG_MASK, LNK_CMD, LNK_CMD_SNAP, LNK_COUNT,
+                      LNK_STATUS, REG_CAL_AGES, REG_CAL_CMD, REG_CAL_SEL, REG_CAL_STATUS, REG_CMD, REG_LINK_UP,
+                      REG_TRIG_AGE, CountHold, RegModel)
 from smp_l1_model import check_readout, l1_register
 from smp_rate_check import check_rate
 from smp_rate_model import Layout as RateLayout, RATE_CNT_BASE, RATE_END, counts_from_trigger
@@ -376,6 +377,7 @@ class Checker:
         self.xch_access = []  # (edge, rw, addr, data, strb, slverr)
         self.sys_resets = []  # (fs of the assertion, fs of the release or None)
         self.spy_access = []  # (edge, rw, addr, data, strb, slverr) of the snapshot and playback unit
+        self.hold = CountHold(build.nl)
         held = [False] * build.nl
         disturbed_fs = [0] * build.nl
         up_read = [0] * build.nl
@@ -474,6 +476,18 @@ class Checker:
                     if not busy:
                         stale_link = shown
                 space, status_link, offset = regs.decode(addr)
+                if space == "link" and status_link < build.nl and not slverr:
+                    if rw == "r" and offset == LNK_STATUS:
+                        self.hold.status_read(status_link, data)
+                    elif rw == "r" and offset == LNK_COUNT:
+                        self.count_read(status_link, data, edge)
+                    elif rw == "w" and offset == LNK_CMD and strb & 1 and data & LNK_CMD_SNAP:
+                        self.hold.request([status_link])
+                elif space == "global" and status_link == REG_CMD and rw == "w" and not slverr and strb & 1:
+                    if data & CMD_SNAP_ALL:
+                        self.hold.request(range(build.nl))
+                    elif data & CMD_PRBS_SNAP:
+                        self.hold.request([link for link in range(build.nl) if regs.prbs(link)])
                 if (rw == "r" and space == "link" and offset == LNK_STATUS and engine_run is not None
                         and status_link in engine_run.links):
                     engine_run.status[status_link].append((edge - 1, (data >> 6) & 1, regs.trig_age))
@@ -567,6 +581,7 @@ class Checker:
                 if fields[2] == "0":
                     in_reset = True
                     running = False
+                    self.hold.system_reset(fs)
                     bcr_loads = []
                     if epoch is not None and epoch["end_fs"] is None:
                         epoch["end_fs"] = fs
@@ -595,6 +610,8 @@ class Checker:
             elif kind == "lrst":
                 held[int(fields[2])] = fields[3] == "0"
                 disturb([int(fields[2])], fs)
+                if fields[3] == "0":
+                    self.hold.link_reset(int(fields[2]), fs)
             elif kind == "lstop":
                 # A stopped link stays up until a watchdog tick, so an UP 1 seen within that time proves
                 # nothing.
@@ -644,6 +661,23 @@ class Checker:
             if pos < len(ordered) and ordered[pos] - cycle < CYC_PER_XING:
                 distance = ordered[pos] - cycle
                 self.iso_first_use[ordered[pos]] = (CYC_PER_XING - distance) % CYC_PER_XING
+
+    def count_read(self, link, data, edge):
+        """An LNK_COUNT read against the hold register. The read is sampled at the edge before its
+        log edge."""
+        expect = self.hold.count_read(link, data, sys_edge_fs(edge - 1))
+        if expect is None:
+            return
+        value, after_link_reset = expect
+        self.cover["count_read_held"] += 1
+        if after_link_reset:
+            self.cover["count_read_held_across_link_reset"] += 1
+        if self.hold.zeroed[link]:
+            self.cover["count_read_zero_after_system_reset"] += 1
+        if data & 0xFFFF != value:
+            self.error("count", f"LNK_COUNT of link {link} at edge {edge}: {data & 0xFFFF:#06x}, the hold register "
+                       f"holds {value:#06x} from {'the system reset' if self.hold.zeroed[link] else 'its last snapshot'}"
+                       f"{', with a link reset since' if after_link_reset else ''}")
 
     def mark_transitions(self):
         """Crossings in which a link reset, a stopped clock or an alignment request is seen."""

@@ -453,8 +453,10 @@ class Model:
         result = {}
         zero_windows = [(when if isinstance(when, tuple) else (when, when))
                         for when, kind, _ in state.events if kind == "clear"]
+        # Only rst_sys_n clears the hold register. A link reset clears the count, and the hold
+        # register keeps the last snapshot until the next one completes.
         for n, (when, kind, _) in enumerate(state.events):
-            if kind == "hold" or kind == "lreset":
+            if kind == "hold":
                 edge = when[0] if isinstance(when, tuple) else when
                 result[n] = (0, 0, {"reset"}, edge)
                 continue

@@ -55,6 +55,10 @@ LNK_BCID = 0x14
 LNK_CFG_RESET = 0x00000542
 LNK_CFG_MASK = 0x0FFF077F
 LNK_CFG_PRBS = 0x4
+LNK_CMD_SNAP = 0x2
+LNK_SNAP_PEND = 8  # LNK_STATUS bit
+CMD_SNAP_ALL = 0x2
+CMD_PRBS_SNAP = 0x8
 
 OVL_BASE = 0x4000
 OVL_ENTRY_MASK = 0x1FFFF
@@ -357,3 +361,46 @@ class RegModel:
         if a < build.nbound:
             return self.ovl[a][b]
         return 0
+
+
+class CountHold:
+    """The hold registers that LNK_COUNT reads. Only a completed snapshot changes one, and
+    rst_sys_n clears them all. A link reset clears the link's counters but not its hold register,
+    so LNK_COUNT keeps the last snapshot until the next one completes. From a snapshot request
+    until an LNK_STATUS read shows SNAP_PEND clear the value is open, and the first LNK_COUNT
+    read after that fixes it."""
+
+    def __init__(self, nl):
+        self.nl = nl
+        self.link_reset_fs = [-1] * nl
+        self.system_reset(-1)
+
+    def system_reset(self, fs):
+        self.value = [0] * self.nl  # None while open
+        self.pending = [False] * self.nl
+        self.zeroed = [True] * self.nl  # value from rst_sys_n, no snapshot since
+        self.fixed_fs = [fs] * self.nl  # when the value was fixed
+
+    def link_reset(self, link, fs):
+        self.link_reset_fs[link] = fs
+
+    def request(self, links):
+        for link in links:
+            self.pending[link] = True
+            self.value[link] = None
+            self.zeroed[link] = False
+
+    def status_read(self, link, data):
+        if not (data >> LNK_SNAP_PEND) & 1:
+            self.pending[link] = False
+
+    def count_read(self, link, data, sample_fs):
+        """Returns the value that the read must give and whether a link reset came after that value
+        was fixed and before the read, or None where the read is not checked."""
+        if self.pending[link]:
+            return None
+        if self.value[link] is None:
+            self.value[link] = data & 0xFFFF
+            self.fixed_fs[link] = sample_fs
+            return None
+        return self.value[link], self.fixed_fs[link] < self.link_reset_fs[link] <= sample_fs

@@ -432,6 +432,34 @@ def test_first_access():
                f"errors {dict(checker.error_count)}")
 
 
+def test_count_hold():
+    """LNK_COUNT reads the hold register, which a snapshot fills and rst_sys_n clears. A link reset
+    leaves it, and a read while a snapshot may still be pending is not checked."""
+    count = 0x1000 + 0x20 * 3 + 0x10
+
+    def read(edge, addr, data):
+        return f"apb {sys_edge_fs(edge)} {edge} r {addr:04x} {data:08x} 0 0 {edge - 3}"
+
+    for after_reset, bad in ((0x0502, False), (0x0000, True), (0x0503, True)):
+        stim = ["rsys 100 0 0", f"rsys {sys_edge_fs(50) + 700_000} 1 50", read(60, count, 0),
+                f"apb {sys_edge_fs(70)} 70 w {count - 0xC:04x} 00000002 f 0 67", read(73, count, 0x1234),
+                read(80, count - 0x8, 0x80), read(85, count, 0x0502), f"lrst {sys_edge_fs(88)} 3 0",
+                read(95, count, after_reset), f"end {sys_edge_fs(200)} 200"]
+        checker = timeline_of(stim)
+        cover = checker.cover
+        expect(cover["count_read_zero_after_system_reset"] == 1 and cover["count_read_held"] == 2
+               and cover["count_read_held_across_link_reset"] == 1
+               and bool(checker.error_count.get("count")) == bad,
+               f"LNK_COUNT {after_reset:#06x} after a link reset: cover {dict(cover)}, errors {dict(checker.error_count)}")
+    stim = ["rsys 100 0 0", f"rsys {sys_edge_fs(50) + 700_000} 1 50",
+            f"apb {sys_edge_fs(70)} 70 w 0028 00000002 1 0 67", read(80, count - 0x8, 0x100), read(85, count, 0x0502),
+            f"rsys {sys_edge_fs(90)} 0 90", f"rsys {sys_edge_fs(100) + 700_000} 1 100", read(110, count, 0x0502),
+            f"end {sys_edge_fs(200)} 200"]
+    checker = timeline_of(stim)
+    expect(checker.error_count.get("count") == 1 and checker.cover["count_read_held"] == 1,
+           f"LNK_COUNT not 0 after rst_sys_n: errors {dict(checker.error_count)}")
+
+
 def test_bc_load_write():
     """A BC_LOAD write applied after a later BCR's cycle and before the loading edge is loaded."""
     orbit = 16
@@ -684,6 +712,7 @@ def main():
     for test in (test_crc, test_boundaries, test_select, test_overlap, test_isolation, test_tx_frames,
                  test_link_frame,
                  test_regs, test_iso_write_timing, test_bcr_timeline, test_bcr_consecutive, test_bcr_after_release, test_first_access, test_bc_load_write,
+                 test_count_hold,
                  test_checker,
                  test_engine_run):
         test()
