@@ -252,6 +252,7 @@ task prbs_sys_reset();
   bit slverr;
   logic [31:0] data;
   linkset_t traffic;
+  linkset_t flagged;
   bit ok;
   int link;
   for (int l = 0; l < nl; l++) begin
@@ -318,8 +319,10 @@ task prbs_sys_reset();
   if (!ok) tb_error("links in traffic not up after the system reset");
   wait_xings(2);
 
-  // Every link has LINK_DOWN from the two cycles after the release in which RESET reads 1,
-  // the first PRBS link too, because its write is applied after them.
+  // A system reset alone sets no LINK_DOWN, not even in the two cycles after the release in
+  // which RESET reads 1. Other flags of the realigned links are not judged here and are cleared.
+  read_linkset(REG_LINK_FLAGGED, flagged);
+  for (int l = 0; l < nl; l++) if (flagged[l]) expect_flags(l, 4'b0000, 4'b1000, "system reset in a PRBS test");
   clear_flags(all_links());
   prbs_mask_irq();
   l1_wait_filled();
