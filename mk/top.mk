@@ -52,7 +52,7 @@ $(1): $(1)-build $(TOP_MODEL_DEPS)
 	@mkdir -p $(TOP_OUT)/$(1)
 	@$(TOP_OUT)/$(2)/Vtb_smp_top +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
 	  +test=$(4) +watchdog=$(5) +logdir=$(TOP_OUT)/$(1) $(7) $(call COVER_FILE,$(1)) > $(TOP_OUT)/$(1)/sim.log 2>&1 || true
-	@grep -E '^(ERROR|SIM-|cal:|map:|sweep:|oldest:|corner:|admit:|stopclk:|calerr:|rate:|%Error|%Warning)' \
+	@grep -E '^(ERROR|SIM-|cal:|map:|sweep:|oldest:|corner:|admit:|stopclk:|calerr:|rate:|sysreset:|hold:|%Error|%Warning)' \
 	  $(TOP_OUT)/$(1)/sim.log || true
 	@$(TOP_PYTHON) $(TOP_MODEL) $(TOP_OUT)/$(1) --name $(1) $(6)
 endef
@@ -119,6 +119,16 @@ TOP_COVER_FIRST := $(subst $(TOP_ISO_NONE) ,$(TOP_ISO_COMMA),$(addprefix first_a
 $(eval $(call TOP_TEST,test-top-first-access,small,57,first_access,80000,--require $(TOP_COVER_FIRST)))
 $(eval $(call TOP_TEST,test-top-first-access-large,large,58,first_access,80000,--require $(TOP_COVER_FIRST)))
 TEST_TARGETS += test-top-first-access test-top-first-access-large
+
+# rst_sys_n in mid-traffic with every link up, and with a barrel and an endcap link held in
+# lnk_rst_n across the release: flags, irq and LNK_COUNT from the first cycle after the release.
+# Then LNK_COUNT read around the assertion of a link reset, one sample edge per case.
+TOP_COVER_SYSRESET := count_read_zero_after_system_reset,first_access_after_reset_global_read
+$(eval $(call TOP_TEST,test-top-sysreset-flags,small,73,sysreset_flags,60000,--constant-age --require $(TOP_COVER_SYSRESET)))
+$(eval $(call TOP_TEST,test-top-sysreset-flags-large,large,74,sysreset_flags,60000,--constant-age --require $(TOP_COVER_SYSRESET)))
+$(eval $(call TOP_TEST,test-top-count-hold,small,75,count_hold,60000,--constant-age --require count_read_held_across_link_reset))
+$(eval $(call TOP_TEST,test-top-count-hold-large,large,76,count_hold,60000,--constant-age --require count_read_held_across_link_reset))
+TEST_TARGETS += test-top-sysreset-flags test-top-sysreset-flags-large test-top-count-hold test-top-count-hold-large
 
 # The large testbench takes the longest to build.
 TEST_FIRST += test-top-e2e-large test-top-cfg-meet-large

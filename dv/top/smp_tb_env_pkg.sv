@@ -96,6 +96,7 @@ package `SMP_TB_ENV_PKG;
     `include "smp_tb_spy.svh"
     `include "smp_tb_tests.svh"
     `include "smp_tb_rate.svh"
+    `include "smp_tb_sysreset.svh"
     /* verilator lint_on UNUSEDSIGNAL */
   endclass
 

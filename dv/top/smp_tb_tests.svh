@@ -1663,6 +1663,8 @@ task run_test(input string name);
     "recal_down": test_recal_down();
     "recal_sweep": test_recal_sweep();
     "first_access": test_first_access();
+    "sysreset_flags": test_sysreset_flags();
+    "count_hold": test_count_hold();
     "rate": test_rate();
     "rate_ring": test_rate_ring();
     "rate_meet": test_rate_meet();
