@@ -284,6 +284,14 @@ keeps the bunch counter from the BCRs and the configuration in force.
 - Register reads of configuration, identification, unlisted addresses and
   entries beyond the build are compared with the model's register map, and so is
   ``PSLVERR`` of every write whose rule the model holds.
+- ``LNK_COUNT`` reads are compared with the hold register as the model keeps
+  it. A snapshot request (``LNK_CMD.SNAP``, ``CMD.SNAP_ALL``, or
+  ``CMD.PRBS_SNAP`` for the links whose ``LNK_CFG.PRBS`` is set) leaves the
+  value open until an ``LNK_STATUS`` read shows ``SNAP_PEND`` clear, and the
+  first ``LNK_COUNT`` read after that fixes it. Every later read up to the
+  next request must give the same value, whatever link resets come in
+  between, and ``rst_sys_n`` sets it to 0. The counts themselves are
+  compared with the link model's record by the testbench.
 
 Log formats
 ~~~~~~~~~~~
@@ -355,7 +363,8 @@ The tests ``test-top-e2e-large``, ``test-top-l1-large``,
 ``test-top-meet-link-large``, ``test-top-prbs-large``,
 ``test-top-recal-large``, ``test-top-l1-ecc-inj-large``, ``test-top-l1-meet-large``, ``test-top-prbs-reset-large``, ``test-top-xchg-flags-large``, ``test-top-iso-large``, ``test-top-first-access-large``,
 ``test-top-spy-snap-large``, ``test-top-spy-play-large``,
-``test-top-spy-play-links-large``, ``test-top-spy-reset-large``, ``sweep-cal-large``,
+``test-top-spy-play-links-large``, ``test-top-spy-reset-large``,
+``test-top-sysreset-flags-large``, ``test-top-count-hold-large``, ``sweep-cal-large``,
 ``sweep-cal-large-phyreset`` and ``sweep-recal-large`` use the large build,
 and all others the small
 build.
@@ -440,6 +449,41 @@ bound checkers of ``dv/checkers``, and a cycle watchdog.
        must give the reset value. The spy window keeps its contents through
        the reset, so its read gives bits 27:0 of the word written before
      - R-35
+   * - ``test-top-sysreset-flags``, ``test-top-sysreset-flags-large``
+     - link phases inside the word period whose calibrated ``WR_DELAY`` is
+       the reset value 4, minimum latency, then two rounds of ``rst_sys_n``
+       held for six cycles in mid-traffic, with the TTC BCR held back until
+       the registers are written again. Before each reset every link is up
+       and in the used-link map of every frame, four links of both types
+       count code and frame errors from bursts before and after a
+       snapshot, and every ``LNK_STICKY`` is cleared so that ``IRQ_STATUS``
+       reads 0. From the first cycle after the release ``IRQ_STATUS``,
+       ``LINK_FLAGGED``, every ``LNK_STICKY`` and ``LNK_COUNT`` of the four
+       links are read, with ``IRQ_MASK`` written to ``0xFFFF`` in the second
+       transfer. All must read 0, and ``irq`` must stay low in every cycle
+       to the end of the round, through auto-realign on the restored
+       settings and 32 checked crossings with every link used. The counts of
+       the four links then hold the bursts of both sides of the reset. In
+       the second round a barrel and an endcap link (4 and 16, 16 and 68 in
+       the large build) are held in ``lnk_rst_n`` from two crossings before
+       the system reset. Their ``LINK_DOWN``, their ``LINK_FLAGGED`` bits and
+       ``IRQ_STATUS`` bit 5 must read 1 in every read sampled from the fifth
+       edge after the release on, ``RESET`` must read 1 and ``irq`` must be
+       high, while every other link reads 0. Both rejoin by auto-realign
+       after their release, and ``irq`` stays low once their flags are
+       cleared
+     - none
+   * - ``test-top-count-hold``, ``test-top-count-hold-large``
+     - minimum latency, then 20 link resets of 24 link cycles, a barrel and
+       an endcap link for each sample edge. Before each reset a burst makes
+       both counts nonzero, ``LNK_CMD.SNAP`` takes them, and a second burst
+       moves the counters on. The link model asserts the reset at a falling
+       link clock edge, and one ``LNK_COUNT`` read is placed to sample at an
+       edge from four before to five after the first ``clk_sys`` edge after
+       it. That read, a read after the release and a read after a new burst
+       must all give the snapshot taken before the reset. A new snapshot
+       must then give the counts of the burst after the reset
+     - none
    * - ``test-top-stopclk``
      - ``ORBIT_LEN`` 16, four link clocks stopped in turn for 48 crossings at
        different points of the alive tick; no stale frame may be used, ``ALIVE``
@@ -661,7 +705,19 @@ one it requires stays at zero.
        access there is served without ``PSLVERR``, which the spy checker
        verifies with the data read.
      - ``test-top-first-access``, ``test-top-first-access-large`` (every
-       region, read and write)
+       region, read and write), ``test-top-sysreset-flags``,
+       ``test-top-sysreset-flags-large`` (global read)
+   * - ``count_read_held``
+     - an ``LNK_COUNT`` read compared with the hold register that the model
+       keeps
+     - reported only
+   * - ``count_read_held_across_link_reset``
+     - such a read sampled after a link reset that came after the value was
+       fixed
+     - ``test-top-count-hold``, ``test-top-count-hold-large``
+   * - ``count_read_zero_after_system_reset``
+     - such a read with no snapshot requested since ``rst_sys_n``
+     - ``test-top-sysreset-flags``, ``test-top-sysreset-flags-large``
 
 The testbench adds its own: every arm window position 0 to 7 for both link types
 and at least one calibration across the BCID wrap (``test-top-corner``), and at
@@ -2079,8 +2135,9 @@ Tests
        ``PRBS15`` change on link 11 with the sender switched as well; a
        ``LNK_COUNT`` write and an ``LNK_CMD.SNAP`` on PRBS links;
        ``rst_sys_n`` alone with an ``LNK_CFG`` write in the first cycle after
-       the release, then 8 more rounds; PRBS mode left, with the ``AUTO``
-       links back by auto-realign and the others after ``LNK_CMD.ALIGN``;
+       the release and no ``LINK_DOWN`` after it, then 8 more rounds; PRBS
+       mode left, with the ``AUTO`` links back by auto-realign and the
+       others after ``LNK_CMD.ALIGN``;
        finally both commands with no link in PRBS mode
      - DR-15, DR-18
    * - ``test-top-prbs-large``

@@ -763,3 +763,18 @@ listed there runs in every CI run and is reported without failing it. None of th
   engine request in that position is not placed, and the software request
   case changes `RD_OFFSET` only, because a pending software request refuses
   a `WR_DELAY` change.
+- `test-top-sysreset-flags` and `test-top-sysreset-flags-large` draw the
+  link phases from the one word period per link type whose calibrated
+  `WR_DELAY` is the reset value 4. Auto-realign requests its pulses as soon
+  as the links are locked after the release, before a `WR_DELAY` write is
+  accepted, so only such links come back without a flag. Flags and `irq`
+  after a system reset alone are therefore checked at these phases only.
+  `test-top-resets` runs the system reset at random phases but clears the
+  flags after it unread.
+- The specification does not state the cycle after the release of
+  `rst_sys_n` from which `LINK_DOWN` of a link still in its own reset reads
+  1. `test-top-sysreset-flags` accepts 0 or 1 in a read sampled before the
+  fifth edge after the release (two cycles in which `RESET` crosses again,
+  one that sees the reset, one for the flag register and one of margin) and
+  requires 1 from then on. The design showed 0 in the read sampled at the
+  second edge and 1 at the eighth.
