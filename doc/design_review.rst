@@ -962,7 +962,8 @@ and the coverage exclusions.
        with it. A link whose own reset is still asserted at the release
        still sets ``LINK_DOWN``. The specification says that a system reset
        alone sets no flag.
-     - ``test-top-sysreset-flags``, ``test-top-sysreset-flags-large``,
+     - ``test-top-sysreset-flags``, ``test-top-sysreset-flags-large``, the
+       system reset of ``test-top-prbs`` and ``test-top-prbs-large``, and
        ``test-timing`` (the flag against the cycle model and
        ``a_status_valid``)
    * - R-38
@@ -989,8 +990,9 @@ and the coverage exclusions.
      - Only ``rst_sys_n``, which also holds the register file, clears the
        hold register. A link reset leaves the last snapshot, and a read that
        meets it returns the count before the reset.
-     - ``test-top-sysreset-flags``, ``test-top-sysreset-flags-large`` (reads
-       swept across a link reset)
+     - ``test-top-count-hold``, ``test-top-count-hold-large`` (reads swept
+       across a link reset), and the hold register model of every top-level
+       test
    * - R-40
      - Two coverage exclusions had drifted onto live logic: the slice
        select, the admission sample and the used-link map of
