@@ -282,6 +282,8 @@ synthesis used).
 | Layout of `smp_regs` with the rate and spy regions, small build | 12,831 cells, 1,368 um2, 30%, WC setup +42 ps, WC hold +26 ps, BC setup +235 ps, BC hold +8 ps, no DRC violation (3b2e342). The first layout, on b7a2c6e, missed WC setup by 993 ps, because the ack of a unit holding a transfer reached the write strobes of every other unit, and 3b2e342 strobes them from the first access cycle alone | no negative slack, no DRC violation | `make pnr-regs` |
 | Layout of `smp_l1` with the playback bit, small build | 12,772 cells, 6,106 um2 with its two macros, 36%, WC setup +74 ps, WC hold +27 ps, BC setup +281 ps, BC hold +10 ps, no DRC violation (3b2e342) | no negative slack, no DRC violation | `make pnr-l1` |
 | Layout of `smp_out_fmt` with the playback bit, small build | 2,506 cells, 292 um2, 65%, WC setup +693 ps, WC hold +27 ps, BC setup +1,217 ps, BC hold +10 ps, no DRC violation (b7a2c6e) | no negative slack, no DRC violation | `make pnr-out_fmt` |
+| Flags after a system reset alone, both builds, every link up and used before it | `IRQ_STATUS`, `LINK_FLAGGED` and every `LNK_STICKY` read 0 from the first cycle after the release, `irq` low in every cycle until the links are back and 32 crossings are checked against the model; with a barrel and an endcap link held in `lnk_rst_n` across the release, `LINK_DOWN`, their `LINK_FLAGGED` bits, `IRQ_STATUS` bit 5 and `irq` set for those links only | a system reset alone sets no flag | `make test` (`test-top-sysreset-flags`, `test-top-sysreset-flags-large`) |
+| `LNK_COUNT` across a link reset, both builds | 20 link resets on a barrel and an endcap link, one read sampled at each edge from 4 before to 5 after the first `clk_sys` edge after the reset, a read after the release and one after new errors: every read returns the snapshot before the reset, and the next snapshot equals the errors the link model injected after the reset; every `LNK_COUNT` read of every top-level test is checked against the model's hold register | the count before the reset, never a mix | `make test` (`test-top-count-hold`, `test-top-count-hold-large`) |
 | Layout of `smp_link` as an endcap link with the settle flag, the hold register on `rst_sys_n` and the crossing limits, small build | 5,412 cells, 752 um2, 52%, WC setup +28 ps, WC hold +31 ps, BC setup +53 ps, BC hold +20 ps, no DRC violation; limited crossings at WC slot +28 ps (82 paths), pulse +29 ps, configuration +1,618 ps (40 paths), hold bus +316 ps (16 paths) (0b14d5d) | no negative slack, no DRC violation, every limited crossing timed | `make pnr-link_endcap` |
 | Layout of `smp_link` as a barrel link, same changes | 4,004 cells, 550 um2, 52%, WC setup +29 ps, WC hold +30 ps, BC setup +53 ps, BC hold +17 ps, no DRC violation; limited crossings at WC slot +243 ps (50 paths), pulse +29 ps, configuration +1,560 ps (40 paths), hold bus +314 ps (16 paths) (0b14d5d) | no negative slack, no DRC violation, every limited crossing timed | `make pnr-link_barrel` |
 | Layout of `smp_timing` with the settle flag | 766 cells, 87 um2, 61%, WC setup +22 ps, WC hold +30 ps, BC setup +108 ps, BC hold +19 ps, no DRC violation (0b14d5d) | no negative slack, no DRC violation | `make pnr-timing` |
@@ -748,12 +750,14 @@ listed there runs in every CI run and is reported without failing it. None of th
 - The top-level model accepts any of four cycles for the sample of a
   changing status register and does not compare `L1_STATUS.BUSY` with a new
   `BUSY_THR` to the cycle (`test-l1` does, at the unit).
-- The specification bounds neither the link cycles that a `LOCK_LOSS` write
-  takes to reach a link ("a few") nor the link cycle that judges a frame
-  period. `test-top-meet-lockloss` takes at most three word periods for the
-  first and two word periods after the end-of-frame position is sampled for
-  the second, and accepts the early loss wherever the two overlap. A design
-  slower than that would fail the test although the specification allows it.
+- The specification bounds a `LOCK_LOSS` write to one word period from the
+  edge that ends its completing cycle to every link, but not the link cycle
+  that judges a frame period. `test-top-meet-lockloss` allows up to three
+  word periods for the first, more than the bound, and two word periods
+  after the end-of-frame position is sampled for the second, and accepts the
+  early loss wherever the two overlap. The bound itself is checked by the
+  timing runs (`make synth`, `make pnr-link_*`), not by simulation, which
+  has no wire delay.
 - `test-top-meet-bcload` and `test-top-meet-bcload-mid` move the bunch count
   forward only, by 1 to `ORBIT_LEN - 9`. A move back by up to eight
   crossings makes the link model repeat a BCID inside the eight crossings in
