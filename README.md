@@ -284,6 +284,9 @@ synthesis used).
 | Layout of `smp_out_fmt` with the playback bit, small build | 2,506 cells, 292 um2, 65%, WC setup +693 ps, WC hold +27 ps, BC setup +1,217 ps, BC hold +10 ps, no DRC violation (b7a2c6e) | no negative slack, no DRC violation | `make pnr-out_fmt` |
 | Flags after a system reset alone, both builds, every link up and used before it | `IRQ_STATUS`, `LINK_FLAGGED` and every `LNK_STICKY` read 0 from the first cycle after the release, `irq` low in every cycle until the links are back and 32 crossings are checked against the model; with a barrel and an endcap link held in `lnk_rst_n` across the release, `LINK_DOWN`, their `LINK_FLAGGED` bits, `IRQ_STATUS` bit 5 and `irq` set for those links only | a system reset alone sets no flag | `make test` (`test-top-sysreset-flags`, `test-top-sysreset-flags-large`) |
 | `LNK_COUNT` across a link reset, both builds | 20 link resets on a barrel and an endcap link, one read sampled at each edge from 4 before to 5 after the first `clk_sys` edge after the reset, a read after the release and one after new errors: every read returns the snapshot before the reset, and the next snapshot equals the errors the link model injected after the reset; every `LNK_COUNT` read of every top-level test is checked against the model's hold register | the count before the reset, never a mix | `make test` (`test-top-count-hold`, `test-top-count-hold-large`) |
+| Flip-flops of receivers, buffers and monitors, large build, with the settle flag and the hold register on `rst_sys_n` | 80,000 (0b14d5d) | at most 80,000 | `make synth` (flop count step, `synth-flops`) |
+| Large build, ASAP7 synthesis with the rate counters, the snapshot memory and these changes | 910,793 cells, 134,299 um2 (0b14d5d with the SDC of 42e72d1; release 1.2 858,818 cells, 126,206 um2) | least area | `make synth` (`synth-timing`) |
+| Large build, worst setup slack before placement, slow corner (fast corner) | +154 ps (+236 ps) on the pulse path, as in release 1.2; `clk_sys` +425 ps (+781 ps) on the exchange input into the cross-chip isolation mark of `smp_xchg`; link domains at least +1,388 ps (+1,791 ps); limited crossings at the slow corner: slots +297 ps (7,199 paths), pulse +154 ps (104), configuration buses +2,160 ps (4,160), hold bus +1,510 ps (1,058); no unconstrained endpoint (0b14d5d with the SDC of 42e72d1) | no negative slack at 440 and 320 MHz, every limited crossing timed | `make synth` (`synth-timing`) |
 | Layout of `smp_link` as an endcap link with the settle flag, the hold register on `rst_sys_n` and the crossing limits, small build | 5,412 cells, 752 um2, 52%, WC setup +28 ps, WC hold +31 ps, BC setup +53 ps, BC hold +20 ps, no DRC violation; limited crossings at WC slot +28 ps (82 paths), pulse +29 ps, configuration +1,618 ps (40 paths), hold bus +316 ps (16 paths) (0b14d5d) | no negative slack, no DRC violation, every limited crossing timed | `make pnr-link_endcap` |
 | Layout of `smp_link` as a barrel link, same changes | 4,004 cells, 550 um2, 52%, WC setup +29 ps, WC hold +30 ps, BC setup +53 ps, BC hold +17 ps, no DRC violation; limited crossings at WC slot +243 ps (50 paths), pulse +29 ps, configuration +1,560 ps (40 paths), hold bus +314 ps (16 paths) (0b14d5d) | no negative slack, no DRC violation, every limited crossing timed | `make pnr-link_barrel` |
 | Layout of `smp_timing` with the settle flag | 766 cells, 87 um2, 61%, WC setup +22 ps, WC hold +30 ps, BC setup +108 ps, BC hold +19 ps, no DRC violation (0b14d5d) | no negative slack, no DRC violation | `make pnr-timing` |
@@ -437,8 +440,8 @@ listed there runs in every CI run and is reported without failing it. None of th
   half hour is not kept either. On fed0a07 (112 tests) the step took 799 s
   and the whole run 1,897 s, beside the whole-build synthesis.
 - The worst setup slack of `clk_sys` in the large build before placement
-  fell from +717 ps (release 1.1) to +482 ps at the slow corner (`make
-  synth`). The worst path starts at the exchange input `xl_rx_data`, whose
+  fell from +717 ps (release 1.1) to +482 ps (release 1.2) and +425 ps with
+  the third round at the slow corner (`make synth`). The worst path starts at the exchange input `xl_rx_data`, whose
   input delay takes 1.5 periods of the two-period board budget under the
   multicycle of two, and ends at the cross-chip isolation mark of
   `smp_xchg`. The worst register-to-register path of `clk_sys` and the
@@ -587,7 +590,14 @@ listed there runs in every CI run and is reported without failing it. None of th
   before placement.
 - Timing of the whole build is checked before placement only (`make synth`),
   without wire delay, with reset recovery left out because resets are not
-  buffered before placement, and with hold only reported.
+  buffered before placement, and with hold only reported. OpenSTA warns
+  (STA-1010) that `clk_sys` and the link clocks have no common period. This
+  concerns the hold checks of the limited crossings, which the whole build
+  reports only and the link units leave out as meaningless between
+  unrelated clocks.
+- The layouts of `smp_regs`, which drives the configuration buses and reads
+  the hold bus, were not repeated. Its side of both crossings is an
+  ordinary `clk_sys` port budget that did not change.
 - The buffer proof covers one pulse after a reset of both domains, a link
   that stays locked and a link clock of exactly eight words per crossing.
   Realignment, lock loss, link resets in traffic and stopped clocks are left
