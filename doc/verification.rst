@@ -4279,8 +4279,8 @@ false path over one of these buses therefore fails the run. The constraints
 of release 1.2, synthesized on the link unit, fail it on the configuration
 and hold crossings at both corners ("no timed path").
 
-Every unit was laid out on the RTL and constraints of release 1.1 and passes.
-The table of the README gives the figures of every unit.
+Every unit passes its latest layout. The tables of the README give the
+figures of every unit and the commit each layout ran on.
 
 It does not cover:
 

@@ -595,7 +595,7 @@ listed there runs in every CI run and is reported without failing it. None of th
   concerns the hold checks of the limited crossings, which the whole build
   reports only and the link units leave out as meaningless between
   unrelated clocks.
-- The layouts of `smp_regs`, which drives the configuration buses and reads
+- The layout of `smp_regs`, which drives the configuration buses and reads
   the hold bus, were not repeated. Its side of both crossings is an
   ordinary `clk_sys` port budget that did not change.
 - The buffer proof covers one pulse after a reset of both domains, a link
