@@ -291,7 +291,7 @@ synthesis used).
 | Layout of `smp_link` as a barrel link, same changes | 4,004 cells, 550 um2, 52%, WC setup +29 ps, WC hold +30 ps, BC setup +53 ps, BC hold +17 ps, no DRC violation; limited crossings at WC slot +243 ps (50 paths), pulse +29 ps, configuration +1,560 ps (40 paths), hold bus +314 ps (16 paths) (0b14d5d) | no negative slack, no DRC violation, every limited crossing timed | `make pnr-link_barrel` |
 | Layout of `smp_timing` with the settle flag | 766 cells, 87 um2, 61%, WC setup +22 ps, WC hold +30 ps, BC setup +108 ps, BC hold +19 ps, no DRC violation (0b14d5d) | no negative slack, no DRC violation | `make pnr-timing` |
 | Limited crossings of the link unit with the constraints of release 1.2, synthesized | the configuration and hold crossings fail at both corners with no timed path, the slot and pulse crossings pass | a false path over a bounded bus fails the check | `scripts/sta.sh` on `synth-unit-small-link_barrel` |
-| CI run (`bash .ci/run`) on a clean clone of fed0a07 with an empty HOME, beside the whole-build synthesis | 1,897 s in all: lint, test and elab 799 s (112 test targets, all passed; slowest `test-top-rate-meet-large` 145 s), coverage 100% of lines (401 of 401) and 99.9% of branches (725 of 726) with every required cover point hit, formal 15 of 15 (`formal-rate` 687 s), mutants 68 killed, 7 proved, 2 waived and M082 and M083 listed as known survivors. The commits after fed0a07 change README.md only | ten minutes for lint, test and elab, half an hour in all | `make ci` |
+| CI run (`bash .ci/run`) on a clean clone of fed0a07 with an empty HOME, beside the whole-build synthesis | 1,897 s in all: lint, test and elab 799 s (112 test targets, all passed; slowest `test-top-rate-meet-large` 145 s), coverage 100% of lines (401 of 401) and 99.9% of branches (725 of 726) with every required cover point hit, formal 15 of 15 (`formal-rate` 687 s), mutants 68 killed, 7 proved, 2 waived and M082 and M083 listed as known survivors. The commits after fed0a07 change README.md and doc/verification.rst only | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 | CI run (`bash .ci/run`) on a clean clone of 9818a8c with an empty HOME, beside layouts on the same machine | lint, test and elab 1,277 s (108 test targets, all passed; slowest `test-top-rate-meet-large` 281 s), formal 15 of 15 (`formal-rate` 969 s). The coverage report failed on two rows of the test plan's cover table that gave cover points by a suffix alone, and after those rows were written in full (9013577) it passed on the same coverage data with 94.0% of lines and 97.1% of branches and every required cover point hit. The mutant step had not ended when this page was written. Each of the 29 rows moved with the third round was run, in that step or alone with `scripts/mutants.py run`: all killed, except M005, which is waived as before, and M066, which its proof accepts | ten minutes for lint, test and elab, half an hour in all | `make ci` |
 | Rate counter proof | no increment lost or counted twice for any one counter across a held boundary, a skipped boundary in the next crossing and the first bank swap, bounded at 62 cycles from reset (4 barrel and 4 endcap links, 4-bit counters) | proved | `make formal` (`formal-rate`) |
 
