@@ -347,15 +347,15 @@ own core and says nothing about the block's area (the cores of `regs` and
 
 Each unit of `smp_top` is synthesized alone at the parameters of a build
 (`syn/unit/config.mk`), and the links are multiplied by their count. The sums
-are larger than the whole-build synthesis (858,818 and 216,608 cells)
-because a unit synthesized alone keeps logic that the whole build removes
+are larger than the whole-build synthesis (910,793 cells large, 216,608
+small in release 1.2) because a unit synthesized alone keeps logic that the whole build removes
 across unit boundaries (constant and unused ports). Areas include the macros
 of `l1`. The large table was measured by the unit step of `make synth`
-(`synth-units-large`) and the small one by that of `make synth-small`
-(`synth-units-small`).
+(`synth-units-large`) and the small one, of release 1.2, by that of `make
+synth-small` (`synth-units-small`).
 
-Against release 1.1 the large table grows by 14,641 um2 (12.3%). Of this,
-12,961 um2 are `smp_overlap` (11,288 to 24,249 um2), which holds the
+Against release 1.1 the large table of release 1.2 grew by 14,641 um2
+(12.3%). Of this, 12,961 um2 are `smp_overlap` (11,288 to 24,249 um2), which holds the
 boundary and same-link isolation tables, their matching and the registered
 marks, 880 um2 the new exchange unit `smp_xchg`, and 488 um2 `smp_sort`,
 whose records carry one more bit. The links grow by 266 um2 in all with the
@@ -363,23 +363,27 @@ frame check port that the exchange takes (12 um2 more per barrel link, 2 um2
 less per endcap link in this mapping). Every other unit changes by less than
 60 um2.
 
-Large build (`make synth`):
+Large build (`make synth`, on 0b14d5d, with the rate counters, the
+snapshot memory, the settle flag and the hold register on `rst_sys_n`; the
+units of release 1.2 came to 922,381 cells and 133,257 um2):
 
 | Unit | Instances | Cells each | Area each (um2) | Cells | Area (um2) | Share of area |
 |---|---|---|---|---|---|---|
-| link_endcap | 72 | 5,338 | 736 | 384,336 | 53,025 | 39.8% |
-| overlap | 1 | 182,190 | 24,249 | 182,190 | 24,249 | 18.2% |
-| sort | 1 | 136,874 | 18,479 | 136,874 | 18,479 | 13.9% |
-| link_barrel | 32 | 3,902 | 540 | 124,864 | 17,273 | 13.0% |
-| l1 | 1 | 13,722 | 10,509 | 13,722 | 10,509 | 7.9% |
-| regs | 1 | 34,522 | 3,899 | 34,522 | 3,899 | 2.9% |
-| cand_dec | 1 | 9,029 | 1,538 | 9,029 | 1,538 | 1.2% |
+| link_endcap | 72 | 5,269 | 732 | 379,368 | 52,703 | 37.8% |
+| overlap | 1 | 182,190 | 24,249 | 182,190 | 24,249 | 17.4% |
+| sort | 1 | 136,874 | 18,479 | 136,874 | 18,479 | 13.3% |
+| link_barrel | 32 | 3,840 | 532 | 122,880 | 17,023 | 12.2% |
+| l1 | 1 | 13,795 | 10,521 | 13,795 | 10,521 | 7.6% |
+| rate | 1 | 27,796 | 4,456 | 27,796 | 4,456 | 3.2% |
+| regs | 1 | 34,431 | 3,904 | 34,431 | 3,904 | 2.8% |
+| spy | 1 | 8,813 | 2,047 | 8,813 | 2,047 | 1.5% |
+| cand_dec | 1 | 9,475 | 1,609 | 9,475 | 1,609 | 1.2% |
 | mult | 1 | 12,763 | 1,464 | 12,763 | 1,464 | 1.1% |
-| calib | 1 | 14,447 | 1,462 | 14,447 | 1,462 | 1.1% |
-| xchg | 1 | 6,346 | 880 | 6,346 | 880 | 0.7% |
-| out_fmt | 1 | 2,081 | 307 | 2,081 | 307 | 0.2% |
-| timing | 1 | 1,207 | 173 | 1,207 | 173 | 0.1% |
-| all units | | | | 922,381 | 133,257 | 100% |
+| calib | 1 | 14,447 | 1,462 | 14,447 | 1,462 | 1.0% |
+| xchg | 1 | 6,470 | 887 | 6,470 | 887 | 0.6% |
+| out_fmt | 1 | 2,066 | 309 | 2,066 | 309 | 0.2% |
+| timing | 1 | 1,181 | 172 | 1,181 | 172 | 0.1% |
+| all units | | | | 952,549 | 139,283 | 100% |
 
 Small build (`make synth-small`):
 
