@@ -545,10 +545,11 @@ Offset 7 is six crossings older than the minimum-latency offset when
 never checks or contributes a slot written before the pulse, for every offset
 of the usable window, and is not judged before its write side can run.
 
-When ``ALIGN_BUSY`` clears, a link that had a pulse issued is judged. It goes
-down if ``RUN`` is low, ``START_MISSED`` is set, or its write side never
-detected the pulse (the pulse is echoed back from the link domain). ``ALIVE``
-is not part of this judgement. If it is still clear, ``UP`` waits for it.
+From the clearing of ``ALIGN_BUSY`` on, a link that had a pulse issued is
+judged in every cycle until it goes down. It goes down if ``RUN`` is low,
+``START_MISSED`` is set, or its write side never detected the pulse (the
+pulse is echoed back from the link domain). ``ALIVE`` is not part of this
+judgement. If it is still clear, ``UP`` waits for it.
 
 Auto-realign
    With ``LNK_CFG.AUTO`` set, a link that is not up, not in reset, not busy
@@ -1001,8 +1002,9 @@ system domain sees that reset two edges later. The torn frame is dropped like
 every failed frame, and the wait keeps it from setting a flag of a link that
 is going down. ``LINK_DOWN`` is set while the link's reset is seen, at a
 watchdog tick without a pointer toggle for a link that is alive or has a
-pulse issued, and once when alignment stops being busy if a link that had a
-pulse issued then shows ``RUN`` low, ``START_MISSED`` set or no pulse echo.
+pulse issued, and in the first cycle without ``ALIGN_BUSY`` in which a link
+that had a pulse issued shows ``RUN`` low, ``START_MISSED`` set or no pulse
+echo, so a running link that loses lock sets it as soon as ``RUN`` reads 0.
 A system reset alone sets no flag, because ``LINK_DOWN`` is not taken from
 the two cycles in which ``RESET`` reads 1 while the status crosses again.
 It is never set while the link's ``LNK_CFG.PRBS`` is set.
