@@ -812,3 +812,8 @@ listed there runs in every CI run and is reported without failing it. None of th
   one that sees the reset, one for the flag register and one of margin) and
   requires 1 from then on. The design showed 0 in the read sampled at the
   second edge and 1 at the eighth.
+- No test checks the cycle in which `LINK_DOWN` is set when a running link
+  loses lock. The link unit test (`test-link`) requires it set by the
+  strobe two crossings after the last errored frame period. Whether that
+  check fails when the flag waits for the watchdog tick of the stopped write
+  side instead (up to two crossings later) was not tried.
